@@ -1,0 +1,40 @@
+# Ouidah-RX build and test
+
+BUILD    ?= build
+BUILDS   := default min
+FLIST_default := rtl/oui_rx.f
+FLIST_min     := rtl/oui_rx_min.f
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+JOBS      ?= $(shell nproc)
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+# lint every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "== lint $* (verilator -Wall)"
+	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module oui_rx -f $(FLIST_$*) rtl/lint_waivers.vlt -Werror-WIDTH 2>&1 | tee $(BUILD)/lint-$*.log; \
+	  ! grep -q '^%Warning\|^%Error' $(BUILD)/lint-$*.log
+	@echo "== lint $* (slang)"
+	$(SLANG) --top oui_rx -f $(FLIST_$*) --error-limit=50
+
+# elaborate every shipped build in yosys
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)
+	@echo "== elab $*"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab-$*.log -p "read_slang --top oui_rx -F $(FLIST_$*); tcl syn/elab_check.tcl"
+
+clean:
+	rm -rf $(BUILD)
+
+UNIT_TESTS :=
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/model/model.mk)
+include $(wildcard dv/dv.mk)

@@ -1,0 +1,371 @@
+Ouidah-RX interface
+===================
+
+Ouidah-RX runs on one 400 MHz clock with one synchronous active-low reset. You give it four
+antennas of 12-bit I/Q samples at 40 Msps and it gives you six 6-bit LLRs per tone and stream
+on an AXI4-Stream port. Between the two it needs one answer from you for every packet: the
+decoded header, on the header-return port. This document states everything that is seen at
+the ports and registers. The arithmetic of each unit is given in the unit documents
+(``doc/sync.rst`` to ``doc/ctl.rst``), which together with this one define the reference model.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - 400 MHz clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_smp_valid``
+     - in
+     - 1
+     - Sample strobe, one cycle wide, at most once every ten cycles
+   * - ``i_smp_data``
+     - in
+     - 4 x 24
+     - Antenna ``a`` in ``i_smp_data[a]``, I in bits 23:12, Q in bits 11:0, two's complement
+   * - ``o_gain_lock``
+     - out
+     - 1
+     - High from detection to the end or abort of the packet, for the AGC
+   * - ``o_llr_tvalid``, ``i_llr_tready``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake
+   * - ``o_llr_tdata``
+     - out
+     - 36
+     - Six LLRs, LLR ``i`` in bits ``6i+5:6i``
+   * - ``o_llr_tuser``
+     - out
+     - 26
+     - Packet tag, header flag, symbol, tone and stream (see below)
+   * - ``o_llr_tlast``
+     - out
+     - 1
+     - Last beat of a symbol
+   * - ``i_hdr_valid``, ``o_hdr_ready``
+     - in, out
+     - 1, 1
+     - Header-return handshake
+   * - ``i_hdr_tag``
+     - in
+     - 4
+     - Packet tag, copied from the TUSER of the header LLRs
+   * - ``i_hdr_ok``
+     - in
+     - 1
+     - Header passed its check
+   * - ``i_hdr_nss``
+     - in
+     - 3
+     - Stream count, 1 to 4
+   * - ``i_hdr_mod``
+     - in
+     - 2
+     - Modulation, 0 BPSK, 1 QPSK, 2 16-QAM, 3 64-QAM
+   * - ``i_hdr_len``
+     - in
+     - 12
+     - Number of data symbols, 1 to 4,095
+   * - ``i_apb_*``, ``o_apb_*``
+     - in, out
+     - 12-bit address, 32-bit data
+     - APB4 slave (``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
+       ``pprot``, ``prdata``, ``pready``, ``pslverr``)
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt
+
+Every output is driven from a register. The build parameters are set by the defines
+``OUI_MAX_STREAMS`` (4, or 2 for the minimum build) and ``OUI_BW40_EN`` (1, or 0 for the
+minimum build) in the file lists ``rtl/oui_rx.f`` and ``rtl/oui_rx_min.f``. The minimum build
+returns an unsupported-stream abort for a header with more than two streams and never
+detects in 40 MHz mode.
+
+Samples
+-------
+
+A sample set is taken in every cycle in which ``i_smp_valid`` is high, provided at least ten
+cycles have passed since the last accepted strobe. A strobe closer than that is dropped and
+sets a sticky error. Accepted sample sets are numbered by a 16-bit counter that wraps. A set is
+counted as clipped when any of its eight components is -2048 or +2047.
+
+Packet format
+-------------
+
+The waveform keeps 802.11n numerology on a 40 Msps, 128-point grid, so tones are 312.5 kHz
+apart in both bandwidths. Tone ``k`` (-64 to 63) sits in FFT bin ``k mod 128``. A 20 MHz packet
+uses the outer 32+32 bins and the middle 64 bins are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bandwidth
+     - Used tones
+     - Pilot tones
+     - Data tones
+   * - 40 MHz
+     - -58 to -2 and 2 to 58 (114)
+     - -53, -25, -11, 11, 25, 53
+     - 108
+   * - 20 MHz
+     - -28 to -1 and 1 to 28 (56)
+     - -21, -7, 7, 21
+     - 52
+
+Used tones are numbered ``u`` = 0 to 113 (or 55) in ascending tone order, pilots ``m`` = 0 to 5
+(or 3) and data tones ``d`` = 0 to 107 (or 51), both in ascending tone order.
+
+Packet sample ``p`` counts samples from ``p = 0``, the first sample of the first long symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Packet samples
+     - Content
+   * - STF
+     - -384 to -65
+     - Ten 32-sample periods
+   * - LTF
+     - -64 to 255
+     - A 64-sample GI2, then two 128-sample long symbols
+   * - HDR
+     - 256 to 575
+     - Two symbols of 32+128 samples, one stream, BPSK
+   * - MTF
+     - 576 to 576+160 N_LTF-1
+     - N_LTF symbols of 32+128 samples, N_LTF = 1, 2, 4 for 1, 2, 3 or 4 streams
+   * - DATA
+     - from 576+160 N_LTF
+     - N_SYM symbols of G+128 samples, G = 16 or 32 by the configured data GI
+
+Sequences
+~~~~~~~~~
+
+Every sequence is taken from one 127-bit PN sequence ``c[n]``, the output of the generator
+``x^7 + x^4 + 1`` started from the all-ones state. At each step the new bit is
+``b = s[6] xor s[3]``, the state becomes ``{s[5:0], b}`` and ``c[n] = b``, so the sequence
+begins 0, 0, 0, 0, 1, 1, 1, 0. Indices are taken modulo 127.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Frequency-domain value
+   * - STF
+     - On tones ``k = 4j``, ``j != 0``, ``|k| <= 56`` (28 at 20 MHz), numbered ``i`` in ascending
+       order: ``(1+j)(1-2c[i+32])``
+   * - LTF
+     - On used tone ``u``: ``L[u] = 1-2c[u]``
+   * - Pilots
+     - Stream ``s``, pilot ``m``, symbol ``n``: ``psi[s][m] pol[n]`` with
+       ``psi[s][m] = 1-2c[16s+3m+64]`` and ``pol[n] = 1-2c[n]``
+   * - MTF
+     - Symbol ``i``, stream ``s``, every used tone: ``P[s][i] L[u]``
+
+Symbol ``n`` of the polarity counts the header and data symbols of a packet: the header symbols
+are 0 and 1 and data symbol ``j`` is ``j+2``. The MIMO training cover is
+
+.. code-block:: text
+
+   P = [ +1 -1 +1 +1 ]
+       [ +1 +1 -1 +1 ]
+       [ +1 +1 +1 -1 ]
+       [ -1 +1 +1 +1 ]
+
+with row ``s`` for stream ``s`` and column ``i`` for MTF symbol ``i``. A time-domain symbol is
+the 128-point inverse DFT of its tones, preceded by its last ``G`` samples as guard interval.
+The STF, LTF and header are sent from transmit antenna 0. Stream ``s`` of the MTF and data is
+sent from transmit antenna ``s``, each stream at ``1/Nss`` of the total power.
+
+Header
+~~~~~~
+
+The header carries 32 information bits: bits 1:0 hold ``Nss-1``, bits 3:2 the modulation,
+bits 15:4 the length, bits 23:16 are zero and bits 31:24 hold a CRC-8 with polynomial
+``x^8 + x^2 + x + 1``, initial value zero, over bits 0 to 23 taken from bit 0 up. Coded bit
+``j`` of the header, counting the data tones of the first symbol and then the second, is
+``info[j mod 32] xor c[j]``. The header is BPSK and always uses the bandwidth of the packet.
+
+Constellations
+~~~~~~~~~~~~~~
+
+Bits map to I and Q levels by the Gray code below, with the first half of a tone's bits on I
+and the second half on Q. BPSK places ``2b0-1`` on I. Levels are scaled by ``1/sqrt(2)``,
+``1/sqrt(10)`` and ``1/sqrt(42)`` for QPSK, 16-QAM and 64-QAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits on one axis
+     - Level
+   * - QPSK ``b``
+     - ``2b-1``
+   * - 16-QAM ``b0 b1``: 00, 01, 11, 10
+     - -3, -1, +1, +3
+   * - 64-QAM ``b0 b1 b2``: 000, 001, 011, 010, 110, 111, 101, 100
+     - -7, -5, -3, -1, +1, +3, +5, +7
+
+A data tone of stream ``s`` carries bits ``b0`` to ``b(M-1)`` of that stream in data-tone order.
+
+Reception
+---------
+
+The receiver searches for a plateau of the lag-32 auto-correlation. At detection it raises
+``o_gain_lock``, copies the packet context from the registers and assigns the next packet tag.
+It then loads the coarse CFO into the derotator before the LTF, finds the end of GI2 by
+cross-correlation (its estimate of ``p = 0``) and measures the fine CFO over the two long
+symbols. The fine CFO takes effect at packet sample 264, in the guard interval of the first
+header symbol. The exact rules are in ``doc/sync.rst`` and ``doc/cfo.rst``.
+
+The FFT window of each symbol starts ``WIN_BACKOFF = 4`` samples before the end of its guard
+interval:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - First window sample
+   * - Long symbol ``i`` (0, 1)
+     - ``128 i - 4``
+   * - Header symbol ``h`` (0, 1)
+     - ``256 + 160 h + 28``
+   * - MTF symbol ``i``
+     - ``576 + 160 i + 28``
+   * - Data symbol ``j``
+     - ``576 + 160 N_LTF + j (G+128) + G - 4``, plus the slips taken so far
+
+The tracking loop corrects each header and data symbol by the phase measured on its own pilots.
+A frequency trim derived from symbol ``n`` takes effect at sample 8 of the guard interval of
+symbol ``n+2`` and is included in the phase the loop predicts from that sample on. A one-sample
+slip of the window is carried by the descriptor of the first symbol whose window has not yet
+started, and at most one slip is outstanding.
+
+The gain lock is released at the last data sample, at an abort, or when the search fails. The
+search re-arms at the same sample.
+
+Packet context
+~~~~~~~~~~~~~~
+
+Bandwidth, data GI, smoothing, the sigma² floor and the LLR scale are copied from the registers
+at detection and travel with every symbol of the packet, so a register write during a packet
+takes effect from the next detection. The detection threshold and plateau length are read live
+while searching, so a new threshold takes effect at once, even on a receiver that has found
+nothing since reset.
+
+Header return
+-------------
+
+``o_hdr_ready`` is high in every cycle outside reset, and a transfer takes place in a cycle
+with ``i_hdr_valid`` and ``o_hdr_ready`` both high. A header is awaited from the fine-timing
+event of a packet until a header is accepted or the deadline passes. The deadline is the 160th
+cycle after the strobe of packet sample 735, the last sample of the first MTF symbol. A
+transfer on that cycle is on time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Outcome
+   * - Awaited, tag matches, ``i_hdr_ok`` high, ``1 <= nss <= MAX_STREAMS``, ``len != 0``
+     - Accepted, the MTF and data symbols are issued
+   * - Awaited, tag matches, ``i_hdr_ok`` low
+     - Packet aborted, cause header invalid
+   * - Awaited, tag matches, stream count out of range
+     - Packet aborted, cause unsupported
+   * - Awaited, tag matches, length zero
+     - Packet aborted, cause header invalid
+   * - Tag differs, or no header awaited
+     - Discarded and counted
+   * - None by the deadline
+     - Packet aborted, cause header timeout, at the end of the deadline cycle
+
+The last header LLR leaves the block a fixed number of cycles after the last header sample
+when ``i_llr_tready`` is held high. The decoder budget, the number of cycles from that beat to
+the deadline at 40 Msps, is measured by ``make test`` and given in the README.
+
+LLR stream
+----------
+
+Every header and data symbol that is accepted into the tone buffer yields exactly one block of
+beats. Within a block the tones come in ascending tone order and every tone gives ``Nss``
+beats, streams 0 to ``Nss-1``. ``o_llr_tlast`` marks the last beat of the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - Field
+   * - 25:22
+     - Packet tag
+   * - 21
+     - Header flag
+   * - 20:9
+     - Symbol, 0 and 1 for the header, 0 to N_SYM-1 for data
+   * - 8:2
+     - Tone number ``k``, two's complement
+   * - 1:0
+     - Stream
+
+LLR ``i`` belongs to bit ``b_i`` of the tone. An LLR is a two's complement value from -31 to
++31, positive where the bit is more likely a one. LLRs above the modulation's bit count are
+zero. The scale is set in ``doc/det.rst``.
+
+Errors and collisions
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Strobe less than ten cycles after the last accepted one
+     - Sample dropped, sticky error set
+   * - No fine-timing peak in its window, or detection too late for the coarse CFO
+     - False alarm, gain lock released, search re-armed
+   * - A symbol reaches the tone buffer while the previous one is still being read
+     - The new symbol is dropped whole and the overflow flag is set. Its LLR block is missing,
+       which the symbol numbers in TUSER show, and the packet goes on.
+   * - Credit returned and taken in the same cycle
+     - Both take effect
+   * - Register write during a packet
+     - Applies from the next detection
+   * - Header return on the deadline cycle, and one cycle later
+     - Accepted, and discarded as not awaited
+   * - A QR pass would overwrite the bank that a waiting or unread symbol still uses
+     - The pass waits for that symbol to be read, so no symbol is detected with another
+       packet's channel
+   * - Any datapath at full scale
+     - Saturates, never wraps
+
+After an abort, symbols whose FFT flush has begun complete and give their LLRs, and no
+further symbol of that packet is issued.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``i_rst_n`` is low the block accepts no
+transfer: sample strobes are ignored, ``o_hdr_ready``, ``o_llr_tvalid``, ``o_apb_pready`` and
+``o_gain_lock`` are low and ``o_irq`` is low. Every register of control state returns to its
+reset value. In the first cycle after ``i_rst_n`` rises every port accepts a transfer, and the
+receiver is searching with the reset configuration.
+
+Registers
+---------
+
+The register map is given below. Addresses are byte offsets, registers are 32 bits wide, and
+an access to an unmapped address completes with ``pslverr``.

@@ -1,0 +1,1 @@
+rtl/cfo/oui_cfo.sv

@@ -1,0 +1,1 @@
+rtl/chest/oui_chest.sv

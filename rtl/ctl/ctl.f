@@ -1,0 +1,1 @@
+rtl/ctl/oui_ctl.sv

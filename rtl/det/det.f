@@ -1,0 +1,1 @@
+rtl/det/oui_det.sv

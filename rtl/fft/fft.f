@@ -1,0 +1,1 @@
+rtl/fft/oui_fft.sv

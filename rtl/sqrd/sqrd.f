@@ -1,0 +1,1 @@
+rtl/sqrd/oui_sqrd.sv

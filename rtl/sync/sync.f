@@ -1,0 +1,1 @@
+rtl/sync/oui_sync.sv

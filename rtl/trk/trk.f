@@ -1,0 +1,1 @@
+rtl/trk/oui_trk.sv
