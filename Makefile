@@ -17,6 +17,7 @@ all: lint test elab
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
+	@mkdir -p $(BUILD)
 	@echo "== lint $* (verilator -Wall)"
 	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module oui_rx -f $(FLIST_$*) rtl/lint_waivers.vlt -Werror-WIDTH 2>&1 | tee $(BUILD)/lint-$*.log; \
 	  ! grep -q '^%Warning\|^%Error' $(BUILD)/lint-$*.log
@@ -29,7 +30,9 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(BUILD)
 	@echo "== elab $*"
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab-$*.log -p "read_slang --top oui_rx -F $(FLIST_$*); tcl syn/elab_check.tcl"
+	TMPDIR=/tmp ELAB_FLIST=$(FLIST_$*) ELAB_JSON=$(BUILD)/elab-$*.json \
+	  $(YOSYS) -q -l $(BUILD)/elab-$*.log -c syn/elab_check.tcl
+	python3 scripts/check_arrays.py $(BUILD)/elab-$*.json
 
 clean:
 	rm -rf $(BUILD)

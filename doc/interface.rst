@@ -197,7 +197,10 @@ Header
 
 The header carries 32 information bits: bits 1:0 hold ``Nss-1``, bits 3:2 the modulation,
 bits 15:4 the length, bits 23:16 are zero and bits 31:24 hold a CRC-8 with polynomial
-``x^8 + x^2 + x + 1``, initial value zero, over bits 0 to 23 taken from bit 0 up. Coded bit
+``x^8 + x^2 + x + 1``. The CRC register starts at zero and takes ``info[0]`` to ``info[23]`` in
+that order, each step ``crc = (crc << 1) xor (crc[7] xor bit ? 0x07 : 0)`` on eight bits, with
+no reflection and no final inversion. Bit ``i`` of the result is ``info[24+i]``. For example,
+four streams of 64-QAM and a length of 100 give ``info = 0x4F00064F``. Coded bit
 ``j`` of the header, counting the data tones of the first symbol and then the second, is
 ``info[j mod 32] xor c[j]``. The header is BPSK and always uses the bandwidth of the packet.
 
@@ -358,14 +361,293 @@ further symbol of that packet is issued.
 Reset
 -----
 
-The block has one clock domain and one reset. While ``i_rst_n`` is low the block accepts no
-transfer: sample strobes are ignored, ``o_hdr_ready``, ``o_llr_tvalid``, ``o_apb_pready`` and
-``o_gain_lock`` are low and ``o_irq`` is low. Every register of control state returns to its
-reset value. In the first cycle after ``i_rst_n`` rises every port accepts a transfer, and the
-receiver is searching with the reset configuration.
+The block has one clock domain and one synchronous reset, sampled at the rising edge. At every
+edge at which ``i_rst_n`` is low, every register of control state takes its reset value, so
+``o_hdr_ready``, ``o_llr_tvalid``, ``o_apb_pready``, ``o_gain_lock`` and ``o_irq`` are low from
+the first such edge until reset ends. Reset ends at the first edge at which ``i_rst_n`` is high.
+That edge already takes a sample strobe, because the input stage has no ready, and it raises
+``o_hdr_ready`` and ``o_apb_pready``. A header return, an APB transfer and ``i_llr_tready`` are
+therefore taken from the next edge on, which closes the first cycle after reset. The receiver
+leaves reset searching with the reset configuration.
 
 Registers
 ---------
 
 The register map is given below. Addresses are byte offsets, registers are 32 bits wide, and
 an access to an unmapped address completes with ``pslverr``.
+
+The slave completes every transfer in its access phase, because ``o_apb_pready`` is high in
+every cycle outside reset. Address bits 1:0 and ``pprot`` are ignored. ``pstrb`` selects the
+bytes that a write changes, and a write with ``pstrb`` zero changes nothing. A read of an
+unmapped address returns zero with ``pslverr``, and a write to it changes nothing. A write to a
+read-only register is ignored and completes without error. Bits not listed read as zero.
+
+A read returns the register contents of its setup cycle (``psel`` high, ``penable`` low), and a
+write takes effect at the end of its access cycle. Configuration fields marked "copied" are
+taken into the packet context at detection, so a write applies from the next detection. The
+others are read live by their units. Access types are RO (read only), RW (read and write),
+W1C (write one to clear) and WO (write only, reads zero).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 14 42
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Field and meaning
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - RO
+     - 0x4F555258
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - 31:0
+     - RO
+     - 0x00010000
+     - Major version in 31:16, minor in 15:0
+   * - 0x008
+     - ``BUILD``
+     - 2:0
+     - RO
+     - 4 (2)
+     - ``MAX_STREAMS``, default (minimum) build
+   * -
+     -
+     - 4
+     - RO
+     - 1 (0)
+     - ``BW40_EN``
+   * -
+     -
+     - 25:16
+     - RO
+     - 864 (208)
+     - ``LLR_BUF_DEPTH`` in beats
+   * - 0x010
+     - ``CTRL``
+     - 0
+     - RW
+     - 1
+     - ``ENABLE``, live. The sync searches for packets only while it is set
+   * -
+     -
+     - 1
+     - RW
+     - 1 (0)
+     - ``BW40``, copied. 40 MHz packets when set, 20 MHz when clear
+   * -
+     -
+     - 2
+     - RW
+     - 1
+     - ``GI_SHORT``, copied. Data GI of 0.4 us (16 samples) when set, 0.8 us when clear
+   * -
+     -
+     - 3
+     - RW
+     - 0
+     - ``SMOOTH``, copied. 3-tap frequency smoothing of the channel estimate
+   * - 0x014
+     - ``DET_THR``
+     - 15:0
+     - RW
+     - 0x1800
+     - Detection threshold on ``|C|^2 / P^2`` in units of 2^-16, live, see ``doc/sync.rst``
+   * - 0x018
+     - ``PLATEAU_LEN``
+     - 7:0
+     - RW
+     - 32
+     - Consecutive samples above the threshold for a detection, live, see ``doc/sync.rst``
+   * - 0x01C
+     - ``RESTART_RATIO``
+     - 3:0
+     - RW
+     - 3
+     - Restart ratio, live, see ``doc/sync.rst``
+   * - 0x020
+     - ``AGC_SETTLE``
+     - 15:0
+     - RW
+     - 64
+     - AGC settle time after a restart, live, see ``doc/sync.rst``
+   * - 0x024
+     - ``SIGMA2_FLOOR``
+     - 15:0
+     - RW
+     - 16
+     - Floor on the noise variance, copied, format in ``doc/sqrd.rst``
+   * - 0x028
+     - ``LLR_SCALE``
+     - 7:0
+     - RW
+     - 32
+     - LLR scale, copied, format in ``doc/det.rst``
+   * - 0x02C
+     - ``LOOP_GAIN``
+     - 7:0
+     - RW
+     - 0x44
+     - Tracking loop gains, live, format in ``doc/trk.rst``
+   * - 0x040
+     - ``STATUS``
+     - 0
+     - RO
+     - 0
+     - ``BUSY``, a packet has been detected and has not ended
+   * -
+     -
+     - 1
+     - RO
+     - 0
+     - ``HDR_WAIT``, the header of the running packet is awaited
+   * -
+     -
+     - 2
+     - RO
+     - 0
+     - ``GAIN_LOCK``, the level of ``o_gain_lock``
+   * -
+     -
+     - 3
+     - RO
+     - 0
+     - ``LLR_PENDING``, the elastic buffer or the output register holds a beat
+   * - 0x044
+     - ``LAST_PKT``
+     - 3:0
+     - RO
+     - 0
+     - ``TAG`` of the last packet that ended
+   * -
+     -
+     - 6:4
+     - RO
+     - 0
+     - ``CAUSE`` of that end: 0 completed, 1 false alarm, 2 pre-empted, 3 header invalid,
+       4 unsupported, 5 header timeout
+   * -
+     -
+     - 8
+     - RO
+     - 0
+     - ``VALID``, a packet has ended since reset
+   * - 0x048
+     - ``LAST_HDR``
+     - 2:0
+     - RO
+     - 0
+     - ``NSS`` of the last accepted header
+   * -
+     -
+     - 5:4
+     - RO
+     - 0
+     - ``MOD`` of that header
+   * -
+     -
+     - 19:8
+     - RO
+     - 0
+     - ``LEN`` of that header, in data symbols
+   * -
+     -
+     - 27:24
+     - RO
+     - 0
+     - ``TAG`` of that packet
+   * -
+     -
+     - 31
+     - RO
+     - 0
+     - ``VALID``, a header has been accepted since reset
+   * - 0x04C
+     - ``SYNC_POWER``
+     - 31:0
+     - RO
+     - 0
+     - Detection power of the last packet, taken at detection
+   * - 0x050
+     - ``COARSE_FREQ``
+     - 31:0
+     - RO
+     - 0
+     - Coarse CFO increment of the last packet, sign-extended from 24 bits
+   * - 0x054
+     - ``FINE_FREQ``
+     - 31:0
+     - RO
+     - 0
+     - Fine CFO increment of the last packet, sign-extended from 24 bits
+   * - 0x060
+     - ``IRQ_STATUS``
+     - 6:0
+     - W1C
+     - 0
+     - Sticky events: 0 ``DONE`` packet completed, 1 ``ABORT`` packet ended as header
+       invalid, unsupported, header timeout or pre-empted, 2 ``FALSE_ALARM``, 3 ``OVERFLOW``
+       symbol dropped from the tone buffer, 4 ``HDR_DISCARD`` header transfer discarded,
+       5 ``SMP_ERR`` sample strobe too early, 6 ``LLR_OVF`` beat lost at the full LLR buffer
+   * - 0x064
+     - ``IRQ_ENABLE``
+     - 6:0
+     - RW
+     - 0
+     - ``o_irq`` is high while a bit is set here and in ``IRQ_STATUS``
+   * - 0x070
+     - ``DROP_CNT``
+     - 15:0
+     - RO
+     - 0
+     - Symbols dropped from the tone buffer, saturating
+   * - 0x074
+     - ``DISCARD_CNT``
+     - 15:0
+     - RO
+     - 0
+     - Header transfers discarded, saturating
+   * - 0x078
+     - ``CLIP_CNT``
+     - 15:0
+     - RO
+     - 0
+     - Clipped sample sets, saturating
+   * - 0x07C
+     - ``CNT_CLEAR``
+     - 2:0
+     - WO
+     - 0
+     - Writing one clears a counter: 0 ``DROP_CNT``, 1 ``DISCARD_CNT``, 2 ``CLIP_CNT``
+   * - 0x080 + 4s
+     - ``ERR_ENERGY0`` to ``ERR_ENERGY3``
+     - 31:0
+     - RO
+     - 0
+     - Error energy of stream ``s`` from the last symbol that ``oui_det`` reported, scale
+       in ``doc/det.rst``. Streams from ``MAX_STREAMS`` up read zero
+
+Where two requests meet on one register the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``IRQ_STATUS`` bit written with one in the cycle its event sets it
+     - The bit stays set
+   * - Counter cleared through ``CNT_CLEAR`` in the cycle it increments
+     - The counter becomes 1
+   * - Counter or status read in the cycle it changes
+     - The read returns the value before the change, and the change is kept
+   * - Status bit set in the cycle ``IRQ_ENABLE`` is written
+     - ``o_irq`` follows both, one cycle later
+
+An event sets its ``IRQ_STATUS`` bit in the cycle after the event, and ``o_irq`` follows one
+cycle after the status and enable registers. The reset values let a 40 MHz packet with the
+0.4 us data GI and no smoothing be received from the first cycle out of reset.
