@@ -1,0 +1,91 @@
+Derotator (oui_cfo)
+===================
+
+``oui_cfo`` removes the carrier frequency offset from the four antennas. One NCO phase serves
+all four antennas, because they share the local oscillator and every load and trim is common
+to them. The phase drives one ``oui_sincos`` per sample, and one two-stage complex multiplier
+derotates the four antennas in turn, one per cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 16 56
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_in_valid``, ``i_in_data``, ``i_in_idx``
+     - in
+     - 1, ``smp_set_t``, 16
+     - Accepted sample set from ``oui_sync``, at most one every ten cycles
+   * - ``i_nco_clear``
+     - in
+     - 1
+     - With ``i_in_valid``: phase and increment to zero from this sample
+   * - ``i_nco_load``, ``i_nco_freq``
+     - in
+     - 1, 24
+     - With ``i_in_valid``: new increment from this sample
+   * - ``i_trim_valid``, ``i_trim_freq``, ``i_trim_idx``
+     - in
+     - 1, 24, 16
+     - Pulse from ``oui_trk``: add ``i_trim_freq`` to the increment from sample ``i_trim_idx``
+   * - ``o_rot_valid``, ``o_rot_data``, ``o_rot_idx``
+     - out
+     - 1, ``smp_set_t``, 16
+     - Derotated sample set and its index
+
+NCO
+---
+
+The phase ``theta`` is an unsigned 24-bit accumulator (``NCO_W``) in which a full turn is
+2^24. The increment ``f`` is a signed 24-bit value in the same units per sample. Both are zero
+after reset. For each sample ``n`` the NCO takes these steps in order:
+
+1. If ``i_nco_clear`` is high with the sample, ``f = 0`` and ``theta[n] = 0``, any pending
+   trim is dropped, and steps 2 to 4 are skipped.
+2. If ``i_nco_load`` is high with the sample, ``f = i_nco_freq``.
+3. If a trim is pending and ``(n - idx) mod 2^16 < 2^15``, where ``idx`` is its
+   ``i_trim_idx``, then ``f = f + trim`` modulo 2^24 and the trim is no longer pending.
+4. ``theta[n] = (theta[n-1] + f) mod 2^24``.
+
+Loads and trims change only the increment, so the phase stays continuous across them. A load
+on sample ``m`` gives ``theta[m] = theta[m-1] + i_nco_freq``.
+
+A trim becomes pending in the cycle after ``i_trim_valid``. It applies to the first sample
+whose ``i_in_valid`` comes after that cycle and whose index has reached ``i_trim_idx``, so a
+trim that arrives in time takes effect exactly at sample ``i_trim_idx``, and a late trim at
+the next sample. ``oui_trk`` sends at most one trim per symbol and the trim of symbol ``n``
+lands in symbol ``n + 2``, so at most one trim is ever pending. A second trim while one is
+pending replaces it, and an assertion flags that case.
+
+Derotation
+----------
+
+For each sample ``n`` the sine and cosine come from ``oui_sincos`` with ``PHASE_W = 24`` and
+``OUT_W = 16`` (``doc/sync.rst``, Shared arithmetic), so the phase is rounded to 12 bits,
+``u = ((theta[n] + 2^11) >> 12) mod 2^12``, and ``cs`` and ``sn`` are the table values for
+``u``. Each antenna is multiplied by ``exp(-j phi)``:
+
+.. code-block:: text
+
+   y_a.re = sat_12(rnd(x_a.re cs + x_a.im sn, 15))
+   y_a.im = sat_12(rnd(x_a.im cs - x_a.re sn, 15))
+
+``rnd(v, s)`` is ``(v + 2^(s-1)) >> s`` with an arithmetic shift, and ``sat_12`` clamps to
+-2048 to +2047. The products and their sum are exact (29 bits). With ``theta = 0`` the
+derotator passes every sample unchanged, because ``cs = 32767`` and ``sn = 0``.
+
+A sample at the corner of the input range can exceed 12 bits after rotation, which is why the
+output saturates.
+
+Output
+------
+
+``o_rot_data`` holds the four derotated antennas of one sample in ``oui_sync`` order, and
+``o_rot_idx`` is its ``i_in_idx``. ``o_rot_valid`` pulses exactly 12 cycles after
+``i_in_valid``, so the derotated set of a sample is complete before the next sample arrives
+when strobes come every ten cycles, and the unit never stalls.

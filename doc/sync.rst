@@ -1,0 +1,508 @@
+Synchronizer (oui_sync)
+=======================
+
+``oui_sync`` accepts the sample sets from the input port, finds the packet, measures the
+carrier frequency offset and the start of the long training, and controls the derotator in
+``oui_cfo``. It follows the receiver partition of the 4x4 MIMO-OFDM 802.11n 600 Mbps
+transceiver paper (Section II.B, System's Architecture): a delayed auto-correlation for coarse
+detection and CFO, and a cross-correlation with the long training for fine timing. The
+estimator structure is that of the MIMO-OFDM 802.16 receiver thesis (chapter on the inner
+receiver design, section Synchronization for Acquisition).
+
+The unit has four parts, each in its own file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``oui_sync_in``
+     - Strobe spacing check, clip flag, sample index, registered sample set
+   * - ``oui_sync_acorr``
+     - Lag-32 auto-correlation and power over the four antennas, threshold compare. It runs
+       on every sample, whatever the state of the receiver.
+   * - ``oui_sync_tim``
+     - Reduced-width copy of the derotated stream, cross-correlation with the long training
+       signs, energy, and the peak search
+   * - ``oui_sync_fcfo``
+     - Lag-128 auto-correlation of the derotated stream over the two long symbols
+   * - ``oui_sync_seq``
+     - Search state, plateau count, detection, gain lock, NCO loads, events and ``o_info``
+
+``oui_sync`` itself holds these and one CORDIC shared by the coarse and the fine CFO.
+
+Notation
+--------
+
+Every quantity below is an integer. ``rnd(v, s)`` is the house rounding,
+``(v + 2^(s-1)) >> s`` with an arithmetic shift. ``v >> s`` alone is an arithmetic shift that
+truncates toward minus infinity. ``sat_w(v)`` clamps ``v`` to ``[-2^(w-1), 2^(w-1)-1]``.
+Sample indices are the 16-bit indices of ``o_in_idx``, and sums and differences of indices
+are taken modulo 2^16. ``x_a[n]`` is the input sample of antenna ``a`` at index ``n`` and
+``y_a[n]`` is the same sample after ``oui_cfo``. Real and imaginary parts carry the suffixes
+``.re`` and ``.im``. Every history of the unit is zero after reset, so the formulas hold from
+the first sample after reset with zeros in place of samples before it.
+
+Shared arithmetic
+-----------------
+
+Two library modules are shared with other units. You can model each from this section alone.
+
+CORDIC (oui_cordic)
+~~~~~~~~~~~~~~~~~~~
+
+``oui_cordic`` gives the angle and the scaled magnitude of a complex input by a vectoring
+CORDIC. It is fully pipelined, takes one input per cycle, and ``o_valid`` follows ``i_valid``
+by exactly ``ITER + 2`` cycles (16 cycles with the defaults).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``IN_W``
+     - 24
+     - Width of the signed inputs ``i_re`` and ``i_im``
+   * - ``ANGLE_W``
+     - 16
+     - Width of the signed ``o_angle``, a full turn is 2^ANGLE_W
+   * - ``ITER``
+     - 14
+     - Number of iterations, one pipeline stage each
+
+Internally ``x`` and ``y`` are signed with ``W = IN_W + 4`` bits, of which the two least
+significant are guard bits, and the angle ``z`` is signed with ``ANGLE_W + 2`` bits. Let
+``Z = ANGLE_W + 2``. The steps are:
+
+1. Fold. If ``re < 0`` then ``x = -re * 4``, ``y = -im * 4`` and ``z = -2^(Z-1)`` (a half
+   turn). Otherwise ``x = re * 4``, ``y = im * 4`` and ``z = 0``.
+2. Iterate for ``i = 0`` to ``ITER-1``. If ``y >= 0`` then ``x' = x + (y >> i)``,
+   ``y' = y - (x >> i)`` and ``z' = z + A[i]``. Otherwise ``x' = x - (y >> i)``,
+   ``y' = y + (x >> i)`` and ``z' = z - A[i]``. Both updates use the values before the
+   iteration, and ``z`` wraps modulo 2^Z.
+3. Output. ``o_angle = rnd(z, 2)`` taken modulo 2^ANGLE_W as a signed value, and
+   ``o_mag = x >> 2``, which is never negative and fits ``IN_W + 1`` bits.
+
+The angle table is ``A[i] = floor(atan(2^-i) / (2 pi) * 2^Z + 0.5)``, evaluated in double
+precision at elaboration. For the defaults it is 32768, 19344, 10221, 5188, 2604, 1303, 652,
+326, 163, 81, 41, 20, 10, 5.
+
+``o_angle`` is ``atan2(im, re)`` in units of 2^-ANGLE_W turns. ``o_mag`` is the magnitude times
+the CORDIC gain, about 1.64676 for 14 iterations, and is not compensated. For inputs of
+magnitude 2^13 or more the angle is within 2.5 LSB of the exact value. The error grows for
+smaller inputs, because the shifts truncate, to about 5 LSB at 2^11 and 37 LSB at 2^8 (worst
+cases over 60,000 random inputs of the bit-exact model). Feed it values that use most of
+``IN_W`` where the angle matters. An input of zero gives ``rnd(sum A[i], 2)``, which is 18182
+for the defaults.
+
+Sine and cosine (oui_sincos)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``oui_sincos`` reads a quarter-wave table that a constant function builds at elaboration. It
+takes one phase per cycle and ``o_valid`` follows ``i_valid`` by exactly 4 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``PHASE_W``
+     - 16
+     - Width of the unsigned ``i_phase``, a full turn is 2^PHASE_W
+   * - ``OUT_W``
+     - 16
+     - Width of the signed ``o_cos`` and ``o_sin``
+
+The phase is first rounded to ``T = min(PHASE_W, 12)`` bits. With ``D = PHASE_W - T``,
+``u = ((i_phase + 2^(D-1)) >> D) mod 2^T`` when ``D > 0`` and ``u = i_phase`` otherwise. The
+quadrant is ``q = u >> (T-2)`` and the offset ``k = u mod 2^(T-2)``. With ``N = 2^(T-2)``
+(1,024 for ``T = 12``) the table holds ``N + 1`` magnitudes
+
+``S[j] = floor((2^(OUT_W-1) - 1) * sin(pi j / (2 N)) + 0.5)`` for ``j = 0`` to ``N``,
+
+evaluated in double precision, so ``S[0] = 0`` and ``S[N] = 32767`` for ``OUT_W = 16``. The
+outputs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``q``
+     - ``o_cos``
+     - ``o_sin``
+   * - 0
+     - ``S[N-k]``
+     - ``S[k]``
+   * - 1
+     - ``-S[k]``
+     - ``S[N-k]``
+   * - 2
+     - ``-S[N-k]``
+     - ``-S[k]``
+   * - 3
+     - ``S[k]``
+     - ``-S[N-k]``
+
+The amplitude is ``2^(OUT_W-1) - 1``, so neither output ever reaches ``-2^(OUT_W-1)``. The
+error of each output against the exact sine and cosine of ``i_phase`` is at most half an
+output LSB plus the effect of a phase error of at most half a step of 2^-T turns.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 16 58
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_smp_valid``, ``i_smp_data``
+     - in
+     - 1, 4 x 24
+     - Sample strobe and sample set from the top port
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - Configuration, of which ``enable``, ``bw40``, ``det_thr`` and ``plateau_len`` are used
+   * - ``i_arm``
+     - in
+     - 1
+     - Pulse that ends the current packet and starts a new search
+   * - ``i_rot_valid``, ``i_rot_data``, ``i_rot_idx``
+     - in
+     - 1, ``smp_set_t``, 16
+     - Derotated sample set from ``oui_cfo``
+   * - ``o_in_valid``, ``o_in_data``, ``o_in_idx``
+     - out
+     - 1, ``smp_set_t``, 16
+     - Accepted sample set and its index
+   * - ``o_smp_err``
+     - out
+     - 1
+     - Pulse for every dropped strobe
+   * - ``o_smp_clip``
+     - out
+     - 1
+     - High with ``o_in_valid`` when the set is clipped
+   * - ``o_nco_clear``, ``o_nco_load``, ``o_nco_freq``
+     - out
+     - 1, 1, 24
+     - NCO control, with ``o_in_valid`` of the sample they apply to
+   * - ``o_gain_lock``
+     - out
+     - 1
+     - Gain lock to the AGC
+   * - ``o_det_valid``
+     - out
+     - 1
+     - Detection event
+   * - ``o_tim_valid``
+     - out
+     - 1
+     - Fine timing event, ``o_info.p0`` is valid
+   * - ``o_fine_valid``, ``o_fine_angle``
+     - out
+     - 1, 16
+     - Fine CFO event and the angle between the two long symbols
+   * - ``o_fail_valid``
+     - out
+     - 1
+     - False alarm, the search has been re-armed
+   * - ``o_info``
+     - out
+     - ``sync_info_t``
+     - Packet start, power and frequencies
+
+Input stage
+-----------
+
+A strobe on ``i_smp_valid`` is accepted when at least ten cycles have passed since the last
+accepted strobe, that is when the last accepted strobe was in cycle ``t - 10`` or earlier. The
+first strobe after reset is always accepted. An accepted set is registered and appears on
+``o_in_data`` with ``o_in_valid`` in the next cycle, with ``i_smp_data[a]`` in
+``o_in_data[a]``, I in ``.re`` and Q in ``.im``. ``o_in_idx`` is 0 for the first set after
+reset and counts up by one per accepted set, wrapping at 2^16. A strobe that is not accepted
+is dropped and ``o_smp_err`` pulses for one cycle in the next cycle, and ``oui_ctl`` keeps the
+sticky flag. ``o_smp_clip`` is high with ``o_in_valid`` when any of the eight components of
+the set is -2048 or +2047. Strobes are ignored during reset.
+
+Every later rule is stated per sample. The only cycle-level inputs are ``i_arm`` and the live
+configuration, and the rule for each says which sample it reaches.
+
+Auto-correlation detector
+-------------------------
+
+For every accepted sample ``n`` the detector forms, with ``x_a[n-32]`` from a 32-set history,
+
+.. code-block:: text
+
+   c.re[n] = sat_16(rnd(sum_a (x_a[n].re x_a[n-32].re + x_a[n].im x_a[n-32].im), 10))
+   c.im[n] = sat_16(rnd(sum_a (x_a[n].im x_a[n-32].re - x_a[n].re x_a[n-32].im), 10))
+   p[n]    = rnd(sum_a (x_a[n].re^2 + x_a[n].im^2), 10)
+
+The sums over the four antennas are exact (26 bits) before the rounding. ``p[n]`` lies in 0
+to 32,768 and needs no saturation. The window sums over the last 64 samples are kept as
+running sums with a 64-entry history of ``c`` and ``p``:
+
+.. code-block:: text
+
+   C[n] = C[n-1] + c[n] - c[n-64]      (22-bit signed, re and im)
+   P[n] = P[n-1] + p[n] - p[n-64]      (22-bit unsigned)
+
+so ``C[n]`` is exactly the sum of ``c[n-63]`` to ``c[n]``, and likewise ``P[n]``. Neither can
+overflow. ``P`` is the power of the newer samples of the correlation, so the ratio stays low
+while only the newer half of the lag holds the packet.
+
+The normalized compare avoids a division. It measures ``|C|^2`` against the product of the
+powers of the two windows that ``C`` correlates, ``P[n]`` and ``Pd[n] = P[n-32]`` (zero for the
+first 32 samples after reset), so the ratio cannot exceed 1 and stays low on both edges of a
+packet. ``C``, ``P`` and ``Pd`` are scaled by one power of two that puts the top bit of the
+larger power at bit 14. With ``L(v)`` the bit length of ``v`` (0 for ``v = 0``) and
+``s = L(max(P[n], Pd[n])) - 15``, a shift by ``s`` means an arithmetic right shift by ``s`` when
+``s >= 0`` and a left shift by ``-s`` otherwise.
+
+.. code-block:: text
+
+   Pn = P[n] shifted by s,  Pdn = Pd[n] shifted by s      (15-bit unsigned)
+   Cr = sat_16(C[n].re shifted by s),  Ci = sat_16(C[n].im shifted by s)
+   A  = Cr^2 + Ci^2                                       (32-bit unsigned)
+   B  = det_thr * ((Pn * Pdn) >> 16)                      (32-bit unsigned)
+   ok[n] = (A > B) and (P[n] >= 64) and (Pd[n] >= 64)
+
+``ok[n]`` is the test ``|C|^2 / (P Pd) > det_thr / 2^16`` to within the truncation of
+``Pn * Pdn``. Because ``|C|`` never exceeds the larger power, ``Cr`` and ``Ci`` do not
+saturate in practice, and every ``det_thr`` up to ``0xFFFF`` can be met. The floor on both
+window powers (an average ``p`` of 1) keeps an idle input of a few LSB from detecting.
+``det_thr`` is the value of ``i_cfg.det_thr`` in the cycle of ``o_in_valid`` of sample ``n``.
+
+The detector never stops. It runs from reset through every packet, so that a later change can
+use it to find a stronger packet during reception.
+
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - Recommended reset value
+   * - ``det_thr``
+     - Threshold on ``|C|^2 / (P Pd)`` in units of 2^-16
+     - ``0x1800`` (0.094, a normalized correlation of 0.31)
+   * - ``plateau_len``
+     - Consecutive samples with ``ok`` needed for a detection, 0 acts as 1
+     - 32
+
+With ``det_thr`` at ``0x1800`` the plateau ended 23 to 30 samples after the STF at 40 MHz and
+44 to 52 samples after it at 20 MHz (10 and 40 dB, one to four taps), before the end of GI2 at
+64 samples. A lower ``det_thr`` delays the end of the plateau and so the opening of the
+fine-timing window (see below). At ``0x0800`` the 20 MHz plateau ended 60 to 62 samples after
+the STF, which leaves no margin, so keep ``det_thr`` at ``0x1000`` or more.
+
+The STF as defined carries half the power of the long training per sample, so at 3 dB SNR
+(measured on the long training) the STF is at about 0 dB. There ``|C|^2 / (P Pd)`` averaged
+0.25 on the plateau over 40 packets through one to four taps with CFO up to 295 kHz, and its
+lowest value was 0.11. On noise alone it stayed below 0.045 over 400,000 samples. The
+recommended threshold lies between the two.
+
+Search and detection
+--------------------
+
+Each sample is marked as searching or not in the cycle of its ``o_in_valid``. A sample is
+searching when the receiver is in the search state in that cycle, ``i_cfg.enable`` is high, and
+either the build has ``BW40_EN`` set or ``i_cfg.bw40`` is low. After reset the receiver is in
+the search state.
+
+The plateau count is 0 for a sample that is not searching or has ``ok[n] = 0``, and otherwise
+one more than the count of the previous sample, saturating at 255. The count of the sample
+before the first searching sample is taken as 0. The detection sample ``n_d`` is the first
+searching sample whose count reaches ``max(plateau_len, 1)``, with ``plateau_len`` read in the
+cycle of ``o_in_valid`` of that sample. At detection:
+
+- ``o_det_valid`` pulses and ``o_gain_lock`` rises, 20 cycles after ``o_in_valid`` of ``n_d``.
+- ``o_info.power`` takes ``P[n_d]``, zero-extended to 32 bits.
+- The bandwidth of the fine-timing table is taken from ``i_cfg.bw40`` in the cycle of
+  ``o_in_valid`` of ``n_d``.
+- No later sample is searching until the receiver is re-armed.
+
+Gain lock stays high until the packet ends by ``i_arm`` or by a false alarm.
+
+NCO control
+-----------
+
+``oui_sync`` tells ``oui_cfo`` what to do with a sample through ``o_nco_clear`` and
+``o_nco_load``, which are high together with ``o_in_valid`` of that sample (see
+``doc/cfo.rst``). While the receiver searches, the NCO phase and increment are 0, so the
+derotated stream equals the input stream. A clear goes with the first sample of every new
+search, after ``i_arm`` and after a false alarm, so at detection the phase and increment are
+still 0. Two loads follow in a packet, the coarse CFO and then the fine CFO.
+
+Coarse CFO
+----------
+
+The coarse correlation is the window sum of the 64 samples after detection,
+``Cc = C[n_d + 64]``. The shared CORDIC, with both 22-bit parts sign-extended to 24 bits,
+gives the angle ``a_c`` (16 bits, a full turn is 2^16), which is the phase advance over 32
+samples. The increment of ``NCO_W = 24`` bits per sample is
+
+.. code-block:: text
+
+   coarse_freq = a_c * 8        (sign-extended to 24 bits, a full turn is 2^24)
+
+It is loaded from sample ``m_c = n_d + 68`` on, and ``o_info.coarse_freq`` takes it in the
+cycle of that load. The lag of 32 samples limits the range to plus or minus 625 kHz.
+
+Fine timing
+-----------
+
+Fine timing works on the derotated stream from ``oui_cfo``, for every sample whatever the
+state. It keeps a reduced copy of each antenna,
+
+.. code-block:: text
+
+   r_a[n].re = sat_7(rnd(y_a[n].re, 5)),   r_a[n].im = sat_7(rnd(y_a[n].im, 5))
+
+and a 64-set history of it (3,584 bits of flops). The reference is the sign of the last 64
+samples of the long symbol of the packet bandwidth. With ``l[t]`` the 128-point long symbol of
+``doc/interface.rst`` (the inverse DFT of ``L[u]`` on the used tones), tap ``t`` for
+``t = 0`` to 63 has ``g[t].re = -1`` where ``l[64+t]`` has a negative real part and +1
+otherwise, and likewise ``g[t].im`` from the imaginary part. A part that is exactly zero
+counts as positive, which happens for the imaginary part of tap 0 in both bandwidths.
+``scripts/gen_ltf_table.py`` writes these signs into ``rtl/sync/oui_sync_ltf_pkg.sv``, where
+bit ``t`` of ``LTF20_NEG_RE`` and the other words is set for a negative sign.
+
+For every sample ``n`` and antenna ``a`` the correlation and metric are
+
+.. code-block:: text
+
+   X_a.re = sum_t ( r_a[n-63+t].re g[t].re + r_a[n-63+t].im g[t].im )
+   X_a.im = sum_t ( r_a[n-63+t].im g[t].re - r_a[n-63+t].re g[t].im )
+   M[n]   = sum_a ( X_a.re^2 + X_a.im^2 )                     (30-bit unsigned)
+   E[n]   = sum_a sum_t ( r_a[n-63+t].re^2 + r_a[n-63+t].im^2 ) (22-bit unsigned)
+   hit[n] = M[n] > 12 E[n]
+
+for ``t = 0`` to 63. Because ``M`` can be at most ``128 E``, ``hit`` is the test that the
+normalized correlation ``M / (128 E)`` exceeds 3/32. The peak of a clean channel is near 0.65.
+At 3 dB through eight taps that decay by ``exp(-1/2)`` per sample it stayed above 0.16 in 59 of
+60 simulated packets, while the windows between the end of the plateau and GI2 stayed below
+0.071. The table is the one for the bandwidth latched at detection. ``M`` peaks on the last
+sample of GI2, ``p = -1``, and again on the last sample of each long symbol.
+
+The search window opens at the end of the STF plateau and closes at sample ``n_d + 384``. It
+opens at ``n_o``, the first sample after ``n_d`` with ``ok[n] = 0`` in the auto-correlation
+detector, and holds the samples ``n_o`` to ``n_d + 384``. Searching only after the plateau keeps
+the STF itself from being taken for GI2, because the STF correlates with the sign reference up
+to about 0.1 of the normalized scale, more when it is not yet derotated. The window must not
+start later than that, because a detection that came too late has to find the GI2 peak to be
+recognized as too late (below).
+
+The first sample with a hit in the window is ``n_x``. The peak ``n_1`` is the sample of largest ``M``
+among ``n_x`` to ``n_x + 7``, the earliest of equal values. These eight samples may reach past
+the window. The decision is made at sample ``n_x + 7`` and the estimate of ``p = 0`` is
+
+.. code-block:: text
+
+   p0 = n_1 + 1
+
+The detection was too late when the coarse CFO did not reach the whole GI2, that is when
+``p0 - 64 < m_c``, checked as ``(p0 - n_d) mod 2^16 < 132``. Then the packet is a false alarm
+at sample ``n_x + 7``. Otherwise ``o_info.p0`` takes ``p0`` and ``o_tim_valid`` pulses. When no
+sample of the window has a hit, or the window never opens, the packet is a false alarm at
+sample ``n_d + 384``.
+
+Fine CFO
+--------
+
+The derotated samples are written into a 128-entry RAM through ``oui_ram_1r1w`` at address
+``n mod 128``, one 96-bit word per sample, and the word of sample ``n - 128`` is read before it
+is overwritten. For the 128 samples ``n = p0 + 128`` to ``p0 + 255``,
+
+.. code-block:: text
+
+   f.re[n] = sat_17(rnd(sum_a (y_a[n].re y_a[n-128].re + y_a[n].im y_a[n-128].im), 9))
+   f.im[n] = sat_17(rnd(sum_a (y_a[n].im y_a[n-128].re - y_a[n].re y_a[n-128].im), 9))
+   F = sum_n f[n]                                            (24-bit signed)
+
+The shared CORDIC gives the angle ``a_f`` of ``F`` (16 bits), the phase advance over 128
+samples left after the coarse CFO. Then:
+
+- ``o_fine_angle = a_f``. The second long symbol, as it leaves ``oui_cfo``, is the first one
+  rotated by ``+a_f``, in units of 2^-16 turns, so ``oui_chest`` multiplies the second by
+  ``exp(-j 2 pi a_f / 2^16)`` to align it with the first.
+- ``o_info.fine_freq = a_f * 2``, sign-extended to 24 bits, is the change of the increment.
+- ``o_fine_valid`` pulses 41 cycles after the strobe of sample ``p0 + 255``.
+- From sample ``p0 + 264`` on, the increment is ``coarse_freq + fine_freq`` (a load).
+
+The range of the fine estimate is plus or minus 156 kHz of residual CFO.
+
+Re-arm and false alarm
+----------------------
+
+``i_arm`` from ``oui_ctl`` ends the packet at the end of the data or at an abort. In the cycle
+after ``i_arm`` ``o_gain_lock`` falls, any acquisition in progress is dropped (no further
+load, event or ``o_info`` update for it), and the receiver is in the search state. The first
+sample whose ``o_in_valid`` comes after the cycle of ``i_arm`` is searching, starts the
+plateau count afresh and carries the NCO clear. ``i_arm`` while searching does nothing but
+clear the NCO again, and the plateau count runs on.
+
+A false alarm found at sample ``n_f`` pulses ``o_fail_valid``, drops ``o_gain_lock`` in the
+same cycle, and re-arms the search from sample ``n_f + 4``, which is the first searching
+sample and carries the NCO clear. ``oui_ctl`` does not need to arm after a false alarm.
+
+Events and o_info
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``o_info`` field
+     - Width
+     - Value
+     - Updated
+   * - ``p0``
+     - 16
+     - Index of packet sample ``p = 0``
+     - With ``o_tim_valid``
+   * - ``power``
+     - 32
+     - ``P[n_d]``, zero-extended
+     - With ``o_det_valid``
+   * - ``coarse_freq``
+     - 24
+     - ``a_c * 8``
+     - With the coarse load, before ``o_tim_valid``
+   * - ``fine_freq``
+     - 24
+     - ``a_f * 2``
+     - With ``o_fine_valid``
+
+Each field holds its value until it is next updated, and all are zero after reset. In every
+packet the events come in the order ``o_det_valid``, ``o_tim_valid``, ``o_fine_valid``, or
+``o_det_valid`` then ``o_fail_valid``. The event pulses are one cycle wide, and the fine
+event comes at least 49 cycles before the strobe of sample ``p0 + 264``.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - Accepted strobe
+     - ``o_in_valid``
+     - 1
+   * - ``o_in_valid`` of ``n_d``
+     - ``o_det_valid``, ``o_gain_lock``
+     - 20
+   * - ``o_in_valid`` of the decision sample ``n_x + 7`` or ``n_d + 384``
+     - ``o_tim_valid`` or ``o_fail_valid``
+     - 30
+   * - Strobe of ``p0 + 255``
+     - ``o_fine_valid``
+     - 41

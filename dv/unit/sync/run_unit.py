@@ -1,0 +1,574 @@
+#!/usr/bin/env python3
+"""Run the synchronizer unit tests and check them against the generator's truth.
+
+Usage: run_unit.py BUILD_DIR
+
+BUILD_DIR holds the two Verilator binaries, tb_lib and tb_sync. Every scenario
+writes its stimulus and log there. Expected values come from the preamble
+generator (packet start, CFO, clipped and dropped samples) or from models of
+doc/sync.rst and doc/cfo.rst written here (this file and sync_model.py), never
+from the RTL.
+"""
+
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import preamble  # noqa: E402
+
+FS = 40e6
+NCO_TURN = 1 << 24
+TONE_HZ = 312.5e3
+DET_LATENCY = 20
+FINE_LATENCY = 41
+DECIDE_LATENCY = 30
+COARSE_LOAD = 68
+FINE_LAND = 264
+
+failures = []
+
+
+def check(ok, what):
+    print(("PASS " if ok else "FAIL ") + what, flush=True)
+    if not ok:
+        failures.append(what)
+
+
+def sext(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# ---------------------------------------------------------------- models of the shared arithmetic
+
+def cordic_model(re, im, in_w=24, angle_w=16, iters=14):
+    z_w = angle_w + 2
+    table = [int(math.floor(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** z_w + 0.5)) for i in range(iters)]
+    if re < 0:
+        x, y, z = -re * 4, -im * 4, -(1 << (z_w - 1))
+    else:
+        x, y, z = re * 4, im * 4, 0
+    for i in range(iters):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + table[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - table[i]
+    return sext((z + 2) >> 2, angle_w), x >> 2
+
+
+SINE = [int(math.floor(32767 * math.sin(math.pi * k / 2048) + 0.5)) for k in range(1025)]
+
+
+def sincos_model(phase, phase_w):
+    drop = phase_w - 12
+    u = ((phase + (1 << (drop - 1))) >> drop) & 0xFFF if drop > 0 else phase & 0xFFF
+    q, k = u >> 10, u & 1023
+    table = {0: (SINE[1024 - k], SINE[k]), 1: (-SINE[k], SINE[1024 - k]),
+             2: (-SINE[1024 - k], -SINE[k]), 3: (SINE[k], -SINE[1024 - k])}
+    return table[q]
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+# ---------------------------------------------------------------- library test
+
+def test_lib(build):
+    print("== library: oui_cordic and oui_sincos", flush=True)
+    rng = np.random.default_rng(11)
+    rows = []
+    for n in range(3000):
+        shift = int(rng.integers(0, 24))
+        re = int(rng.integers(-(1 << 23), 1 << 23)) >> shift
+        im = int(rng.integers(-(1 << 23), 1 << 23)) >> shift
+        rows.append((re, im, int(rng.integers(0, 1 << 16))))
+    rows += [(-(1 << 23), -(1 << 23), 0), ((1 << 23) - 1, -(1 << 23), 0xFFFF), (0, 0, 0x8000),
+             (-1, 0, 0x4000), (0, -(1 << 23), 0x3FF8), (-(1 << 23), 0, 0xC008)]
+    stim = os.path.join(build, "lib_stim.txt")
+    log = os.path.join(build, "lib_log.txt")
+    with open(stim, "w") as f:
+        for r in rows:
+            f.write("%d %d %d\n" % r)
+    run([os.path.join(build, "tb_lib"), stim, log])
+    in_cycles, angles, trig = [], [], []
+    for line in open(log):
+        t = line.split()
+        if t[0] == "IN":
+            in_cycles.append(int(t[1]))
+        elif t[0] == "C":
+            angles.append((int(t[1]), int(t[2]), int(t[3])))
+        elif t[0] == "S":
+            trig.append((int(t[1]), int(t[2]), int(t[3])))
+    check(len(angles) == len(rows) and len(trig) == len(rows), "library: one output per input")
+    bad_c = sum(1 for r, a in zip(rows, angles) if (a[1], a[2]) != cordic_model(r[0], r[1]))
+    bad_s = sum(1 for r, s in zip(rows, trig) if (s[1], s[2]) != sincos_model(r[2], 16))
+    check(bad_c == 0, "cordic: %d inputs bit-exact against the documented algorithm (%d wrong)" % (len(rows), bad_c))
+    check(bad_s == 0, "sincos: %d phases bit-exact against the documented table (%d wrong)" % (len(rows), bad_s))
+    lat_c = {a[0] - c for a, c in zip(angles, in_cycles)}
+    lat_s = {s[0] - c for s, c in zip(trig, in_cycles)}
+    check(lat_c == {16}, "cordic: latency 16 cycles (%s)" % sorted(lat_c))
+    check(lat_s == {4}, "sincos: latency 4 cycles (%s)" % sorted(lat_s))
+    worst = 0.0
+    for r, a in zip(rows, angles):
+        if math.hypot(r[0], r[1]) >= 2 ** 13:
+            exact = math.atan2(r[1], r[0]) / (2 * math.pi) * 65536
+            worst = max(worst, abs((a[1] - exact + 32768) % 65536 - 32768))
+    check(worst <= 2.5, "cordic: angle within 2.5 LSB of atan2 for magnitudes of 2^13 or more (worst %.2f)" % worst)
+
+
+# ---------------------------------------------------------------- stimulus
+
+class Stream:
+    """Builds one stimulus script and remembers what the receiver should see."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.samples = []
+        self.dropped = 0
+        self.cfg(1, 1, 0x1800, 32)
+
+    def cfg(self, enable, bw40, thr, plateau):
+        self.lines.append("C %d %d %d %d" % (enable, bw40, thr, plateau))
+
+    def push(self, i_part, q_part, gap_max=10, long_gap=0.0, junk=0.0):
+        for n in range(len(i_part)):
+            if junk and self.rng.random() < junk:
+                self.lines.append("S 5 " + " ".join(["1234"] * 8))
+                self.dropped += 1
+                gap = 10 - 5 + int(self.rng.integers(0, 3))
+            elif long_gap and self.rng.random() < long_gap:
+                gap = int(self.rng.integers(11, 60))
+            else:
+                gap = int(self.rng.integers(10, gap_max + 1))
+            vals = []
+            for a in range(4):
+                vals += [int(i_part[n, a]), int(q_part[n, a])]
+            self.lines.append("S %d " % gap + " ".join(str(v) for v in vals))
+            self.samples.append(vals)
+
+    def arm(self):
+        self.lines.append("A")
+
+    def trim(self, idx, freq):
+        self.lines.append("T %d %d" % (idx, freq))
+
+    def index(self):
+        return len(self.samples)
+
+
+def noise(rng, n, rms):
+    i_part = np.clip(np.round(rng.normal(size=(n, 4)) * rms), -2048, 2047).astype(int)
+    q_part = np.clip(np.round(rng.normal(size=(n, 4)) * rms), -2048, 2047).astype(int)
+    return i_part, q_part
+
+
+def run(cmd):
+    result = subprocess.run(cmd, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-2000:], result.stderr[-2000:])
+        check(False, "simulation of %s exited with %d" % (os.path.basename(cmd[1]), result.returncode))
+        return False
+    return True
+
+
+# ---------------------------------------------------------------- log parsing and the derotator model
+
+def parse(log):
+    ins, outs, events, trims = [], {}, [], []
+    end = None
+    for line in open(log):
+        t = line.split()
+        if t[0] == "I":
+            ins.append({"cycle": int(t[1]), "idx": int(t[2]), "clip": int(t[3]), "clear": int(t[4]),
+                        "load": int(t[5]), "freq": int(t[6]), "data": [int(v) for v in t[7:15]]})
+        elif t[0] == "O":
+            outs.setdefault(int(t[2]), []).append((int(t[1]), [int(v) for v in t[3:11]]))
+        elif t[0] == "TRIM":
+            trims.append((int(t[1]), int(t[2]), int(t[3])))
+        elif t[0] == "END":
+            end = int(t[1])
+        elif t[0] in ("RST", "RUN"):
+            events.append((t[0], int(t[1]), []))
+        else:
+            events.append((t[0], int(t[1]), [int(v) for v in t[2:]]))
+    return ins, outs, events, trims, end
+
+
+def cfo_model(ins, trims):
+    """Derotate the accepted samples as doc/cfo.rst states."""
+    theta, freq = 0, 0
+    pending = None
+    trim_list = list(trims)
+    expect = []
+    for s in ins:
+        while trim_list and trim_list[0][0] < s["cycle"]:
+            pending = trim_list.pop(0)
+        if s["clear"]:
+            freq, theta, pending = 0, 0, None
+        else:
+            if s["load"]:
+                freq = s["freq"]
+            if pending is not None and ((s["idx"] - pending[1]) & 0xFFFF) < 0x8000:
+                freq = sext(freq + pending[2], 24)
+                pending = None
+            theta = (theta + freq) & 0xFFFFFF
+        cs, sn = sincos_model(theta, 24)
+        out = []
+        for a in range(4):
+            xr, xi = s["data"][2 * a], s["data"][2 * a + 1]
+            out += [sat(rnd(xr * cs + xi * sn, 15), 12), sat(rnd(xi * cs - xr * sn, 15), 12)]
+        expect.append(out)
+    return expect
+
+
+def check_stream(name, stream, ins, outs, trims):
+    """Check the input stage and the derotator on every sample of a run."""
+    check(len(ins) == len(stream.samples), "%s: %d of %d sets accepted" % (name, len(ins), len(stream.samples)))
+    idx_ok = all(s["idx"] == (k & 0xFFFF) for k, s in enumerate(ins))
+    data_ok = all(s["data"] == stream.samples[k] for k, s in enumerate(ins))
+    check(idx_ok and data_ok, "%s: indices count accepted sets and data passes unchanged" % name)
+    clip_expect = [int(any(v in (-2048, 2047) for v in vals)) for vals in stream.samples]
+    check([s["clip"] for s in ins] == clip_expect,
+          "%s: clip flag on %d clipped sets" % (name, sum(clip_expect)))
+    expect = cfo_model(ins, trims)
+    wrong = 0
+    late = 0
+    for k, s in enumerate(ins):
+        got = outs.get(s["idx"], [])
+        match = [g for g in got if g[0] - s["cycle"] == 12]
+        if not match:
+            late += 1
+        elif match[0][1] != expect[k]:
+            wrong += 1
+    check(late == 0 and wrong == 0,
+          "%s: %d derotated sets bit-exact against the NCO model, 12 cycles after the input (%d wrong, %d missing)"
+          % (name, len(ins), wrong, late))
+
+
+# ---------------------------------------------------------------- packet scenarios
+
+def simulate(build, name, stream):
+    stim = os.path.join(build, name + "_stim.txt")
+    log = os.path.join(build, name + "_log.txt")
+    with open(stim, "w") as f:
+        f.write("\n".join(stream.lines) + "\n")
+    if not run([os.path.join(build, "tb_sync"), stim, log]):
+        return None
+    return parse(log)
+
+
+def packet_checks(name, ins, events, truth, tol_p0, tol_coarse, tol_fine):
+    cycle_of = {}
+    for s in ins:
+        cycle_of.setdefault(s["idx"], s["cycle"])
+    idx_at = {s["cycle"]: s["idx"] for s in ins}
+    dets = [e for e in events if e[0] == "DET"]
+    tims = [e for e in events if e[0] == "TIM"]
+    fines = [e for e in events if e[0] == "FINE"]
+    fails = [e for e in events if e[0] == "FAIL"]
+    check(len(dets) == 1 and not fails, "%s: one detection and no false alarm (%d, %d)" % (name, len(dets), len(fails)))
+    if not dets or not tims or not fines:
+        check(False, "%s: detection, timing and fine CFO events all present" % name)
+        return
+    n_d = idx_at.get(dets[0][1] - DET_LATENCY)
+    check(n_d is not None and n_d < truth["p0"] - 132,
+          "%s: detection at sample %s, %d cycles after its o_in_valid, ahead of the LTF" % (name, n_d, DET_LATENCY))
+    p0 = tims[0][2][0]
+    check(abs(p0 - truth["p0"]) <= tol_p0, "%s: p0 %d against true %d (tolerance %d)" % (name, p0, truth["p0"], tol_p0))
+    coarse = tims[0][2][1]
+    coarse_hz = coarse * FS / NCO_TURN
+    check(abs(coarse_hz - truth["cfo"]) <= tol_coarse,
+          "%s: coarse CFO %.0f Hz against true %.0f Hz (tolerance %.0f Hz)" % (name, coarse_hz, truth["cfo"], tol_coarse))
+    fine_freq, fine_angle = fines[0][2]
+    total_hz = (coarse + fine_freq) * FS / NCO_TURN
+    check(abs(total_hz - truth["cfo"]) <= tol_fine,
+          "%s: fine CFO %.0f Hz against true %.0f Hz, residual %.0f Hz (tolerance %.0f Hz)"
+          % (name, total_hz, truth["cfo"], total_hz - truth["cfo"], tol_fine))
+    check(fine_freq == 2 * fine_angle, "%s: fine increment is twice the fine angle" % name)
+    loads = [s for s in ins if s["load"]]
+    expect_loads = [(n_d + COARSE_LOAD, coarse), (p0 + FINE_LAND, sext(coarse + fine_freq, 24))]
+    check([(s["idx"], s["freq"]) for s in loads[:2]] == expect_loads,
+          "%s: coarse load at n_d + 68 and fine load at p0 + 264 (%s)"
+          % (name, [(s["idx"], s["freq"]) for s in loads[:2]]))
+    strobe = cycle_of.get(p0 + 255, 0) - 1
+    check(fines[0][1] - strobe == FINE_LATENCY,
+          "%s: fine CFO %d cycles after the strobe of p0 + 255 (stated %d)" % (name, fines[0][1] - strobe, FINE_LATENCY))
+    locks = [e for e in events if e[0] == "LOCK"]
+    check(locks and locks[0][2][0] == 1 and locks[0][1] == dets[0][1], "%s: gain lock rises with the detection" % name)
+
+
+def model_check(name, stream, bw40, ins, events):
+    """Compare detection, loads and estimates with the document model, bit for bit."""
+    import sync_model
+    expect = sync_model.run(stream.samples, bw40)
+    idx_at = {s["cycle"]: s["idx"] for s in ins}
+    got = []
+    for kind, cycle, values in events:
+        if kind == "DET":
+            got.append(("DET", idx_at.get(cycle - DET_LATENCY), values[0]))
+        elif kind == "TIM":
+            got.append(("TIM", idx_at.get(cycle - DECIDE_LATENCY), values[0]))
+        elif kind == "FINE":
+            got.append(("FINE", None, tuple(values)))
+        elif kind == "FAIL":
+            got.append(("FAIL", idx_at.get(cycle - DECIDE_LATENCY), 0))
+    loads = [s for s in ins if s["load"]]
+    coarse = [("COARSE", s["idx"], s["freq"]) for s in loads[:1]]
+    want = [e if e[0] != "FINE" else ("FINE", None, e[2]) for e in expect]
+    got_all = sorted(got + coarse, key=lambda e: (e[1] if e[1] is not None else 1 << 20, e[0]))
+    want_all = sorted(want, key=lambda e: (e[1] if e[1] is not None else 1 << 20, e[0]))
+    if got_all != want_all:
+        print("  model %s\n  rtl   %s" % (want_all, got_all))
+    check(got_all == want_all, "%s: %d events bit-exact against the model of doc/sync.rst (sample and value)"
+          % (name, len(want_all)))
+
+
+def scenario_packet(build, name, seed, bw40, snr, cfo, taps, tol_p0, tol_coarse, tol_fine,
+                    gap_max=10, long_gap=0.0, junk=0.0, rms=400.0, trim=False, late_trim=False):
+    print("== %s: %s MHz, %d dB, %+.0f Hz, %d taps" % (name, "40" if bw40 else "20", snr, cfo, taps), flush=True)
+    rng = np.random.default_rng(seed)
+    stream = Stream(rng)
+    stream.cfg(1, bw40, 0x1800, 32)
+    lead = int(rng.integers(150, 600))
+    i_part, q_part, p0 = preamble.receive(bw40, snr, cfo, lead, 400, rng, rms=rms, taps=taps)
+    stream.push(i_part[:p0 + 300], q_part[:p0 + 300], gap_max, long_gap, junk)
+    if trim:
+        stream.trim(p0 + 320, int(rng.integers(-5000, 5000)))
+    if late_trim:
+        stream.trim(p0 + 290, int(rng.integers(-5000, 5000)))
+    stream.push(i_part[p0 + 300:], q_part[p0 + 300:], gap_max, long_gap, junk)
+    stream.arm()
+    arm_at = stream.index()
+    tail_i, tail_q = noise(rng, 500, 16.0)
+    stream.push(tail_i, tail_q, gap_max)
+    result = simulate(build, name, stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    check_stream(name, stream, ins, outs, trims)
+    errs = [e for e in events if e[0] == "ERR"]
+    check(len(errs) == stream.dropped, "%s: %d close strobes dropped and flagged" % (name, stream.dropped))
+    packet_checks(name, ins, events, {"p0": p0, "cfo": cfo}, tol_p0, tol_coarse, tol_fine)
+    model_check(name, stream, bw40, ins, events)
+    locks = [e for e in events if e[0] == "LOCK"]
+    check(len(locks) == 2 and locks[1][2][0] == 0, "%s: gain lock released by the arm" % name)
+    arm_cycle = [s["cycle"] for s in ins if s["idx"] == arm_at]
+    late_dets = [e for e in events if e[0] == "DET" and arm_cycle and e[1] > arm_cycle[0]]
+    check(not late_dets, "%s: no detection on the packet's own tail into quiet noise after the arm" % name)
+
+
+def scenario_noise(build):
+    print("== noise only: 30,000 sets at the recommended threshold", flush=True)
+    rng = np.random.default_rng(5)
+    stream = Stream(rng)
+    i_part, q_part = noise(rng, 30000, 150)
+    stream.push(i_part, q_part, 12)
+    result = simulate(build, "noise", stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    check_stream("noise", stream, ins, outs, trims)
+    check(not [e for e in events if e[0] in ("DET", "LOCK")], "noise: no detection and no gain lock")
+
+
+def scenario_disabled(build):
+    print("== search disabled, then enabled between two packets", flush=True)
+    rng = np.random.default_rng(61)
+    stream = Stream(rng)
+    stream.cfg(0, 1, 0x1800, 32)
+    i1, q1, p1 = preamble.receive(1, 30, 50e3, 300, 300, rng)
+    stream.push(i1, q1)
+    stream.cfg(1, 1, 0x1800, 32)
+    base = stream.index()
+    i2, q2, p2 = preamble.receive(1, 30, -50e3, 300, 300, rng)
+    stream.push(i2, q2)
+    result = simulate(build, "disabled", stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    check_stream("disabled", stream, ins, outs, trims)
+    names = [e[0] for e in events if e[0] in ("DET", "TIM", "FINE", "FAIL")]
+    tims = [e for e in events if e[0] == "TIM"]
+    check(names == ["DET", "TIM", "FINE"] and abs(tims[0][2][0] - (base + p2)) <= 1,
+          "disabled: only the packet after the enable is acquired (%s)" % names)
+
+
+def scenario_rearm(build):
+    print("== arm in the LTF, then a second packet", flush=True)
+    rng = np.random.default_rng(21)
+    stream = Stream(rng)
+    i1, q1, p1 = preamble.receive(1, 20, 120e3, 300, 0, rng)
+    stream.push(i1[:p1 + 40], q1[:p1 + 40])
+    stream.arm()
+    arm_idx = stream.index()
+    stream.push(i1[p1 + 40:], q1[p1 + 40:])
+    base = stream.index()
+    i2, q2, p2 = preamble.receive(1, 20, -150e3, 400, 300, rng)
+    stream.push(i2, q2)
+    result = simulate(build, "rearm", stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    check_stream("rearm", stream, ins, outs, trims)
+    names = [e[0] for e in events if e[0] in ("DET", "TIM", "FINE", "FAIL")]
+    check(names == ["DET", "TIM", "DET", "TIM", "FINE"], "rearm: events %s" % names)
+    clears = [s["idx"] for s in ins if s["clear"]]
+    check(clears[:1] == [arm_idx], "rearm: NCO clear on the first set after the arm (%s, expected %d)"
+          % (clears[:1], arm_idx))
+    tims = [e for e in events if e[0] == "TIM"]
+    if len(tims) == 2:
+        check(abs(tims[0][2][0] - p1) <= 2 and abs(tims[1][2][0] - (base + p2)) <= 2,
+              "rearm: p0 of both packets (%d, %d) against (%d, %d)" % (tims[0][2][0], tims[1][2][0], p1, base + p2))
+
+
+def scenario_late(build):
+    print("== late start: only the last 100 STF samples reach the receiver", flush=True)
+    rng = np.random.default_rng(31)
+    stream = Stream(rng)
+    lead_i, lead_q = noise(rng, 300, 0.5)
+    stream.push(lead_i, lead_q)
+    i_part, q_part, p0 = preamble.receive(1, 30, 80e3, 0, 300, rng)
+    cut = p0 - 64 - 100
+    stream.push(i_part[cut:], q_part[cut:])
+    true_p0 = 300 + p0 - cut
+    result = simulate(build, "late", stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    check_stream("late", stream, ins, outs, trims)
+    model_check("late", stream, 1, ins, events)
+    tims = [e for e in events if e[0] == "TIM"]
+    fails = [e for e in events if e[0] == "FAIL"]
+    check(all(abs(t[2][0] - true_p0) <= 2 for t in tims), "late: no wrong p0 reported (%s)" % [t[2][0] for t in tims])
+    dets = [e for e in events if e[0] == "DET"]
+    names = [e[0] for e in events if e[0] in ("DET", "TIM", "FINE", "FAIL")]
+    check(names == ["DET", "FAIL"], "late: detection ends as a false alarm (%s)" % names)
+    if names == ["DET", "FAIL"]:
+        idx_at = {s["cycle"]: s["idx"] for s in ins}
+        n_d = idx_at.get(dets[0][1] - DET_LATENCY)
+        before = [s["idx"] for s in ins if s["cycle"] < fails[0][1]]
+        check(n_d is not None and before[-1] < n_d + 384,
+              "late: false alarm for the late detection at %s, before the window closes" % n_d)
+        locks = [e for e in events if e[0] == "LOCK"]
+        check(locks[-1][2][0] == 0 and locks[-1][1] == fails[0][1], "late: gain lock falls with the false alarm")
+        clears = [s for s in ins if s["clear"] and s["cycle"] > fails[0][1]]
+        cycle_of = {s["idx"]: s["cycle"] for s in ins}
+        decided = clears[0]["idx"] - 4 if clears else None
+        check(decided is not None and fails[0][1] - cycle_of.get(decided, 0) == DECIDE_LATENCY,
+              "late: NCO clear on sample %s, four after the decision sample, which was %d cycles before "
+              "the false alarm" % (clears[0]["idx"] if clears else None, DECIDE_LATENCY))
+
+
+def scenario_sweep(build):
+    print("== CFO sweep: 12 packets, 15 dB, three taps, CFO across +/-50 ppm at 5.9 GHz", flush=True)
+    rng = np.random.default_rng(41)
+    residual = []
+    for k in range(12):
+        bw40 = k % 2
+        cfo = float(rng.uniform(-295e3, 295e3))
+        stream = Stream(rng)
+        stream.cfg(1, bw40, 0x1800, 32)
+        i_part, q_part, p0 = preamble.receive(bw40, 15, cfo, int(rng.integers(100, 500)), 300, rng, taps=3)
+        stream.push(i_part, q_part, 12)
+        result = simulate(build, "sweep%d" % k, stream)
+        if result is None:
+            continue
+        ins, outs, events, trims, _ = result
+        tims = [e for e in events if e[0] == "TIM"]
+        fines = [e for e in events if e[0] == "FINE"]
+        model_check("sweep%d" % k, stream, bw40, ins, events)
+        ok = len(tims) == 1 and len(fines) == 1 and abs(tims[0][2][0] - p0) <= 3
+        check(ok, "sweep%d: %s MHz, %+.0f Hz, timing found within 3 samples" % (k, "40" if bw40 else "20", cfo))
+        if ok:
+            total = (tims[0][2][1] + fines[0][2][0]) * FS / NCO_TURN
+            residual.append(total - cfo)
+    rms = math.sqrt(sum(r * r for r in residual) / max(1, len(residual)))
+    check(len(residual) == 12 and rms <= 0.01 * TONE_HZ,
+          "sweep: residual CFO %.0f Hz rms over %d packets (limit 1%% of the tone spacing, %.0f Hz)"
+          % (rms, len(residual), 0.01 * TONE_HZ))
+
+
+def scenario_reset(build):
+    print("== reset in the LTF of one packet, a strobe in the first cycle after it, then a packet",
+          flush=True)
+    rng = np.random.default_rng(51)
+    stream = Stream(rng)
+    i1, q1, p1 = preamble.receive(1, 25, 90e3, 200, 0, rng)
+    stream.push(i1[:p1 + 60], q1[:p1 + 60])
+    stream.trim(p1 + 400, 777)
+    stream.lines.append("R 3")
+    i2, q2, p2 = preamble.receive(1, 25, -210e3, 300, 300, rng)
+    first = stream.index()
+    vals = []
+    for a in range(4):
+        vals += [int(i2[0, a]), int(q2[0, a])]
+    stream.lines.append("S 1 " + " ".join(str(v) for v in vals))
+    stream.samples.append(vals)
+    stream.push(i2[1:], q2[1:])
+    result = simulate(build, "reset", stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    rst = [e[1] for e in events if e[0] == "RST"][0]
+    run_at = [e[1] for e in events if e[0] == "RUN"][0]
+    before = [s for s in ins if s["cycle"] < rst]
+    after = [s for s in ins if s["cycle"] > run_at]
+    check(len(before) == first and len(after) == len(stream.samples) - first,
+          "reset: %d sets before the reset and %d after it accepted" % (len(before), len(after)))
+    check(bool(after) and after[0]["idx"] == 0 and after[0]["cycle"] == run_at + 1,
+          "reset: strobe in the first cycle after reset accepted as set 0")
+    check(all(s["idx"] == k for k, s in enumerate(after)) and
+          all(s["data"] == stream.samples[first + k] for k, s in enumerate(after)),
+          "reset: indices restart at 0 and data passes unchanged")
+    expect = cfo_model(after, [])
+    wrong = sum(1 for k, s in enumerate(after)
+                if not [o for o in outs.get(s["idx"], []) if o[0] - s["cycle"] == 12 and o[1] == expect[k]])
+    check(wrong == 0, "reset: derotator restarts from phase 0 and drops the pending trim (%d wrong)" % wrong)
+    locks = [e for e in events if e[0] == "LOCK"]
+    check(len(locks) >= 2 and locks[0][2][0] == 1 and locks[1][2][0] == 0 and rst <= locks[1][1] <= rst + 1,
+          "reset: gain lock of the first packet falls with the reset")
+    late = [e for e in events if e[1] > run_at]
+    names = [e[0] for e in late if e[0] in ("DET", "TIM", "FINE", "FAIL")]
+    check(names == ["DET", "TIM", "FINE"], "reset: second packet acquired after the reset (%s)" % names)
+    tims = [e for e in late if e[0] == "TIM"]
+    if tims:
+        check(abs(tims[0][2][0] - p2) <= 1, "reset: p0 %d against true %d" % (tims[0][2][0], p2))
+
+
+def main():
+    build = sys.argv[1]
+    test_lib(build)
+    scenario_packet(build, "clean40", 1, 1, 30, 200e3, 1, 1, 10e3, 1.0e3)
+    scenario_packet(build, "multipath40", 2, 1, 15, -290e3, 3, 3, 20e3, 3.125e3,
+                    gap_max=13, long_gap=0.05, junk=0.01, trim=True)
+    scenario_packet(build, "clean20", 3, 0, 20, 100e3, 1, 1, 15e3, 3.125e3, long_gap=0.02, late_trim=True)
+    scenario_packet(build, "low_snr40", 4, 1, 6, -60e3, 1, 2, 40e3, 10e3)
+    scenario_packet(build, "clipped40", 5, 1, 25, 30e3, 1, 1, 15e3, 3.125e3, rms=2600.0)
+    scenario_packet(build, "negcfo20", 6, 0, 40, -290e3, 1, 1, 10e3, 1.0e3)
+    scenario_packet(build, "multipath20", 7, 0, 30, -150e3, 3, 3, 15e3, 3.125e3)
+    scenario_packet(build, "snr3_40", 8, 1, 3, 150e3, 1, 3, 60e3, 15e3)
+    scenario_noise(build)
+    scenario_disabled(build)
+    scenario_rearm(build)
+    scenario_late(build)
+    scenario_reset(build)
+    scenario_sweep(build)
+    print("== %d failure(s)" % len(failures))
+    for f in failures:
+        print("FAILED: " + f)
+    print("RESULT " + ("FAIL" if failures else "PASS"))
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,171 @@
+"""Sample-domain model of doc/sync.rst and doc/cfo.rst for the unit test.
+
+It is written from the two documents and runs on the accepted sample stream of
+one run that starts at reset. It has no arm, reset or trim, so a run may only
+have those after its last sync event. It returns the events with their sample
+indices and values, for a bit-exact comparison with the RTL.
+"""
+
+import math
+
+import numpy as np
+
+import run_unit as ru
+
+LTF_TAPS = 64
+
+
+def sign_tables():
+    """Return {bw40: (g_re, g_im)} from the long symbol of doc/interface.rst."""
+    import preamble
+    tables = {}
+    for bw40 in (0, 1):
+        tail = preamble.long_symbol(bw40)[128 - LTF_TAPS:]
+        g_re = np.where(tail.real < -1e-9, -1, 1)
+        g_im = np.where(tail.imag < -1e-9, -1, 1)
+        tables[bw40] = (g_re, g_im)
+    return tables
+
+
+def clamp(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def shift(value, s):
+    return value >> s if s >= 0 else value << -s
+
+
+def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1):
+    """samples: list of 8 ints per set (I, Q of antennas 0 to 3)."""
+    tables = sign_tables()
+    x = np.array(samples, dtype=np.int64)
+    xr, xi = x[:, 0::2], x[:, 1::2]
+    n_total = len(samples)
+    events = []
+
+    # detector terms for every sample
+    c_hist, p_hist = [], []
+    big_c_re = big_c_im = big_p = 0
+    ok = []
+    sums = []
+    for n in range(n_total):
+        if n >= 32:
+            dr, di = xr[n - 32], xi[n - 32]
+        else:
+            dr = di = np.zeros(4, dtype=np.int64)
+        c_re = clamp(ru.rnd(int(np.sum(xr[n] * dr + xi[n] * di)), 10), 16)
+        c_im = clamp(ru.rnd(int(np.sum(xi[n] * dr - xr[n] * di)), 10), 16)
+        p = ru.rnd(int(np.sum(xr[n] ** 2 + xi[n] ** 2)), 10)
+        old = (c_hist[n - 64] if n >= 64 else (0, 0, 0))
+        big_c_re += c_re - old[0]
+        big_c_im += c_im - old[1]
+        big_p += p - old[2]
+        c_hist.append((c_re, c_im, p))
+        sums.append((big_c_re, big_c_im, big_p))
+        big_pd = sums[n - 32][2] if n >= 32 else 0
+        s = max(big_p, big_pd).bit_length() - 15
+        pn = shift(big_p, s)
+        pdn = shift(big_pd, s)
+        cr = clamp(shift(big_c_re, s), 16)
+        ci = clamp(shift(big_c_im, s), 16)
+        ok.append((cr * cr + ci * ci > det_thr * ((pn * pdn) >> 16)) and big_p >= 64 and big_pd >= 64)
+
+    # closed loop over the sample stream
+    theta = freq = 0
+    reduced = np.zeros((n_total, 4, 2), dtype=np.int64)
+    rot = np.zeros((n_total, 4, 2), dtype=np.int64)
+    state = "search"
+    run_count = 0
+    rearm_at = None
+    n_d = n_o = p0 = None
+    coarse = fine_total = None
+    peak = None
+    f_sum = [0, 0]
+    clear_next = False
+    for n in range(n_total):
+        # re-arm after a false alarm, with an NCO clear on this sample
+        if state == "rearm" and n == rearm_at:
+            state = "search"
+            clear_next = True
+
+        # NCO for this sample
+        if clear_next:
+            theta, freq, clear_next = 0, 0, False
+        else:
+            if state == "packet" and n_d is not None and n == n_d + 68:
+                freq = coarse
+            if state == "packet" and p0 is not None and n == p0 + 264:
+                freq = fine_total
+            theta = (theta + freq) & 0xFFFFFF
+        cs, sn = ru.sincos_model(theta, 24)
+        for a in range(4):
+            yr = ru.sat(ru.rnd(int(xr[n, a]) * cs + int(xi[n, a]) * sn, 15), 12)
+            yi = ru.sat(ru.rnd(int(xi[n, a]) * cs - int(xr[n, a]) * sn, 15), 12)
+            rot[n, a] = (yr, yi)
+            reduced[n, a] = (clamp(ru.rnd(yr, 5), 7), clamp(ru.rnd(yi, 5), 7))
+
+        # plateau and detection
+        searching = state == "search" and enable
+        run_count = min(run_count + 1, 255) if (searching and ok[n]) else 0
+        if searching and ok[n] and run_count >= max(plateau, 1):
+            state, n_d, n_o, p0, peak = "packet", n, None, None, None
+            f_sum = [0, 0]
+            events.append(("DET", n, sums[n][2]))
+            continue
+
+        if state != "packet":
+            continue
+
+        # coarse CFO
+        if n == n_d + 64:
+            angle, _ = ru.cordic_model(sums[n][0], sums[n][1])
+            coarse = ru.sext(angle * 8, 24)
+        if n == n_d + 68:
+            events.append(("COARSE", n, coarse))
+
+        # fine timing
+        if n_o is None and n > n_d and not ok[n]:
+            n_o = n
+        if p0 is None:
+            window = reduced[max(0, n - 63): n + 1]
+            if len(window) < 64:
+                window = np.concatenate([np.zeros((64 - len(window), 4, 2), dtype=np.int64), window])
+            g_re, g_im = tables[bw40]
+            rr, ri = window[:, :, 0], window[:, :, 1]
+            x_re = np.sum(rr * g_re[:, None] + ri * g_im[:, None], axis=0)
+            x_im = np.sum(ri * g_re[:, None] - rr * g_im[:, None], axis=0)
+            metric = int(np.sum(x_re ** 2 + x_im ** 2))
+            energy = int(np.sum(rr ** 2 + ri ** 2))
+            hit = metric > 12 * energy
+            in_window = n_o is not None and n >= n_o and 1 <= n - n_d <= 384
+            if peak is None:
+                if in_window and hit:
+                    peak = [n, metric, n]
+                elif n - n_d == 384:
+                    events.append(("FAIL", n, 0))
+                    state, rearm_at = "rearm", n + 4
+                    continue
+            else:
+                if metric > peak[1]:
+                    peak[1], peak[2] = metric, n
+                if n == peak[0] + 7:
+                    est = peak[2] + 1
+                    if est - n_d < 132:
+                        events.append(("FAIL", n, 0))
+                        state, rearm_at = "rearm", n + 4
+                        continue
+                    p0 = est
+                    events.append(("TIM", n, p0))
+
+        # fine CFO
+        if p0 is not None and 128 <= n - p0 <= 255:
+            prev = rot[n - 128]
+            acc_re = int(np.sum(rot[n, :, 0] * prev[:, 0] + rot[n, :, 1] * prev[:, 1]))
+            acc_im = int(np.sum(rot[n, :, 1] * prev[:, 0] - rot[n, :, 0] * prev[:, 1]))
+            term = (clamp(ru.rnd(acc_re, 9), 17), clamp(ru.rnd(acc_im, 9), 17))
+            f_sum = [f_sum[0] + term[0], f_sum[1] + term[1]]
+            if n - p0 == 255:
+                angle, _ = ru.cordic_model(f_sum[0], f_sum[1])
+                fine_total = ru.sext(coarse + angle * 2, 24)
+                events.append(("FINE", n, (angle * 2, angle)))
+    return events

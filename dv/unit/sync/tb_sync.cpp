@@ -1,0 +1,150 @@
+// Synchronizer unit testbench driver
+
+#include <cstdio>
+
+#include "Vtb_sync_top.h"
+#include "verilated.h"
+
+static Vtb_sync_top* dut;
+static FILE* out;
+static unsigned long cycle = 0;
+static int last_lock = 0;
+
+static int sext(unsigned v, int w) { return (int)(v << (32 - w)) >> (32 - w); }
+
+// sample the outputs of the cycle, then step the clock
+static void tick() {
+  dut->i_clk = 0;
+  dut->eval();
+  if (dut->o_in_valid) {
+    fprintf(out, "I %lu %u %d %d %d", cycle, dut->o_in_idx, dut->o_smp_clip, dut->o_nco_clear,
+            dut->o_nco_load);
+    fprintf(out, " %d", sext(dut->o_nco_freq, 24));
+    for (int a = 0; a < 4; a++) {
+      unsigned long long bits = 0;
+      for (int b = 0; b < 24; b++) {
+        int pos = 24 * a + b;
+        if ((dut->o_in_data[pos / 32] >> (pos % 32)) & 1) bits |= 1ull << b;
+      }
+      fprintf(out, " %d %d", sext((bits >> 12) & 0xfff, 12), sext(bits & 0xfff, 12));
+    }
+    fprintf(out, "\n");
+  }
+  if (dut->o_rot_valid) {
+    fprintf(out, "O %lu %u", cycle, dut->o_rot_idx);
+    for (int a = 0; a < 4; a++) {
+      unsigned long long bits = 0;
+      for (int b = 0; b < 24; b++) {
+        int pos = 24 * a + b;
+        if ((dut->o_rot_data[pos / 32] >> (pos % 32)) & 1) bits |= 1ull << b;
+      }
+      fprintf(out, " %d %d", sext((bits >> 12) & 0xfff, 12), sext(bits & 0xfff, 12));
+    }
+    fprintf(out, "\n");
+  }
+  if (dut->o_smp_err) fprintf(out, "ERR %lu\n", cycle);
+  if (dut->o_det_valid) fprintf(out, "DET %lu %u\n", cycle, dut->o_info_power);
+  if (dut->o_tim_valid)
+    fprintf(out, "TIM %lu %u %d\n", cycle, dut->o_info_p0, sext(dut->o_info_coarse, 24));
+  if (dut->o_fine_valid)
+    fprintf(out, "FINE %lu %d %d\n", cycle, sext(dut->o_info_fine, 24),
+            sext(dut->o_fine_angle, 16));
+  if (dut->o_fail_valid) fprintf(out, "FAIL %lu\n", cycle);
+  if (dut->o_gain_lock != last_lock) {
+    fprintf(out, "LOCK %lu %d\n", cycle, dut->o_gain_lock);
+    last_lock = dut->o_gain_lock;
+  }
+  dut->i_clk = 1;
+  dut->eval();
+  cycle++;
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  if (argc < 3) {
+    fprintf(stderr, "usage: %s stimulus log\n", argv[0]);
+    return 2;
+  }
+  FILE* in = fopen(argv[1], "r");
+  out = fopen(argv[2], "w");
+  if (!in || !out) {
+    fprintf(stderr, "cannot open files\n");
+    return 2;
+  }
+  dut = new Vtb_sync_top;
+  dut->i_rst_n = 0;
+  dut->i_smp_valid = 0;
+  dut->i_arm = 0;
+  dut->i_trim_valid = 0;
+  dut->i_enable = 1;
+  dut->i_bw40 = 1;
+  dut->i_det_thr = 0x1800;
+  dut->i_plateau_len = 32;
+  for (int k = 0; k < 5; k++) tick();
+  dut->i_rst_n = 1;
+
+  char line[512];
+  while (fgets(line, sizeof line, in)) {
+    char kind = line[0];
+    if (kind == 'S') {
+      // strobe after gap-1 idle cycles
+      int gap, v[8];
+      if (sscanf(line + 1, "%d %d %d %d %d %d %d %d %d", &gap, &v[0], &v[1], &v[2], &v[3], &v[4],
+                 &v[5], &v[6], &v[7]) != 9) {
+        fprintf(stderr, "bad line: %s", line);
+        return 2;
+      }
+      for (int k = 1; k < gap; k++) tick();
+      for (int w = 0; w < 3; w++) dut->i_smp_data[w] = 0;
+      for (int a = 0; a < 4; a++) {
+        unsigned bits = ((unsigned)(v[2 * a] & 0xfff) << 12) | (unsigned)(v[2 * a + 1] & 0xfff);
+        for (int b = 0; b < 24; b++) {
+          int pos = 24 * a + b;
+          if ((bits >> b) & 1) dut->i_smp_data[pos / 32] |= 1u << (pos % 32);
+        }
+      }
+      dut->i_smp_valid = 1;
+      tick();
+      dut->i_smp_valid = 0;
+    } else if (kind == 'C') {
+      int enable, bw40, thr, plateau;
+      sscanf(line + 1, "%d %d %d %d", &enable, &bw40, &thr, &plateau);
+      dut->i_enable = enable;
+      dut->i_bw40 = bw40;
+      dut->i_det_thr = thr;
+      dut->i_plateau_len = plateau;
+    } else if (kind == 'A') {
+      dut->i_arm = 1;
+      tick();
+      dut->i_arm = 0;
+    } else if (kind == 'T') {
+      int idx, freq;
+      sscanf(line + 1, "%d %d", &idx, &freq);
+      dut->i_trim_valid = 1;
+      dut->i_trim_idx = idx;
+      dut->i_trim_freq = freq & 0xffffff;
+      fprintf(out, "TRIM %lu %d %d\n", cycle, idx, freq);
+      tick();
+      dut->i_trim_valid = 0;
+    } else if (kind == 'R') {
+      // hold reset for n cycles, the next line starts in the first cycle after it
+      int n;
+      sscanf(line + 1, "%d", &n);
+      dut->i_rst_n = 0;
+      fprintf(out, "RST %lu\n", cycle);
+      for (int k = 0; k < n; k++) tick();
+      dut->i_rst_n = 1;
+      fprintf(out, "RUN %lu\n", cycle);
+    } else if (kind == 'W') {
+      int n;
+      sscanf(line + 1, "%d", &n);
+      for (int k = 0; k < n; k++) tick();
+    }
+  }
+  for (int k = 0; k < 200; k++) tick();
+  fprintf(out, "END %lu\n", cycle);
+  fclose(out);
+  dut->final();
+  delete dut;
+  return 0;
+}

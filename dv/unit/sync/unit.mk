@@ -1,0 +1,23 @@
+# Synchronizer and derotator unit test
+
+UNIT_SYNC_DIR   := $(BUILD)/unit-sync
+UNIT_SYNC_RTL   := rtl/oui_pkg.sv rtl/lib/oui_ram_1r1w.sv rtl/lib/oui_cmul.sv \
+                   rtl/lib/oui_cordic.sv rtl/lib/oui_sincos.sv \
+                   $(shell cat rtl/sync/sync.f rtl/cfo/cfo.f)
+UNIT_SYNC_VFLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -O2
+
+.PHONY: test-unit-sync
+
+test-unit-sync:
+	@mkdir -p $(UNIT_SYNC_DIR)
+	@echo "== test-unit-sync: building the library harness"
+	$(VERILATOR) $(UNIT_SYNC_VFLAGS) --Mdir $(UNIT_SYNC_DIR)/lib --top-module tb_lib_top \
+	  -o ../tb_lib rtl/lib/oui_cordic.sv rtl/lib/oui_sincos.sv dv/unit/sync/tb_lib_top.sv \
+	  dv/unit/sync/tb_lib.cpp > $(UNIT_SYNC_DIR)/build_lib.log
+	@echo "== test-unit-sync: building the synchronizer harness"
+	$(VERILATOR) $(UNIT_SYNC_VFLAGS) --Mdir $(UNIT_SYNC_DIR)/sync --top-module tb_sync_top \
+	  -o ../tb_sync $(UNIT_SYNC_RTL) dv/unit/sync/tb_sync_top.sv dv/unit/sync/tb_sync.cpp \
+	  > $(UNIT_SYNC_DIR)/build_sync.log
+	python3 dv/unit/sync/run_unit.py $(UNIT_SYNC_DIR)
+
+UNIT_TESTS += test-unit-sync

@@ -1,0 +1,219 @@
+// NCO and derotator
+
+module oui_cfo
+  import oui_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_in_valid,
+    input  smp_set_t                    i_in_data,
+    input  logic        [SMP_IDX_W-1:0] i_in_idx,
+    input  logic                        i_nco_clear,
+    input  logic                        i_nco_load,
+    input  logic signed [    NCO_W-1:0] i_nco_freq,
+    input  logic                        i_trim_valid,
+    input  logic signed [    NCO_W-1:0] i_trim_freq,
+    input  logic        [SMP_IDX_W-1:0] i_trim_idx,
+    output logic                        o_rot_valid,
+    output smp_set_t                    o_rot_data,
+    output logic        [SMP_IDX_W-1:0] o_rot_idx
+);
+
+  localparam int TRIG_W = 16;
+  localparam int ANT_W = $clog2(NUM_ANT);
+  localparam int PROD_W = SMP_W + TRIG_W + 1;
+  localparam int ROT_SHIFT = TRIG_W - 1;
+  localparam int ROUND_W = PROD_W - ROT_SHIFT;
+
+  // NCO state
+  logic signed [    NCO_W-1:0] freq_r;
+  logic        [    NCO_W-1:0] phase_r;
+  logic                        step_r;
+  logic                        clear_r;
+  logic                        phase_valid_r;
+  logic                        trim_pend_r;
+  logic signed [    NCO_W-1:0] trim_freq_r;
+  logic        [SMP_IDX_W-1:0] trim_idx_r;
+  logic signed [    NCO_W-1:0] freq_base;
+  logic        [SMP_IDX_W-1:0] trim_rel;
+  logic                        trim_due;
+
+  // sample under work
+  smp_set_t                    data_r;
+  logic        [SMP_IDX_W-1:0] idx_r;
+  logic        [SMP_IDX_W-1:0] idx_hold_r;
+
+  // sine and cosine
+  logic                        trig_valid;
+  logic signed [   TRIG_W-1:0] cos_val;
+  logic signed [   TRIG_W-1:0] sin_val;
+
+  // antenna slots
+  logic        [  NUM_ANT-2:0] slot_r;
+  logic                        mul_valid;
+  logic        [    ANT_W-1:0] mul_ant;
+  logic        [    ANT_W-1:0] ant_d1_r;
+  logic        [    ANT_W-1:0] ant_d2_r;
+  logic                        prod_valid;
+  logic signed [   PROD_W-1:0] prod_re;
+  logic signed [   PROD_W-1:0] prod_im;
+
+  // output
+  smp_set_t                    rot_r;
+  logic                        rot_valid_r;
+  logic        [SMP_IDX_W-1:0] rot_idx_r;
+
+  // round and saturate a rotated component
+  function automatic logic signed [SMP_W-1:0] round_rot(logic signed [PROD_W-1:0] value);
+    logic signed [ROUND_W-1:0] rounded;
+    rounded = ROUND_W'((value + PROD_W'(1 << (ROT_SHIFT - 1))) >>> ROT_SHIFT);
+    if (rounded > ROUND_W'((1 << (SMP_W - 1)) - 1)) return {1'b0, {(SMP_W - 1) {1'b1}}};
+    if (rounded < -ROUND_W'(1 << (SMP_W - 1))) return {1'b1, {(SMP_W - 1) {1'b0}}};
+    return SMP_W'(rounded);
+  endfunction
+
+  // apply a load and a due trim to the increment
+  assign trim_rel  = i_in_idx - trim_idx_r;
+  assign trim_due  = trim_pend_r && !trim_rel[SMP_IDX_W-1];
+  assign freq_base = i_nco_load ? i_nco_freq : freq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freq_r      <= '0;
+      trim_pend_r <= 1'b0;
+    end else begin
+      if (i_in_valid && i_nco_clear) begin
+        freq_r <= '0;
+      end else if (i_in_valid) begin
+        freq_r <= trim_due ? freq_base + trim_freq_r : freq_base;
+      end
+      if (i_trim_valid) begin
+        trim_pend_r <= 1'b1;
+      end else if (i_in_valid && (i_nco_clear || trim_due)) begin
+        trim_pend_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_trim_valid) begin
+      trim_freq_r <= i_trim_freq;
+      trim_idx_r  <= i_trim_idx;
+    end
+  end
+
+  // advance the phase one step per sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r        <= 1'b0;
+      clear_r       <= 1'b0;
+      phase_valid_r <= 1'b0;
+      phase_r       <= '0;
+    end else begin
+      step_r        <= i_in_valid;
+      clear_r       <= i_in_valid && i_nco_clear;
+      phase_valid_r <= step_r;
+      if (step_r) phase_r <= clear_r ? '0 : phase_r + freq_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_in_valid) begin
+      data_r <= i_in_data;
+      idx_r  <= i_in_idx;
+    end
+    if (step_r) idx_hold_r <= idx_r;
+  end
+
+  oui_sincos #(
+      .PHASE_W(NCO_W),
+      .OUT_W  (TRIG_W)
+  ) u_sincos (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(phase_valid_r),
+      .i_phase(phase_r),
+      .o_valid(trig_valid),
+      .o_cos  (cos_val),
+      .o_sin  (sin_val)
+  );
+
+  // derotate the antennas in turn
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slot_r <= '0;
+    else slot_r <= {slot_r[NUM_ANT-3:0], trig_valid};
+  end
+
+  assign mul_valid = trig_valid || (|slot_r);
+
+  always_comb begin
+    mul_ant = '0;
+    for (int a = 1; a < NUM_ANT; a++) begin
+      if (slot_r[a-1]) mul_ant = ANT_W'(a);
+    end
+  end
+
+  oui_cmul #(
+      .A_W(SMP_W),
+      .B_W(TRIG_W)
+  ) u_cmul (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (mul_valid),
+      .i_a_re  (data_r[mul_ant].re),
+      .i_a_im  (data_r[mul_ant].im),
+      .i_b_re  (cos_val),
+      .i_b_im  (sin_val),
+      .i_conj_b(1'b1),
+      .o_valid (prod_valid),
+      .o_p_re  (prod_re),
+      .o_p_im  (prod_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    ant_d1_r <= mul_ant;
+    ant_d2_r <= ant_d1_r;
+  end
+
+  // round into the output set
+  always_ff @(posedge i_clk) begin
+    if (prod_valid) begin
+      rot_r[ant_d2_r].re <= round_rot(prod_re);
+      rot_r[ant_d2_r].im <= round_rot(prod_im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rot_valid_r <= 1'b0;
+    else rot_valid_r <= prod_valid && (ant_d2_r == ANT_W'(NUM_ANT - 1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prod_valid && (ant_d2_r == ANT_W'(NUM_ANT - 1))) rot_idx_r <= idx_hold_r;
+  end
+
+  assign o_rot_valid = rot_valid_r;
+  assign o_rot_data  = rot_r;
+  assign o_rot_idx   = rot_idx_r;
+
+`ifndef SYNTHESIS
+  // samples keep the ten-cycle spacing the slots rely on
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_in_valid |-> ##1 !i_in_valid [* (SMP_PERIOD - 1)]);
+
+  // at most one trim is pending
+  a_trim_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_valid |-> !trim_pend_r);
+
+  // a load or clear only comes with a sample
+  a_cmd_with_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_nco_load || i_nco_clear) |-> i_in_valid);
+
+  // the output follows its sample by a fixed latency
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> ##12 o_rot_valid);
+`endif
+
+endmodule

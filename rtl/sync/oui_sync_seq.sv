@@ -1,0 +1,364 @@
+// Synchronizer sequencer
+
+module oui_sync_seq
+  import oui_pkg::*;
+  import oui_sync_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Only the search fields of the configuration are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cfg_t                          i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          i_arm,
+    // input stage
+    input  logic                          i_accept,
+    input  logic        [  SMP_IDX_W-1:0] i_accept_idx,
+    input  logic        [  SMP_IDX_W-1:0] i_in_idx,
+    output det_meta_t                     o_meta,
+    // detector
+    input  logic                          i_det_valid,
+    // The threshold in the returned settings was used by the detector.
+    // verilator lint_off UNUSEDSIGNAL
+    input  det_meta_t                     i_det_meta,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          i_det_ok,
+    input  logic signed [  DET_SUM_W-1:0] i_det_c_re,
+    input  logic signed [  DET_SUM_W-1:0] i_det_c_im,
+    input  logic        [  DET_SUM_W-1:0] i_det_p,
+    // fine timing and fine CFO
+    output logic                          o_abort,
+    output logic                          o_tim_start,
+    output logic        [  SMP_IDX_W-1:0] o_tim_start_idx,
+    output logic                          o_tim_bw40,
+    output logic                          o_tim_open,
+    output logic        [  SMP_IDX_W-1:0] o_tim_open_idx,
+    input  logic                          i_tim_done,
+    input  logic                          i_tim_found,
+    input  logic        [  SMP_IDX_W-1:0] i_tim_p0,
+    input  logic        [  SMP_IDX_W-1:0] i_tim_decide_idx,
+    output logic                          o_fine_start,
+    output logic        [  SMP_IDX_W-1:0] o_fine_p0,
+    input  logic                          i_fine_done,
+    input  logic signed [ FINE_SUM_W-1:0] i_fine_re,
+    input  logic signed [ FINE_SUM_W-1:0] i_fine_im,
+    // shared CORDIC
+    output logic                          o_cordic_valid,
+    output logic signed [CORDIC_IN_W-1:0] o_cordic_re,
+    output logic signed [CORDIC_IN_W-1:0] o_cordic_im,
+    input  logic                          i_cordic_valid,
+    input  logic signed [    ANGLE_W-1:0] i_cordic_angle,
+    // NCO and events
+    output logic                          o_nco_clear,
+    output logic                          o_nco_load,
+    output logic signed [      NCO_W-1:0] o_nco_freq,
+    output logic                          o_gain_lock,
+    output logic                          o_det_valid,
+    output logic                          o_tim_valid,
+    output logic                          o_fine_valid,
+    output logic signed [    ANGLE_W-1:0] o_fine_angle,
+    output logic                          o_fail_valid,
+    output sync_info_t                    o_info
+);
+
+  localparam int POWER_W = $bits(o_info.power);
+
+  typedef enum logic [1:0] {
+    ST_SEARCH = 2'd0,
+    ST_PACKET = 2'd1,
+    ST_REARM  = 2'd2
+  } state_e;
+
+  // search and packet state
+  state_e                        state_r;
+  logic                          epoch_r;
+  logic        [  PLATEAU_W-1:0] run_r;
+  logic        [  SMP_IDX_W-1:0] det_idx_r;
+  logic        [  SMP_IDX_W-1:0] p0_r;
+  logic        [  SMP_IDX_W-1:0] rearm_idx_r;
+  logic                          clear_pend_r;
+  logic                          open_wait_r;
+  logic                          tim_open_r;
+  logic        [  SMP_IDX_W-1:0] open_idx_r;
+
+  // CFO progress
+  logic                          coarse_wait_r;
+  logic                          coarse_busy_r;
+  logic                          coarse_ready_r;
+  logic signed [      NCO_W-1:0] coarse_freq_r;
+  logic                          fine_busy_r;
+  logic                          fine_ready_r;
+  logic signed [      NCO_W-1:0] fine_total_r;
+
+  // registered outputs
+  logic                          abort_r;
+  logic                          tim_start_r;
+  logic                          tim_bw40_r;
+  logic                          fine_start_r;
+  logic                          cordic_valid_r;
+  logic signed [CORDIC_IN_W-1:0] cordic_re_r;
+  logic signed [CORDIC_IN_W-1:0] cordic_im_r;
+  logic                          nco_clear_r;
+  logic                          nco_load_r;
+  logic signed [      NCO_W-1:0] nco_freq_r;
+  logic                          gain_lock_r;
+  logic                          det_valid_r;
+  logic                          tim_valid_r;
+  logic                          fine_valid_r;
+  logic signed [    ANGLE_W-1:0] fine_angle_r;
+  logic                          fail_valid_r;
+  sync_info_t                    info_r;
+
+  // decisions of this cycle
+  logic                          det_eff;
+  logic        [  PLATEAU_W-1:0] run_nxt;
+  logic        [  PLATEAU_W-1:0] plateau_min;
+  logic                          detect;
+  logic        [  SMP_IDX_W-1:0] lead;
+  logic                          tim_fail;
+  logic                          tim_pass;
+  logic                          fail;
+  logic                          clear_now;
+  logic                          coarse_take;
+  logic                          plateau_end;
+  logic                          coarse_due;
+  logic                          fine_due;
+  logic signed [      NCO_W-1:0] coarse_freq;
+  logic signed [      NCO_W-1:0] fine_freq;
+  logic                          search_ok;
+  logic                          arm_eff;
+
+  // mark each sample with the search state
+  assign search_ok = i_cfg.enable && (BW40_EN || !i_cfg.bw40);
+
+  always_comb begin
+    o_meta.idx     = i_in_idx;
+    o_meta.search  = (state_r == ST_SEARCH) && search_ok;
+    o_meta.epoch   = epoch_r;
+    o_meta.bw40    = i_cfg.bw40;
+    o_meta.thr     = i_cfg.det_thr;
+    o_meta.plateau = i_cfg.plateau_len;
+  end
+
+  // an arm while searching only clears the NCO
+  assign arm_eff = i_arm && (state_r != ST_SEARCH);
+
+  // count the plateau and detect
+  assign det_eff     = i_det_valid && i_det_meta.search && (i_det_meta.epoch == epoch_r) &&
+                       (state_r == ST_SEARCH);
+  assign run_nxt = !(det_eff && i_det_ok) ? '0 : (&run_r) ? run_r : run_r + 1'b1;
+  assign plateau_min = (i_det_meta.plateau == '0) ? PLATEAU_W'(1) : i_det_meta.plateau;
+  assign detect = det_eff && i_det_ok && (run_nxt >= plateau_min);
+
+  // judge the fine timing result
+  assign lead = i_tim_p0 - det_idx_r;
+  assign tim_fail = i_tim_done && (state_r == ST_PACKET) &&
+                    (!i_tim_found || (lead < SMP_IDX_W'(TIM_MIN_LEAD)));
+  assign tim_pass = i_tim_done && (state_r == ST_PACKET) && !tim_fail && !arm_eff;
+  assign fail = tim_fail && !arm_eff;
+
+  // open the fine timing window where the plateau ends
+  assign plateau_end = i_det_valid && (state_r == ST_PACKET) && open_wait_r && !i_det_ok;
+
+  // pick the sample for each NCO action
+  assign clear_now   = i_accept && (clear_pend_r || i_arm ||
+                                    ((state_r == ST_REARM) && (i_accept_idx == rearm_idx_r)));
+  assign coarse_take = i_det_valid && (state_r == ST_PACKET) && coarse_wait_r &&
+                       (i_det_meta.idx == det_idx_r + SMP_IDX_W'(COARSE_END));
+  assign coarse_due  = i_accept && (state_r == ST_PACKET) && coarse_ready_r &&
+                       (i_accept_idx == det_idx_r + SMP_IDX_W'(COARSE_LOAD));
+  assign fine_due    = i_accept && (state_r == ST_PACKET) && fine_ready_r &&
+                       (i_accept_idx == p0_r + SMP_IDX_W'(FINE_CFO_LAND));
+
+  // scale the angles to NCO increments
+  assign coarse_freq = NCO_W'(i_cordic_angle) <<< COARSE_GAIN;
+  assign fine_freq = NCO_W'(i_cordic_angle) <<< FINE_GAIN;
+
+  // state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_SEARCH;
+      epoch_r      <= 1'b0;
+      run_r        <= '0;
+      clear_pend_r <= 1'b0;
+    end else begin
+      if (i_det_valid) run_r <= run_nxt;
+      if (arm_eff) begin
+        state_r <= ST_SEARCH;
+      end else if (fail) begin
+        state_r <= ST_REARM;
+      end else if (detect) begin
+        state_r <= ST_PACKET;
+        epoch_r <= !epoch_r;
+      end else if (clear_now && (state_r == ST_REARM)) begin
+        state_r <= ST_SEARCH;
+      end
+      if (i_accept) clear_pend_r <= 1'b0;
+      else if (i_arm) clear_pend_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (detect) det_idx_r <= i_det_meta.idx;
+    if (plateau_end) open_idx_r <= i_det_meta.idx;
+    if (tim_pass) p0_r <= i_tim_p0;
+    if (fail) rearm_idx_r <= i_tim_decide_idx + SMP_IDX_W'(REARM_DELAY);
+  end
+
+  // CFO progress through the packet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_wait_r    <= 1'b0;
+      coarse_wait_r  <= 1'b0;
+      coarse_busy_r  <= 1'b0;
+      coarse_ready_r <= 1'b0;
+      fine_busy_r    <= 1'b0;
+      fine_ready_r   <= 1'b0;
+    end else if (arm_eff || fail) begin
+      open_wait_r    <= 1'b0;
+      coarse_wait_r  <= 1'b0;
+      coarse_busy_r  <= 1'b0;
+      coarse_ready_r <= 1'b0;
+      fine_busy_r    <= 1'b0;
+      fine_ready_r   <= 1'b0;
+    end else begin
+      if (detect) open_wait_r <= 1'b1;
+      else if (plateau_end) open_wait_r <= 1'b0;
+      if (detect) coarse_wait_r <= 1'b1;
+      else if (coarse_take) coarse_wait_r <= 1'b0;
+      if (coarse_take) coarse_busy_r <= 1'b1;
+      else if (i_cordic_valid) coarse_busy_r <= 1'b0;
+      if (i_cordic_valid && coarse_busy_r) coarse_ready_r <= 1'b1;
+      else if (coarse_due) coarse_ready_r <= 1'b0;
+      if (i_fine_done && (state_r == ST_PACKET)) fine_busy_r <= 1'b1;
+      else if (i_cordic_valid) fine_busy_r <= 1'b0;
+      if (i_cordic_valid && fine_busy_r) fine_ready_r <= 1'b1;
+      else if (fine_due) fine_ready_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cordic_valid && coarse_busy_r) coarse_freq_r <= coarse_freq;
+    if (i_cordic_valid && fine_busy_r) begin
+      fine_total_r <= coarse_freq_r + fine_freq;
+      fine_angle_r <= i_cordic_angle;
+    end
+  end
+
+  // feed the shared CORDIC
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cordic_valid_r <= 1'b0;
+    else
+      cordic_valid_r <= !arm_eff && !fail &&
+                        (coarse_take || (i_fine_done && (state_r == ST_PACKET)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (coarse_take) begin
+      cordic_re_r <= CORDIC_IN_W'(i_det_c_re);
+      cordic_im_r <= CORDIC_IN_W'(i_det_c_im);
+    end else if (i_fine_done) begin
+      cordic_re_r <= CORDIC_IN_W'(i_fine_re);
+      cordic_im_r <= CORDIC_IN_W'(i_fine_im);
+    end
+  end
+
+  // NCO commands ride with the accepted sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nco_clear_r <= 1'b0;
+      nco_load_r  <= 1'b0;
+      nco_freq_r  <= '0;
+    end else begin
+      nco_clear_r <= clear_now;
+      nco_load_r  <= !clear_now && (coarse_due || fine_due) && !fail;
+      if (coarse_due) nco_freq_r <= coarse_freq_r;
+      else if (fine_due) nco_freq_r <= fine_total_r;
+    end
+  end
+
+  // events, gain lock and packet information
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r      <= 1'b0;
+      tim_open_r   <= 1'b0;
+      tim_start_r  <= 1'b0;
+      tim_bw40_r   <= 1'b0;
+      fine_start_r <= 1'b0;
+      gain_lock_r  <= 1'b0;
+      det_valid_r  <= 1'b0;
+      tim_valid_r  <= 1'b0;
+      fine_valid_r <= 1'b0;
+      fail_valid_r <= 1'b0;
+      info_r       <= '0;
+    end else begin
+      abort_r      <= arm_eff || fail;
+      tim_open_r   <= plateau_end && !arm_eff && !fail;
+      tim_start_r  <= detect;
+      fine_start_r <= tim_pass;
+      det_valid_r  <= detect;
+      tim_valid_r  <= tim_pass;
+      fine_valid_r <= i_cordic_valid && fine_busy_r && !arm_eff && !fail;
+      fail_valid_r <= fail;
+      if (arm_eff || fail) gain_lock_r <= 1'b0;
+      else if (detect) gain_lock_r <= 1'b1;
+      if (detect) begin
+        tim_bw40_r   <= i_det_meta.bw40;
+        info_r.power <= POWER_W'(i_det_p);
+      end
+      if (tim_pass) info_r.p0 <= i_tim_p0;
+      if (coarse_due && !clear_now && !fail) info_r.coarse_freq <= coarse_freq_r;
+      if (i_cordic_valid && fine_busy_r && !arm_eff && !fail) info_r.fine_freq <= fine_freq;
+    end
+  end
+
+  assign o_abort         = abort_r;
+  assign o_tim_start     = tim_start_r;
+  assign o_tim_start_idx = det_idx_r;
+  assign o_tim_bw40      = tim_bw40_r;
+  assign o_tim_open      = tim_open_r;
+  assign o_tim_open_idx  = open_idx_r;
+  assign o_fine_start    = fine_start_r;
+  assign o_fine_p0       = p0_r;
+  assign o_cordic_valid  = cordic_valid_r;
+  assign o_cordic_re     = cordic_re_r;
+  assign o_cordic_im     = cordic_im_r;
+  assign o_nco_clear     = nco_clear_r;
+  assign o_nco_load      = nco_load_r;
+  assign o_nco_freq      = nco_freq_r;
+  assign o_gain_lock     = gain_lock_r;
+  assign o_det_valid     = det_valid_r;
+  assign o_tim_valid     = tim_valid_r;
+  assign o_fine_valid    = fine_valid_r;
+  assign o_fine_angle    = fine_angle_r;
+  assign o_fail_valid    = fail_valid_r;
+  assign o_info          = info_r;
+
+`ifndef SYNTHESIS
+  // the coarse CFO is ready before its load sample
+  a_coarse_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept && (state_r == ST_PACKET) && (coarse_wait_r || coarse_busy_r) |->
+      (i_accept_idx != det_idx_r + SMP_IDX_W'(COARSE_LOAD)));
+
+  // the fine CFO is ready before its load sample
+  a_fine_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept && (state_r == ST_PACKET) && fine_busy_r |->
+      (i_accept_idx != p0_r + SMP_IDX_W'(FINE_CFO_LAND)));
+
+  // a false alarm is decided before its re-arm sample arrives
+  a_rearm_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fail |-> !(i_accept && (i_accept_idx == i_tim_decide_idx + SMP_IDX_W'(REARM_DELAY))));
+
+  // the two CORDIC requests never meet
+  a_cordic_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(coarse_busy_r && fine_busy_r));
+
+  // gain lock is high exactly while a packet is in progress
+  a_gain_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gain_lock == (state_r == ST_PACKET));
+`endif
+
+endmodule
