@@ -258,8 +258,11 @@ symbol ``n+2`` and is included in the phase the loop predicts from that sample o
 slip of the window is carried by the descriptor of the first symbol whose window has not yet
 started, and at most one slip is outstanding.
 
-The gain lock is released at the last data sample, at an abort, or when the search fails. The
-search re-arms at the same sample.
+The gain lock is released at the last data sample, at an abort, or when the search fails, and
+the search re-arms at the same sample. A packet that is stronger than the current one by the
+restart ratio ends the current one as pre-empted. The gain lock is then held low for the AGC
+settle time with the search off, so the AGC can set the gain for the new packet, and the search
+resumes on the rest of its STF.
 
 Packet context
 ~~~~~~~~~~~~~~
@@ -340,6 +343,9 @@ Errors and collisions
      - Sample dropped, sticky error set
    * - No fine-timing peak in its window, or detection too late for the coarse CFO
      - False alarm, gain lock released, search re-armed
+   * - A packet stronger than the current one by more than ``2^RESTART_RATIO`` in power
+     - Current packet aborted as pre-empted, gain lock low for ``AGC_SETTLE`` samples with the
+       search off, then the search resumes (``doc/sync.rst``)
    * - A symbol reaches the tone buffer while the previous one is still being read
      - The new symbol is dropped whole and the overflow flag is set. Its LLR block is missing,
        which the symbol numbers in TUSER show, and the packet goes on.
@@ -469,13 +475,15 @@ W1C (write one to clear) and WO (write only, reads zero).
      - 3:0
      - RW
      - 3
-     - Restart ratio, live, see ``doc/sync.rst``
+     - Restart ratio, live. A packet is pre-empted when the detector window power exceeds the
+       power at detection by more than a factor 2^RESTART_RATIO, and 15 turns the restart off.
+       See ``doc/sync.rst``
    * - 0x020
      - ``AGC_SETTLE``
      - 15:0
      - RW
      - 64
-     - AGC settle time after a restart, live, see ``doc/sync.rst``
+     - Samples without search after a restart, live, 0 acts as 1. See ``doc/sync.rst``
    * - 0x024
      - ``SIGMA2_FLOOR``
      - 15:0
@@ -492,8 +500,8 @@ W1C (write one to clear) and WO (write only, reads zero).
      - ``LOOP_GAIN``
      - 7:0
      - RW
-     - 0x44
-     - Tracking loop gains, live, format in ``doc/trk.rst``
+     - 0
+     - Reserved for the tracking loop gains, live. It has no effect in this release
    * - 0x040
      - ``STATUS``
      - 0
@@ -648,6 +656,6 @@ Where two requests meet on one register the outcome is:
    * - Status bit set in the cycle ``IRQ_ENABLE`` is written
      - ``o_irq`` follows both, one cycle later
 
-An event sets its ``IRQ_STATUS`` bit in the cycle after the event, and ``o_irq`` follows one
-cycle after the status and enable registers. The reset values let a 40 MHz packet with the
+An event sets its ``IRQ_STATUS`` bit at most two cycles after the event, and ``o_irq`` follows
+one cycle after the status and enable registers. The reset values let a 40 MHz packet with the
 0.4 us data GI and no smoothing be received from the first cycle out of reset.
