@@ -55,12 +55,32 @@ after reset. For each sample ``n`` the NCO takes these steps in order:
 Loads and trims change only the increment, so the phase stays continuous across them. A load
 on sample ``m`` gives ``theta[m] = theta[m-1] + i_nco_freq``.
 
-A trim becomes pending in the cycle after ``i_trim_valid``. It applies to the first sample
-whose ``i_in_valid`` comes after that cycle and whose index has reached ``i_trim_idx``, so a
-trim that arrives in time takes effect exactly at sample ``i_trim_idx``, and a late trim at
-the next sample. ``oui_trk`` sends at most one trim per symbol and the trim of symbol ``n``
-lands in symbol ``n + 2``, so at most one trim is ever pending. A second trim while one is
-pending replaces it, and an assertion flags that case.
+A trim given with ``i_trim_valid`` in cycle ``t`` is pending from cycle ``t + 1``. It applies
+to sample ``m``, the first sample whose ``i_in_valid`` is in cycle ``t + 1`` or later and for
+which ``(m - i_trim_idx) mod 2^16 < 2^15``. ``i_in_valid`` of a sample comes one cycle after its
+strobe at the port, so a trim takes effect exactly at sample ``i_trim_idx`` when ``i_trim_valid``
+is no later than the cycle of the port strobe of that sample. A later trim takes effect at the
+first sample whose ``i_in_valid`` follows it.
+
+``oui_trk`` sends at most one trim per symbol. The trim derived from symbol ``n`` lands at sample
+8 of the guard interval of symbol ``n + 2`` (``doc/interface.rst``, Reception), so ``oui_trk``
+drives
+
+.. code-block:: text
+
+   i_trim_idx = (p0 + g + 8) mod 2^16
+
+where ``p0`` is ``o_info.p0`` of the packet and ``g`` is the packet sample of the first
+guard-interval sample of symbol ``n + 2``. For a symbol whose window starts at packet sample
+``w`` (the table in ``doc/interface.rst``, slips included) with a guard interval of ``G``
+samples, ``g = w + 4 - G``. Sample 8 of the guard interval always lies before the window,
+which starts at guard sample ``G - 4``. ``oui_trk`` must raise ``i_trim_valid`` no later than
+the cycle of the port strobe of that sample for the landing to be exact.
+
+With one trim per symbol and a landing two symbols later, at most one trim is ever pending. A
+second trim while one is pending replaces it, and an assertion flags that case. A clear drops a
+pending trim, but a trim that comes after the clear becomes pending again, so ``oui_trk`` must
+send no trim for a packet that has ended.
 
 Derotation
 ----------
@@ -80,7 +100,10 @@ For each sample ``n`` the sine and cosine come from ``oui_sincos`` with ``PHASE_
 derotator passes every sample unchanged, because ``cs = 32767`` and ``sn = 0``.
 
 A sample at the corner of the input range can exceed 12 bits after rotation, which is why the
-output saturates.
+output saturates. Only inputs of magnitude above 2047 can saturate, because the rotation keeps
+the magnitude. In a 200-packet run of the reference model at 30 dB with the AGC aiming at
+-15 dBFS, one saturated sample cost up to 0.7 dB of post-detection SNR on a single packet and
+0.013 dB on average. Set the AGC target lower if that matters to you.
 
 Output
 ------

@@ -27,7 +27,8 @@ The unit has four parts, each in its own file:
    * - ``oui_sync_fcfo``
      - Lag-128 auto-correlation of the derotated stream over the two long symbols
    * - ``oui_sync_seq``
-     - Search state, plateau count, detection, gain lock, NCO loads, events and ``o_info``
+     - Search state, plateau counts, detection, restart, gain lock, NCO loads, events and
+       ``o_info``
 
 ``oui_sync`` itself holds these and one CORDIC shared by the coarse and the fine CFO.
 
@@ -166,7 +167,8 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - Configuration, of which ``enable``, ``bw40``, ``det_thr`` and ``plateau_len`` are used
+     - Configuration, of which ``enable``, ``bw40``, ``det_thr``, ``plateau_len``,
+       ``restart_ratio`` and ``agc_settle`` are used
    * - ``i_arm``
      - in
      - 1
@@ -211,6 +213,10 @@ Ports
      - out
      - 1
      - False alarm, the search has been re-armed
+   * - ``o_restart_valid``
+     - out
+     - 1
+     - The packet is pre-empted by a stronger one, the AGC settle time begins
    * - ``o_info``
      - out
      - ``sync_info_t``
@@ -278,8 +284,8 @@ saturate in practice, and every ``det_thr`` up to ``0xFFFF`` can be met. The flo
 window powers (an average ``p`` of 1) keeps an idle input of a few LSB from detecting.
 ``det_thr`` is the value of ``i_cfg.det_thr`` in the cycle of ``o_in_valid`` of sample ``n``.
 
-The detector never stops. It runs from reset through every packet, so that a later change can
-use it to find a stronger packet during reception.
+The detector never stops. It runs from reset through every packet, so that it can find a
+stronger packet during reception (see "Restart on a stronger packet").
 
 Recommended settings
 ~~~~~~~~~~~~~~~~~~~~
@@ -294,8 +300,14 @@ Recommended settings
      - Threshold on ``|C|^2 / (P Pd)`` in units of 2^-16
      - ``0x1800`` (0.094, a normalized correlation of 0.31)
    * - ``plateau_len``
-     - Consecutive samples with ``ok`` needed for a detection, 0 acts as 1
+     - Consecutive samples with ``ok`` needed for a detection or a restart, 0 acts as 1
      - 32
+   * - ``restart_ratio``
+     - Power step that pre-empts a packet, a factor of ``2^restart_ratio``
+     - 3 (9 dB)
+   * - ``agc_settle``
+     - Samples without search after a restart, 0 acts as 1
+     - 64 (1.6 us)
 
 With ``det_thr`` at ``0x1800`` the plateau ended 23 to 30 samples after the STF at 40 MHz and
 44 to 52 samples after it at 20 MHz (10 and 40 dB, one to four taps), before the end of GI2 at
@@ -329,7 +341,7 @@ cycle of ``o_in_valid`` of that sample. At detection:
   ``o_in_valid`` of ``n_d``.
 - No later sample is searching until the receiver is re-armed.
 
-Gain lock stays high until the packet ends by ``i_arm`` or by a false alarm.
+Gain lock stays high until the packet ends by ``i_arm``, by a false alarm or by a restart.
 
 NCO control
 -----------
@@ -338,8 +350,8 @@ NCO control
 ``o_nco_load``, which are high together with ``o_in_valid`` of that sample (see
 ``doc/cfo.rst``). While the receiver searches, the NCO phase and increment are 0, so the
 derotated stream equals the input stream. A clear goes with the first sample of every new
-search, after ``i_arm`` and after a false alarm, so at detection the phase and increment are
-still 0. Two loads follow in a packet, the coarse CFO and then the fine CFO.
+search, after ``i_arm``, after a false alarm and after a restart, so at detection the phase
+and increment are still 0. Two loads follow in a packet, the coarse CFO and then the fine CFO.
 
 Coarse CFO
 ----------
@@ -354,7 +366,16 @@ samples. The increment of ``NCO_W = 24`` bits per sample is
    coarse_freq = a_c * 8        (sign-extended to 24 bits, a full turn is 2^24)
 
 It is loaded from sample ``m_c = n_d + 68`` on, and ``o_info.coarse_freq`` takes it in the
-cycle of that load. The lag of 32 samples limits the range to plus or minus 625 kHz.
+cycle of that load.
+
+The lag of 32 samples limits the range to plus or minus 625 kHz. Beyond it the angle wraps,
+and the estimate is the true offset less 1.25 MHz (or plus 1.25 MHz below -625 kHz). That
+error is four tone spacings, a whole number of periods of the fine estimate, so the fine CFO
+cannot see it either, and the packet is lost. It either ends as a false alarm, because the
+derotated LTF no longer matches the fine-timing reference, or it is acquired with a wrong
+frequency. In the unit test a 40 MHz packet at +700 kHz ended as a false alarm, and a 20 MHz
+packet at -700 kHz was acquired 16 samples late with +551 kHz. At +600 kHz (40 MHz) and
+-600 kHz (20 MHz) the residual after the fine CFO was 258 Hz and 48 Hz at 20 dB.
 
 Fine timing
 -----------
@@ -453,6 +474,73 @@ A false alarm found at sample ``n_f`` pulses ``o_fail_valid``, drops ``o_gain_lo
 same cycle, and re-arms the search from sample ``n_f + 4``, which is the first searching
 sample and carries the NCO clear. ``oui_ctl`` does not need to arm after a false alarm.
 
+Restart on a stronger packet
+----------------------------
+
+A packet that arrives during reception and is much stronger than the current one pre-empts
+it. The current packet is dropped, gain lock is released for a settle time in which the AGC
+can set the gain for the new packet, and the search then starts again on the rest of its STF.
+``oui_ctl`` does not need to arm after a restart.
+
+The detector keeps running during a packet. Every sample ``n`` after ``n_d`` is checked until
+the packet ends, with ``ok[n]`` and ``P[n]`` of the auto-correlation detector and the power at
+detection ``P[n_d]`` (``o_info.power``):
+
+.. code-block:: text
+
+   strong[n] = ok[n] and ((P[n] >> restart_ratio) > P[n_d])
+
+``restart_ratio`` is the value of ``i_cfg.restart_ratio`` in the cycle of ``o_in_valid`` of
+sample ``n``. The test holds exactly when ``P[n] >= (P[n_d] + 1) * 2^restart_ratio``, so the
+window power must exceed the power at detection by more than a factor of ``2^restart_ratio``,
+3 dB per step. ``P`` never exceeds 2^21 and ``P[n_d]`` is at least 64, so
+``restart_ratio = 15`` turns the restart off. The check does not depend on ``i_cfg.enable``.
+
+The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
+previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The restart
+sample ``n_r`` is the first checked sample whose count reaches ``max(plateau_len, 1)``, with
+``plateau_len`` read in the cycle of ``o_in_valid`` of ``n_r``. A sample reached by ``i_arm``
+(see below) or any later one is not checked, and neither is a sample after a false alarm at
+``n_f``.
+
+Within one sample the restart check comes after the end of the plateau ``n_o`` and the
+capture of ``Cc``, and before the completion of the fine CFO sum and the fine-timing decision.
+A restart at ``n_r`` therefore drops the fine-timing decision of ``n_r`` and of every later
+sample (a pass or a false alarm), and a fine CFO whose last sample ``p0 + 255`` is ``n_r`` or
+later. The restart takes effect at sample ``n_e = n_r + 4``:
+
+- Until then the dropped packet goes on in part. Its events whose decision sample is before
+  ``n_r`` still come, and its NCO loads on samples before ``n_e`` are still made, with the
+  update of ``o_info.coarse_freq`` at a coarse load. It makes no other event, load or
+  ``o_info`` update, and every one of its events comes before ``o_restart_valid``.
+- ``o_restart_valid`` pulses and ``o_gain_lock`` falls, both in the cycle of ``o_in_valid`` of
+  ``n_e``. ``o_fail_valid`` stays low, and ``o_info`` keeps its values until the next
+  detection.
+- Sample ``n_e`` carries an NCO clear.
+
+Because ``o_restart_valid`` comes with ``o_in_valid`` of ``n_e``, ``oui_ctl`` takes the
+pre-emption on sample ``n_e``, after the descriptors it issues on that sample.
+
+The settle time is ``S = max(agc_settle, 1)`` samples, with ``agc_settle`` read in the cycle of
+``o_in_valid`` of ``n_e``. Samples ``n_e`` to ``n_e + S - 1`` are neither searching nor checked,
+and gain lock stays low. Sample ``n_e + S`` is the first searching sample. It starts a fresh
+plateau count and carries a second NCO clear, and from there the receiver searches as after any
+re-arm.
+
+An ``i_arm`` that reaches a sample ``a <= n_e``, that is, the first sample whose ``o_in_valid``
+comes after the cycle of ``i_arm``, cancels the restart. The packet then ends as for any arm.
+Gain lock falls in the cycle after ``i_arm``, ``a`` is the first searching sample and carries
+the NCO clear, and ``o_restart_valid`` does not pulse. An ``i_arm`` during the settle
+(``a > n_e``) clears the NCO on sample ``a`` and leaves the settle as it is.
+
+The new packet must still have enough STF after the settle. Its detection takes at least
+``plateau_len`` searching samples and has to come at least 132 samples before its ``p = 0``
+(see "Fine timing"), so with its first STF sample at ``s``,
+``n_r + S + plateau_len + 3 <= s + 252`` must hold. In simulation of this rule, packets 15 dB
+stronger than the current one, arriving in its STF, LTF or data at both bandwidths, gave
+``n_r`` 59 to 73 samples after ``s``, so keep ``agc_settle + plateau_len`` at or below 170.
+With the recommended values the new packet was detected 158 to 172 samples after ``s``.
+
 Events and o_info
 -----------------
 
@@ -482,7 +570,8 @@ Events and o_info
 
 Each field holds its value until it is next updated, and all are zero after reset. In every
 packet the events come in the order ``o_det_valid``, ``o_tim_valid``, ``o_fine_valid``, or
-``o_det_valid`` then ``o_fail_valid``. The event pulses are one cycle wide, and the fine
+``o_det_valid`` then ``o_fail_valid``. A restart can end the packet after any of them but
+``o_fail_valid``, and its ``o_restart_valid`` is then the last event of the packet. The event pulses are one cycle wide, and the fine
 event comes at least 49 cycles before the strobe of sample ``p0 + 264``.
 
 Latency
@@ -506,3 +595,45 @@ Latency
    * - Strobe of ``p0 + 255``
      - ``o_fine_valid``
      - 41
+   * - ``o_in_valid`` of ``n_e``
+     - ``o_restart_valid``, fall of ``o_gain_lock``
+     - 0
+
+Measured acquisition
+--------------------
+
+The unit testbench measures the acquisition targets on the RTL against the truth of its own
+packet generator. Packets are 20 and 40 MHz, with a CFO drawn uniformly from -295 kHz to
++295 kHz (50 ppm at 5.9 GHz), through independent flat or three-tap Rayleigh channels on the
+four antennas. The SNR is that of each received packet on the long training, per receive
+antenna. The recommended settings were used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Measured
+     - Run
+   * - Residual CFO after the fine estimate, 15 dB
+     - 3,125 Hz rms
+     - 400 Hz rms (worst 1,253 Hz), 400 packets
+     - ``make test-unit-sync-stats``
+   * - Detection at 3 dB
+     - 99%
+     - 1,000 of 1,000 (95% lower bound 99.70%)
+     - ``make test-unit-sync-stats``
+   * - False alarms on noise only, 160-sample symbols
+     - 1 per 10,000 symbols
+     - 0 in 31,500 symbols (95% upper bound 0.95 per 10,000)
+     - ``make test-unit-sync-stats``
+   * - False alarms on noise only, longer run
+     - 1 per 10,000 symbols
+     - 0 in 149,940 symbols (95% upper bound 0.20 per 10,000)
+     - ``python3 dv/unit/sync/stats.py build/unit-sync --packets 0 --cfo-packets 0
+       --noise-symbols 150000 --batches 30``, after ``make test-unit-sync``
+
+The noise runs use three levels, 16, 150 and 600 LSB rms per component. When the SNR of 3 dB
+is instead the mean over Rayleigh fading, deep fades of the flat channel lower the received SNR
+of some packets, and 479 of 500 packets (95.8%) were detected. ``make test-unit-sync`` runs
+shorter versions of the same measurements.

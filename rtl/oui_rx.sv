@@ -69,6 +69,7 @@ module oui_rx
   logic                       fine_valid;
   logic signed [ANGLE_W-1:0]  fine_angle;
   logic                       fail_valid;
+  logic                       restart_valid;
   sync_info_t                 sync_info;
 
   // descriptors
@@ -102,12 +103,16 @@ module oui_rx
   train_done_t                h_pass;
   logic                       h_pass_mtf;
   logic [EXP_W-1:0]           h_pass_expo;
+  logic                       h_pass_bw40;
+  logic                       h_pass_smooth;
   logic [USED_IDX_W:0]        h_ready_cnt;
   logic                       h_rd_en;
   logic [USED_IDX_W-1:0]      h_rd_tone;
   h_word_t                    h_rd_data;
   logic                       sigma2_valid;
   logic [31:0]                sigma2;
+  logic [EXP_W-1:0]           sigma2_expo;
+  logic [FLOOR_W-1:0]         sigma2_floor;
   logic                       pil_valid;
   pilot_h_t                   pil;
 
@@ -156,6 +161,7 @@ module oui_rx
       .o_fine_valid (fine_valid),
       .o_fine_angle (fine_angle),
       .o_fail_valid (fail_valid),
+      .o_restart_valid (restart_valid),
       .o_info       (sync_info)
   );
 
@@ -213,12 +219,16 @@ module oui_rx
       .o_pass         (h_pass),
       .o_pass_mtf     (h_pass_mtf),
       .o_pass_expo    (h_pass_expo),
+      .o_pass_bw40    (h_pass_bw40),
+      .o_pass_smooth  (h_pass_smooth),
       .o_ready_cnt    (h_ready_cnt),
       .i_h_rd_en      (h_rd_en),
       .i_h_rd_tone    (h_rd_tone),
       .o_h_rd_data    (h_rd_data),
       .o_sigma2_valid (sigma2_valid),
       .o_sigma2       (sigma2),
+      .o_sigma2_expo  (sigma2_expo),
+      .o_sigma2_floor (sigma2_floor),
       .o_pil_valid    (pil_valid),
       .o_pil          (pil)
   );
@@ -230,12 +240,16 @@ module oui_rx
       .i_pass         (h_pass),
       .i_pass_mtf     (h_pass_mtf),
       .i_pass_expo    (h_pass_expo),
+      .i_pass_bw40    (h_pass_bw40),
+      .i_pass_smooth  (h_pass_smooth),
       .i_ready_cnt    (h_ready_cnt),
       .o_h_rd_en      (h_rd_en),
       .o_h_rd_tone    (h_rd_tone),
       .i_h_rd_data    (h_rd_data),
       .i_sigma2_valid (sigma2_valid),
       .i_sigma2       (sigma2),
+      .i_sigma2_expo  (sigma2_expo),
+      .i_sigma2_floor (sigma2_floor),
       .i_bank_busy    (tb_bank_busy | det_bank_busy),
       .i_qr_rd_en     (qr_rd_en),
       .i_qr_rd_bank   (qr_rd_bank),
@@ -303,6 +317,7 @@ module oui_rx
       .i_tim_valid    (tim_valid),
       .i_fine_valid   (fine_valid),
       .i_fail_valid   (fail_valid),
+      .i_restart_valid(restart_valid),
       .i_sync_info    (sync_info),
       .o_desc_valid   (desc_valid),
       .i_desc_ready   (desc_ready),

@@ -27,6 +27,7 @@ module oui_sync
     output logic                                     o_fine_valid,
     output logic signed [  ANGLE_W-1:0]              o_fine_angle,
     output logic                                     o_fail_valid,
+    output logic                                     o_restart_valid,
     output sync_info_t                               o_info
 );
 
@@ -190,6 +191,7 @@ module oui_sync
       .o_fine_valid    (o_fine_valid),
       .o_fine_angle    (o_fine_angle),
       .o_fail_valid    (o_fail_valid),
+      .o_restart_valid (o_restart_valid),
       .o_info          (o_info)
   );
 

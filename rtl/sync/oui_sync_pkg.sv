@@ -54,6 +54,11 @@ package oui_sync_pkg;
   // re-arm after a false alarm, in samples
   localparam int REARM_DELAY = 4;
 
+  // restart on a stronger packet, in samples after the decision sample
+  localparam int RESTART_DELAY = 4;
+  localparam int RATIO_W = 4;
+  localparam int SETTLE_W = 16;
+
   // shared CORDIC
   localparam int CORDIC_IN_W = 24;
 
@@ -73,6 +78,7 @@ package oui_sync_pkg;
     logic                 bw40;
     logic [DET_THR_W-1:0] thr;
     logic [PLATEAU_W-1:0] plateau;
+    logic [RATIO_W-1:0]   ratio;
   } det_meta_t;
 
 endpackage

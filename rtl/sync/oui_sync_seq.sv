@@ -58,15 +58,18 @@ module oui_sync_seq
     output logic                          o_fine_valid,
     output logic signed [    ANGLE_W-1:0] o_fine_angle,
     output logic                          o_fail_valid,
+    output logic                          o_restart_valid,
     output sync_info_t                    o_info
 );
 
   localparam int POWER_W = $bits(o_info.power);
 
-  typedef enum logic [1:0] {
-    ST_SEARCH = 2'd0,
-    ST_PACKET = 2'd1,
-    ST_REARM  = 2'd2
+  typedef enum logic [2:0] {
+    ST_SEARCH  = 3'd0,
+    ST_PACKET  = 3'd1,
+    ST_REARM   = 3'd2,
+    ST_RESTART = 3'd3,
+    ST_SETTLE  = 3'd4
   } state_e;
 
   // search and packet state
@@ -80,6 +83,17 @@ module oui_sync_seq
   logic                          open_wait_r;
   logic                          tim_open_r;
   logic        [  SMP_IDX_W-1:0] open_idx_r;
+
+  // restart check, one cycle behind the detector
+  logic                          check_valid_r;
+  logic                          check_ok_r;
+  logic        [  DET_SUM_W-1:0] check_power_r;
+  logic        [  PLATEAU_W-1:0] check_plateau_r;
+  logic        [  SMP_IDX_W-1:0] check_idx_r;
+  logic        [  PLATEAU_W-1:0] strong_run_r;
+  logic        [  SMP_IDX_W-1:0] restart_idx_r;
+  logic                          settle_load_r;
+  logic        [  SMP_IDX_W-1:0] settle_idx_r;
 
   // CFO progress
   logic                          coarse_wait_r;
@@ -107,6 +121,7 @@ module oui_sync_seq
   logic                          fine_valid_r;
   logic signed [    ANGLE_W-1:0] fine_angle_r;
   logic                          fail_valid_r;
+  logic                          restart_valid_r;
   sync_info_t                    info_r;
 
   // decisions of this cycle
@@ -127,6 +142,13 @@ module oui_sync_seq
   logic signed [      NCO_W-1:0] fine_freq;
   logic                          search_ok;
   logic                          arm_eff;
+  logic                          in_packet;
+  logic                          stronger;
+  logic        [  PLATEAU_W-1:0] strong_run_nxt;
+  logic                          restart_take;
+  logic                          restart_apply;
+  logic                          settle_end;
+  logic        [   SETTLE_W-1:0] settle_len;
 
   // mark each sample with the search state
   assign search_ok = i_cfg.enable && (BW40_EN || !i_cfg.bw40);
@@ -138,10 +160,12 @@ module oui_sync_seq
     o_meta.bw40    = i_cfg.bw40;
     o_meta.thr     = i_cfg.det_thr;
     o_meta.plateau = i_cfg.plateau_len;
+    o_meta.ratio   = i_cfg.restart_ratio;
   end
 
-  // an arm while searching only clears the NCO
-  assign arm_eff = i_arm && (state_r != ST_SEARCH);
+  // an arm while searching or settling only clears the NCO
+  assign arm_eff = i_arm && (state_r != ST_SEARCH) && (state_r != ST_SETTLE);
+  assign in_packet = (state_r == ST_PACKET) || (state_r == ST_RESTART);
 
   // count the plateau and detect
   assign det_eff     = i_det_valid && i_det_meta.search && (i_det_meta.epoch == epoch_r) &&
@@ -149,6 +173,35 @@ module oui_sync_seq
   assign run_nxt = !(det_eff && i_det_ok) ? '0 : (&run_r) ? run_r : run_r + 1'b1;
   assign plateau_min = (i_det_meta.plateau == '0) ? PLATEAU_W'(1) : i_det_meta.plateau;
   assign detect = det_eff && i_det_ok && (run_nxt >= plateau_min);
+
+  // hold the detector result of each sample for the restart check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) check_valid_r <= 1'b0;
+    else check_valid_r <= i_det_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_det_valid) begin
+      check_ok_r      <= i_det_ok;
+      check_power_r   <= i_det_p >> i_det_meta.ratio;
+      check_plateau_r <= plateau_min;
+      check_idx_r     <= i_det_meta.idx;
+    end
+  end
+
+  // count a plateau of a stronger packet and decide the restart
+  assign stronger = check_ok_r && (check_power_r > info_r.power[DET_SUM_W-1:0]);
+  assign strong_run_nxt = !((state_r == ST_PACKET) && stronger) ? '0 :
+                          (&strong_run_r) ? strong_run_r : strong_run_r + 1'b1;
+  assign restart_take = check_valid_r && (state_r == ST_PACKET) && stronger &&
+                        (strong_run_nxt >= check_plateau_r) && !arm_eff && !fail;
+
+  // end the packet four samples later, then hold the search off while the AGC settles
+  assign restart_apply = i_accept && (state_r == ST_RESTART) && (i_accept_idx == restart_idx_r) &&
+                         !arm_eff;
+  assign settle_end = i_accept && (state_r == ST_SETTLE) && !settle_load_r &&
+                      (i_accept_idx == settle_idx_r);
+  assign settle_len = (i_cfg.agc_settle == '0) ? SETTLE_W'(1) : i_cfg.agc_settle;
 
   // judge the fine timing result
   assign lead = i_tim_p0 - det_idx_r;
@@ -161,13 +214,13 @@ module oui_sync_seq
   assign plateau_end = i_det_valid && (state_r == ST_PACKET) && open_wait_r && !i_det_ok;
 
   // pick the sample for each NCO action
-  assign clear_now   = i_accept && (clear_pend_r || i_arm ||
+  assign clear_now   = i_accept && (clear_pend_r || i_arm || restart_apply || settle_end ||
                                     ((state_r == ST_REARM) && (i_accept_idx == rearm_idx_r)));
   assign coarse_take = i_det_valid && (state_r == ST_PACKET) && coarse_wait_r &&
                        (i_det_meta.idx == det_idx_r + SMP_IDX_W'(COARSE_END));
-  assign coarse_due  = i_accept && (state_r == ST_PACKET) && coarse_ready_r &&
+  assign coarse_due  = i_accept && in_packet && coarse_ready_r &&
                        (i_accept_idx == det_idx_r + SMP_IDX_W'(COARSE_LOAD));
-  assign fine_due    = i_accept && (state_r == ST_PACKET) && fine_ready_r &&
+  assign fine_due    = i_accept && in_packet && fine_ready_r &&
                        (i_accept_idx == p0_r + SMP_IDX_W'(FINE_CFO_LAND));
 
   // scale the angles to NCO increments
@@ -177,12 +230,15 @@ module oui_sync_seq
   // state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= ST_SEARCH;
-      epoch_r      <= 1'b0;
-      run_r        <= '0;
-      clear_pend_r <= 1'b0;
+      state_r       <= ST_SEARCH;
+      epoch_r       <= 1'b0;
+      run_r         <= '0;
+      strong_run_r  <= '0;
+      settle_load_r <= 1'b0;
+      clear_pend_r  <= 1'b0;
     end else begin
       if (i_det_valid) run_r <= run_nxt;
+      if (check_valid_r) strong_run_r <= strong_run_nxt;
       if (arm_eff) begin
         state_r <= ST_SEARCH;
       end else if (fail) begin
@@ -190,9 +246,14 @@ module oui_sync_seq
       end else if (detect) begin
         state_r <= ST_PACKET;
         epoch_r <= !epoch_r;
-      end else if (clear_now && (state_r == ST_REARM)) begin
+      end else if (restart_take) begin
+        state_r <= ST_RESTART;
+      end else if (restart_apply) begin
+        state_r <= ST_SETTLE;
+      end else if (settle_end || (clear_now && (state_r == ST_REARM))) begin
         state_r <= ST_SEARCH;
       end
+      settle_load_r <= restart_apply;
       if (i_accept) clear_pend_r <= 1'b0;
       else if (i_arm) clear_pend_r <= 1'b1;
     end
@@ -203,6 +264,8 @@ module oui_sync_seq
     if (plateau_end) open_idx_r <= i_det_meta.idx;
     if (tim_pass) p0_r <= i_tim_p0;
     if (fail) rearm_idx_r <= i_tim_decide_idx + SMP_IDX_W'(REARM_DELAY);
+    if (restart_take) restart_idx_r <= check_idx_r + SMP_IDX_W'(RESTART_DELAY);
+    if (settle_load_r) settle_idx_r <= restart_idx_r + settle_len;
   end
 
   // CFO progress through the packet
@@ -214,7 +277,7 @@ module oui_sync_seq
       coarse_ready_r <= 1'b0;
       fine_busy_r    <= 1'b0;
       fine_ready_r   <= 1'b0;
-    end else if (arm_eff || fail) begin
+    end else if (arm_eff || fail || restart_apply) begin
       open_wait_r    <= 1'b0;
       coarse_wait_r  <= 1'b0;
       coarse_busy_r  <= 1'b0;
@@ -280,27 +343,29 @@ module oui_sync_seq
   // events, gain lock and packet information
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      abort_r      <= 1'b0;
-      tim_open_r   <= 1'b0;
-      tim_start_r  <= 1'b0;
-      tim_bw40_r   <= 1'b0;
-      fine_start_r <= 1'b0;
-      gain_lock_r  <= 1'b0;
-      det_valid_r  <= 1'b0;
-      tim_valid_r  <= 1'b0;
-      fine_valid_r <= 1'b0;
-      fail_valid_r <= 1'b0;
-      info_r       <= '0;
+      abort_r         <= 1'b0;
+      tim_open_r      <= 1'b0;
+      tim_start_r     <= 1'b0;
+      tim_bw40_r      <= 1'b0;
+      fine_start_r    <= 1'b0;
+      gain_lock_r     <= 1'b0;
+      det_valid_r     <= 1'b0;
+      tim_valid_r     <= 1'b0;
+      fine_valid_r    <= 1'b0;
+      fail_valid_r    <= 1'b0;
+      restart_valid_r <= 1'b0;
+      info_r          <= '0;
     end else begin
-      abort_r      <= arm_eff || fail;
-      tim_open_r   <= plateau_end && !arm_eff && !fail;
-      tim_start_r  <= detect;
-      fine_start_r <= tim_pass;
-      det_valid_r  <= detect;
-      tim_valid_r  <= tim_pass;
-      fine_valid_r <= i_cordic_valid && fine_busy_r && !arm_eff && !fail;
-      fail_valid_r <= fail;
-      if (arm_eff || fail) gain_lock_r <= 1'b0;
+      abort_r         <= arm_eff || fail || restart_take;
+      tim_open_r      <= plateau_end && !arm_eff && !fail;
+      tim_start_r     <= detect;
+      fine_start_r    <= tim_pass;
+      det_valid_r     <= detect;
+      tim_valid_r     <= tim_pass;
+      fine_valid_r    <= i_cordic_valid && fine_busy_r && !arm_eff && !fail;
+      fail_valid_r    <= fail;
+      restart_valid_r <= restart_apply;
+      if (arm_eff || fail || restart_apply) gain_lock_r <= 1'b0;
       else if (detect) gain_lock_r <= 1'b1;
       if (detect) begin
         tim_bw40_r   <= i_det_meta.bw40;
@@ -332,6 +397,7 @@ module oui_sync_seq
   assign o_fine_valid    = fine_valid_r;
   assign o_fine_angle    = fine_angle_r;
   assign o_fail_valid    = fail_valid_r;
+  assign o_restart_valid = restart_valid_r;
   assign o_info          = info_r;
 
 `ifndef SYNTHESIS
@@ -344,8 +410,27 @@ module oui_sync_seq
   // the fine CFO is ready before its load sample
   a_fine_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_accept && (state_r == ST_PACKET) && fine_busy_r |->
+      i_accept && in_packet && fine_busy_r |->
       (i_accept_idx != p0_r + SMP_IDX_W'(FINE_CFO_LAND)));
+
+  // a fine estimate in flight at a restart belongs to a sample before the decision
+  a_restart_fine_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_take && fine_busy_r |->
+      (check_idx_r - (p0_r + SMP_IDX_W'(FINE_LAST))) inside {[1 : (1 << (SMP_IDX_W - 1)) - 1]});
+
+  // the restart is decided before its end sample arrives, and no CORDIC result is left
+  a_restart_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_take |-> !(i_accept && (i_accept_idx == check_idx_r + SMP_IDX_W'(RESTART_DELAY))));
+
+  a_restart_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_apply |-> !coarse_busy_r && !fine_busy_r);
+
+  // restart and false alarm never end the same packet
+  a_restart_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(restart_valid_r && fail_valid_r));
 
   // a false alarm is decided before its re-arm sample arrives
   a_rearm_ahead :
@@ -358,7 +443,7 @@ module oui_sync_seq
 
   // gain lock is high exactly while a packet is in progress
   a_gain_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gain_lock == (state_r == ST_PACKET));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gain_lock == in_packet);
 `endif
 
 endmodule

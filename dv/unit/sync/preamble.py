@@ -93,3 +93,49 @@ def receive(bw40, snr_db, cfo_hz, lead, tail, rng, rms=400.0, taps=1, n_ant=4):
     rx = (rx + noise) * rms / np.sqrt(2)
     q = np.clip(np.round(rx.real), -2048, 2047).astype(int), np.clip(np.round(rx.imag), -2048, 2047).astype(int)
     return q[0], q[1], lead + 384
+
+
+def data_symbols(bw40, rng, n_sym, gi=16):
+    """Random QPSK symbols on every used tone, each with its guard interval."""
+    out = []
+    for _ in range(n_sym):
+        sym = ifft_tones({k: complex(rng.choice([-1, 1]), rng.choice([-1, 1])) / np.sqrt(2)
+                          for k in used_tones(bw40)})
+        out.append(np.concatenate([sym[-gi:], sym]))
+    return np.concatenate(out)
+
+
+def transmit(bw40, rng, n_data=0):
+    """Return one packet with n_data data symbols, normalized to unit power from p = 0."""
+    tx = packet(bw40, rng)
+    if n_data:
+        tx = np.concatenate([tx, data_symbols(bw40, rng, n_data)])
+    return tx / np.sqrt(np.mean(np.abs(tx[384:]) ** 2))
+
+
+def propagate(tx, cfo_hz, rng, taps=1, n_ant=4, start=0, fading=True):
+    """Pass a packet through independent Rayleigh channels and rotate it by the CFO.
+
+    start is the stream index of the first sample, so that packets placed in one
+    stream keep one CFO reference. Without fading every antenna gets unit gain and
+    a random phase, so the received power is exactly that of the packet."""
+    rx = np.zeros((len(tx), n_ant), dtype=complex)
+    for a in range(n_ant):
+        if fading:
+            h = (rng.normal(size=taps) + 1j * rng.normal(size=taps)) / np.sqrt(2 * taps)
+        else:
+            h = np.exp(2j * np.pi * rng.random(size=taps)) / np.sqrt(taps)
+        if taps > 1:
+            h *= np.exp(-0.5 * np.arange(taps))
+            h /= np.sqrt(np.sum(np.abs(h) ** 2))
+        rx[:, a] = np.convolve(tx, h)[: len(tx)]
+    n = start + np.arange(len(tx))
+    return rx * np.exp(2j * np.pi * cfo_hz / FS * n)[:, None]
+
+
+def quantize(rx, rms):
+    """Scale unit power to rms per component and round to 12 bits with clipping."""
+    rx = rx * rms / np.sqrt(2)
+    i_part = np.clip(np.round(rx.real), -2048, 2047).astype(int)
+    q_part = np.clip(np.round(rx.imag), -2048, 2047).astype(int)
+    return i_part, q_part

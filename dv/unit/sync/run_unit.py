@@ -26,6 +26,7 @@ TONE_HZ = 312.5e3
 DET_LATENCY = 20
 FINE_LATENCY = 41
 DECIDE_LATENCY = 30
+FINE_EVENT_LATENCY = FINE_LATENCY - 1
 COARSE_LOAD = 68
 FINE_LAND = 264
 
@@ -135,10 +136,13 @@ class Stream:
         self.lines = []
         self.samples = []
         self.dropped = 0
+        self.arms = []
         self.cfg(1, 1, 0x1800, 32)
 
-    def cfg(self, enable, bw40, thr, plateau):
-        self.lines.append("C %d %d %d %d" % (enable, bw40, thr, plateau))
+    def cfg(self, enable, bw40, thr, plateau, ratio=3, settle=64):
+        self.lines.append("C %d %d %d %d %d %d" % (enable, bw40, thr, plateau, ratio, settle))
+        self.settings = dict(bw40=bw40, det_thr=thr, plateau=plateau, enable=enable, ratio=ratio,
+                             settle=settle)
 
     def push(self, i_part, q_part, gap_max=10, long_gap=0.0, junk=0.0):
         for n in range(len(i_part)):
@@ -156,8 +160,10 @@ class Stream:
             self.lines.append("S %d " % gap + " ".join(str(v) for v in vals))
             self.samples.append(vals)
 
-    def arm(self):
-        self.lines.append("A")
+    def arm(self, with_strobe=False):
+        """Arm in the cycle after the last strobe, or with the next strobe."""
+        self.lines.append("a" if with_strobe else "A")
+        self.arms.append(self.index())
 
     def trim(self, idx, freq):
         self.lines.append("T %d %d" % (idx, freq))
@@ -191,6 +197,9 @@ def parse(log):
         if t[0] == "I":
             ins.append({"cycle": int(t[1]), "idx": int(t[2]), "clip": int(t[3]), "clear": int(t[4]),
                         "load": int(t[5]), "freq": int(t[6]), "data": [int(v) for v in t[7:15]]})
+        elif t[0] == "K":
+            ins.append({"cycle": int(t[1]), "idx": int(t[2]), "clip": None, "clear": int(t[3]),
+                        "load": int(t[4]), "freq": int(t[5]), "data": None})
         elif t[0] == "O":
             outs.setdefault(int(t[2]), []).append((int(t[1]), [int(v) for v in t[3:11]]))
         elif t[0] == "TRIM":
@@ -307,30 +316,63 @@ def packet_checks(name, ins, events, truth, tol_p0, tol_coarse, tol_fine):
     check(locks and locks[0][2][0] == 1 and locks[0][1] == dets[0][1], "%s: gain lock rises with the detection" % name)
 
 
-def model_check(name, stream, bw40, ins, events):
-    """Compare detection, loads and estimates with the document model, bit for bit."""
-    import sync_model
-    expect = sync_model.run(stream.samples, bw40)
-    idx_at = {s["cycle"]: s["idx"] for s in ins}
+def rtl_events(ins, events, unwrap=False):
+    """Map every RTL event to its decision sample with the documented latencies.
+
+    With unwrap, sample indices count every set since the start of the run instead
+    of wrapping at 2^16, which needs a run without reset and with every set logged."""
+    idx_at = {s["cycle"]: (k if unwrap else s["idx"]) for k, s in enumerate(ins)}
+    latency = {"DET": DET_LATENCY, "TIM": DECIDE_LATENCY, "FAIL": DECIDE_LATENCY,
+               "FINE": FINE_EVENT_LATENCY, "RESTART": 0}
     got = []
     for kind, cycle, values in events:
+        if kind not in latency:
+            continue
+        idx = idx_at.get(cycle - latency[kind])
         if kind == "DET":
-            got.append(("DET", idx_at.get(cycle - DET_LATENCY), values[0]))
+            got.append(("DET", idx, values[0]))
         elif kind == "TIM":
-            got.append(("TIM", idx_at.get(cycle - DECIDE_LATENCY), values[0]))
+            p0 = values[0]
+            if unwrap and idx is not None:
+                p0 = idx + 1 - ((idx + 1 - p0) & 0xFFFF)
+            got.append(("TIM", idx, (p0, values[1])))
         elif kind == "FINE":
-            got.append(("FINE", None, tuple(values)))
-        elif kind == "FAIL":
-            got.append(("FAIL", idx_at.get(cycle - DECIDE_LATENCY), 0))
-    loads = [s for s in ins if s["load"]]
-    coarse = [("COARSE", s["idx"], s["freq"]) for s in loads[:1]]
-    want = [e if e[0] != "FINE" else ("FINE", None, e[2]) for e in expect]
-    got_all = sorted(got + coarse, key=lambda e: (e[1] if e[1] is not None else 1 << 20, e[0]))
-    want_all = sorted(want, key=lambda e: (e[1] if e[1] is not None else 1 << 20, e[0]))
-    if got_all != want_all:
-        print("  model %s\n  rtl   %s" % (want_all, got_all))
-    check(got_all == want_all, "%s: %d events bit-exact against the model of doc/sync.rst (sample and value)"
-          % (name, len(want_all)))
+            got.append(("FINE", idx, tuple(values)))
+        else:
+            got.append((kind, idx, 0))
+    return sorted(got, key=lambda e: (-1 if e[1] is None else e[1], e[0]))
+
+
+def model_check(name, stream, bw40, ins, events, **settings):
+    """Compare events, NCO clears and loads with the document model, bit for bit."""
+    import sync_model
+    config = dict(stream.settings)
+    config.update(settings)
+    config.pop("bw40", None)
+    expect, clears, loads = sync_model.run(stream.samples, bw40, arms=stream.arms, **config)
+    want = []
+    coarse = 0
+    for kind, idx, value in expect:
+        if kind == "COARSE":
+            coarse = value
+        elif kind == "TIM":
+            want.append((kind, idx, (value, coarse)))
+        else:
+            want.append((kind, idx, value))
+    want.sort(key=lambda e: (e[1], e[0]))
+    got = rtl_events(ins, events)
+    if got != want:
+        print("  model %s\n  rtl   %s" % (want, got))
+    check(got == want, "%s: %d events bit-exact against the model of doc/sync.rst (sample and value)"
+          % (name, len(want)))
+    got_clears = [s["idx"] for s in ins if s["clear"]]
+    got_loads = [(s["idx"], s["freq"]) for s in ins if s["load"]]
+    if got_clears != clears or got_loads != loads:
+        print("  model clears %s loads %s\n  rtl   clears %s loads %s" % (clears, loads, got_clears, got_loads))
+    check(got_clears == clears and got_loads == loads,
+          "%s: %d NCO clears and %d loads on the samples and with the values of the model"
+          % (name, len(clears), len(loads)))
+    return expect
 
 
 def scenario_packet(build, name, seed, bw40, snr, cfo, taps, tol_p0, tol_coarse, tol_fine,
@@ -563,6 +605,12 @@ def main():
     scenario_late(build)
     scenario_reset(build)
     scenario_sweep(build)
+    import cases
+    import stats
+    cases.run_all(build)
+    stats.detection(build, 120, 6)
+    stats.residual_cfo(build, 60, 6)
+    stats.false_alarms(build, 3000, 4)
     print("== %d failure(s)" % len(failures))
     for f in failures:
         print("FAILED: " + f)
@@ -571,4 +619,6 @@ def main():
 
 
 if __name__ == "__main__":
+    # let the case modules import this script as run_unit, so that every check counts here
+    sys.modules["run_unit"] = sys.modules[__name__]
     main()

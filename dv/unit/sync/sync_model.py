@@ -1,18 +1,25 @@
 """Sample-domain model of doc/sync.rst and doc/cfo.rst for the unit test.
 
 It is written from the two documents and runs on the accepted sample stream of
-one run that starts at reset. It has no arm, reset or trim, so a run may only
-have those after its last sync event. It returns the events with their sample
-indices and values, for a bit-exact comparison with the RTL.
+one run that starts at reset. Arms are given as the samples they reach. The
+model has no reset or trim, so a run may only have those after its last sync
+event. It returns the events with their sample indices and values, and the
+samples that carry an NCO clear or load, for a bit-exact comparison with the
+RTL.
 """
-
-import math
 
 import numpy as np
 
 import run_unit as ru
 
 LTF_TAPS = 64
+COARSE_END = 64
+COARSE_LOAD = 68
+SEARCH_SPAN = 384
+MIN_LEAD = 132
+REARM_DELAY = 4
+RESTART_DELAY = 4
+FINE_LAND = 264
 
 
 def sign_tables():
@@ -35,19 +42,13 @@ def shift(value, s):
     return value >> s if s >= 0 else value << -s
 
 
-def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1):
-    """samples: list of 8 ints per set (I, Q of antennas 0 to 3)."""
-    tables = sign_tables()
-    x = np.array(samples, dtype=np.int64)
+def detector(x, det_thr):
+    """Return ok[n] and (C.re, C.im, P) for every sample."""
     xr, xi = x[:, 0::2], x[:, 1::2]
-    n_total = len(samples)
-    events = []
-
-    # detector terms for every sample
-    c_hist, p_hist = [], []
+    n_total = len(x)
+    c_hist = []
     big_c_re = big_c_im = big_p = 0
-    ok = []
-    sums = []
+    ok, sums = [], []
     for n in range(n_total):
         if n >= 32:
             dr, di = xr[n - 32], xi[n - 32]
@@ -69,33 +70,61 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1):
         cr = clamp(shift(big_c_re, s), 16)
         ci = clamp(shift(big_c_im, s), 16)
         ok.append((cr * cr + ci * ci > det_thr * ((pn * pdn) >> 16)) and big_p >= 64 and big_pd >= 64)
+    return ok, sums
 
-    # closed loop over the sample stream
+
+def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=()):
+    """samples: list of 8 ints per set (I, Q of antennas 0 to 3).
+
+    arms: indices of the samples that arms reach. Returns (events, clears, loads)."""
+    tables = sign_tables()
+    x = np.array(samples, dtype=np.int64)
+    xr, xi = x[:, 0::2], x[:, 1::2]
+    n_total = len(samples)
+    ok, sums = detector(x, det_thr)
+    arm_at = set(arms)
+    events, clears, loads = [], [], []
+
     theta = freq = 0
     reduced = np.zeros((n_total, 4, 2), dtype=np.int64)
     rot = np.zeros((n_total, 4, 2), dtype=np.int64)
     state = "search"
-    run_count = 0
-    rearm_at = None
+    run_count = strong_count = 0
+    rearm_at = restart_at = settle_end = None
     n_d = n_o = p0 = None
     coarse = fine_total = None
     peak = None
     f_sum = [0, 0]
-    clear_next = False
     for n in range(n_total):
-        # re-arm after a false alarm, with an NCO clear on this sample
+        clear = False
+
+        # arms and the sample-bound state changes
+        if n in arm_at:
+            clear = True
+            if state in ("packet", "restart", "rearm"):
+                state, run_count = "search", 0
         if state == "rearm" and n == rearm_at:
-            state = "search"
-            clear_next = True
+            state, clear = "search", True
+        if state == "restart" and n == restart_at:
+            state, clear = "settle", True
+            settle_end = (n + max(settle, 1)) & 0xFFFF
+            events.append(("RESTART", n, 0))
+        elif state == "settle" and (n & 0xFFFF) == settle_end:
+            state, clear = "search", True
 
         # NCO for this sample
-        if clear_next:
-            theta, freq, clear_next = 0, 0, False
+        in_packet = state in ("packet", "restart")
+        if clear:
+            theta, freq = 0, 0
+            clears.append(n)
         else:
-            if state == "packet" and n_d is not None and n == n_d + 68:
+            if in_packet and n == n_d + COARSE_LOAD and coarse is not None:
                 freq = coarse
-            if state == "packet" and p0 is not None and n == p0 + 264:
+                loads.append((n, freq))
+                events.append(("COARSE", n, coarse))
+            if in_packet and p0 is not None and fine_total is not None and n == p0 + FINE_LAND:
                 freq = fine_total
+                loads.append((n, freq))
             theta = (theta + freq) & 0xFFFFFF
         cs, sn = ru.sincos_model(theta, 24)
         for a in range(4):
@@ -109,6 +138,8 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1):
         run_count = min(run_count + 1, 255) if (searching and ok[n]) else 0
         if searching and ok[n] and run_count >= max(plateau, 1):
             state, n_d, n_o, p0, peak = "packet", n, None, None, None
+            coarse = fine_total = None
+            strong_count = 0
             f_sum = [0, 0]
             events.append(("DET", n, sums[n][2]))
             continue
@@ -117,15 +148,22 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1):
             continue
 
         # coarse CFO
-        if n == n_d + 64:
+        if n == n_d + COARSE_END:
             angle, _ = ru.cordic_model(sums[n][0], sums[n][1])
             coarse = ru.sext(angle * 8, 24)
-        if n == n_d + 68:
-            events.append(("COARSE", n, coarse))
 
-        # fine timing
+        # end of the plateau
         if n_o is None and n > n_d and not ok[n]:
             n_o = n
+
+        # restart check
+        strong = ok[n] and (sums[n][2] >> ratio) > sums[n_d][2]
+        strong_count = min(strong_count + 1, 255) if strong else 0
+        if strong_count >= max(plateau, 1):
+            state, restart_at = "restart", n + RESTART_DELAY
+            continue
+
+        # fine timing
         if p0 is None:
             window = reduced[max(0, n - 63): n + 1]
             if len(window) < 64:
@@ -137,22 +175,22 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1):
             metric = int(np.sum(x_re ** 2 + x_im ** 2))
             energy = int(np.sum(rr ** 2 + ri ** 2))
             hit = metric > 12 * energy
-            in_window = n_o is not None and n >= n_o and 1 <= n - n_d <= 384
+            in_window = n_o is not None and n >= n_o and 1 <= n - n_d <= SEARCH_SPAN
             if peak is None:
                 if in_window and hit:
                     peak = [n, metric, n]
-                elif n - n_d == 384:
+                elif n - n_d == SEARCH_SPAN:
                     events.append(("FAIL", n, 0))
-                    state, rearm_at = "rearm", n + 4
+                    state, rearm_at = "rearm", n + REARM_DELAY
                     continue
             else:
                 if metric > peak[1]:
                     peak[1], peak[2] = metric, n
                 if n == peak[0] + 7:
                     est = peak[2] + 1
-                    if est - n_d < 132:
+                    if est - n_d < MIN_LEAD:
                         events.append(("FAIL", n, 0))
-                        state, rearm_at = "rearm", n + 4
+                        state, rearm_at = "rearm", n + REARM_DELAY
                         continue
                     p0 = est
                     events.append(("TIM", n, p0))
@@ -168,4 +206,4 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1):
                 angle, _ = ru.cordic_model(f_sum[0], f_sum[1])
                 fine_total = ru.sext(coarse + angle * 2, 24)
                 events.append(("FINE", n, (angle * 2, angle)))
-    return events
+    return events, clears, loads

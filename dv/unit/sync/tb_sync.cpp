@@ -1,6 +1,8 @@
 // Synchronizer unit testbench driver
 
+#include <cmath>
 #include <cstdio>
+#include <random>
 
 #include "Vtb_sync_top.h"
 #include "verilated.h"
@@ -9,6 +11,8 @@ static Vtb_sync_top* dut;
 static FILE* out;
 static unsigned long cycle = 0;
 static int last_lock = 0;
+static int quiet = 0;
+static int arm_with_strobe = 0;
 
 static int sext(unsigned v, int w) { return (int)(v << (32 - w)) >> (32 - w); }
 
@@ -16,7 +20,11 @@ static int sext(unsigned v, int w) { return (int)(v << (32 - w)) >> (32 - w); }
 static void tick() {
   dut->i_clk = 0;
   dut->eval();
-  if (dut->o_in_valid) {
+  if (dut->o_in_valid && quiet == 1) {
+    fprintf(out, "K %lu %u %d %d %d\n", cycle, dut->o_in_idx, dut->o_nco_clear, dut->o_nco_load,
+            sext(dut->o_nco_freq, 24));
+  }
+  if (dut->o_in_valid && (!quiet || (quiet == 2 && (dut->o_nco_clear || dut->o_nco_load)))) {
     fprintf(out, "I %lu %u %d %d %d", cycle, dut->o_in_idx, dut->o_smp_clip, dut->o_nco_clear,
             dut->o_nco_load);
     fprintf(out, " %d", sext(dut->o_nco_freq, 24));
@@ -30,7 +38,7 @@ static void tick() {
     }
     fprintf(out, "\n");
   }
-  if (dut->o_rot_valid) {
+  if (dut->o_rot_valid && !quiet) {
     fprintf(out, "O %lu %u", cycle, dut->o_rot_idx);
     for (int a = 0; a < 4; a++) {
       unsigned long long bits = 0;
@@ -50,6 +58,7 @@ static void tick() {
     fprintf(out, "FINE %lu %d %d\n", cycle, sext(dut->o_info_fine, 24),
             sext(dut->o_fine_angle, 16));
   if (dut->o_fail_valid) fprintf(out, "FAIL %lu\n", cycle);
+  if (dut->o_restart_valid) fprintf(out, "RESTART %lu\n", cycle);
   if (dut->o_gain_lock != last_lock) {
     fprintf(out, "LOCK %lu %d\n", cycle, dut->o_gain_lock);
     last_lock = dut->o_gain_lock;
@@ -57,6 +66,25 @@ static void tick() {
   dut->i_clk = 1;
   dut->eval();
   cycle++;
+}
+
+// one strobe after gap-1 idle cycles, with an arm in the same cycle if one is queued
+static void strobe(int gap, const int* v) {
+  for (int k = 1; k < gap; k++) tick();
+  for (int w = 0; w < 3; w++) dut->i_smp_data[w] = 0;
+  for (int a = 0; a < 4; a++) {
+    unsigned bits = ((unsigned)(v[2 * a] & 0xfff) << 12) | (unsigned)(v[2 * a + 1] & 0xfff);
+    for (int b = 0; b < 24; b++) {
+      int pos = 24 * a + b;
+      if ((bits >> b) & 1) dut->i_smp_data[pos / 32] |= 1u << (pos % 32);
+    }
+  }
+  dut->i_smp_valid = 1;
+  dut->i_arm = arm_with_strobe;
+  tick();
+  dut->i_smp_valid = 0;
+  dut->i_arm = 0;
+  arm_with_strobe = 0;
 }
 
 int main(int argc, char** argv) {
@@ -80,6 +108,8 @@ int main(int argc, char** argv) {
   dut->i_bw40 = 1;
   dut->i_det_thr = 0x1800;
   dut->i_plateau_len = 32;
+  dut->i_restart_ratio = 3;
+  dut->i_agc_settle = 64;
   for (int k = 0; k < 5; k++) tick();
   dut->i_rst_n = 1;
 
@@ -94,25 +124,42 @@ int main(int argc, char** argv) {
         fprintf(stderr, "bad line: %s", line);
         return 2;
       }
-      for (int k = 1; k < gap; k++) tick();
-      for (int w = 0; w < 3; w++) dut->i_smp_data[w] = 0;
-      for (int a = 0; a < 4; a++) {
-        unsigned bits = ((unsigned)(v[2 * a] & 0xfff) << 12) | (unsigned)(v[2 * a + 1] & 0xfff);
-        for (int b = 0; b < 24; b++) {
-          int pos = 24 * a + b;
-          if ((bits >> b) & 1) dut->i_smp_data[pos / 32] |= 1u << (pos % 32);
-        }
+      strobe(gap, v);
+    } else if (kind == 'N') {
+      // noise-only sets from a seeded generator, gaps drawn from [gap_min, gap_max]
+      long count;
+      double rms;
+      unsigned long seed;
+      int gap_min, gap_max;
+      if (sscanf(line + 1, "%ld %lf %lu %d %d", &count, &rms, &seed, &gap_min, &gap_max) != 5) {
+        fprintf(stderr, "bad line: %s", line);
+        return 2;
       }
-      dut->i_smp_valid = 1;
-      tick();
-      dut->i_smp_valid = 0;
+      std::mt19937_64 gen(seed);
+      std::normal_distribution<double> normal(0.0, rms);
+      std::uniform_int_distribution<int> gaps(gap_min, gap_max);
+      int v[8];
+      for (long n = 0; n < count; n++) {
+        for (int k = 0; k < 8; k++) {
+          double r = std::nearbyint(normal(gen));
+          v[k] = r > 2047.0 ? 2047 : r < -2048.0 ? -2048 : (int)r;
+        }
+        strobe(gaps(gen), v);
+      }
+      fprintf(out, "NOISE %lu %ld\n", cycle, count);
     } else if (kind == 'C') {
-      int enable, bw40, thr, plateau;
-      sscanf(line + 1, "%d %d %d %d", &enable, &bw40, &thr, &plateau);
+      int enable, bw40, thr, plateau, ratio = 3, settle = 64;
+      sscanf(line + 1, "%d %d %d %d %d %d", &enable, &bw40, &thr, &plateau, &ratio, &settle);
       dut->i_enable = enable;
       dut->i_bw40 = bw40;
       dut->i_det_thr = thr;
       dut->i_plateau_len = plateau;
+      dut->i_restart_ratio = ratio;
+      dut->i_agc_settle = settle;
+    } else if (kind == 'Q') {
+      sscanf(line + 1, "%d", &quiet);
+    } else if (kind == 'a') {
+      arm_with_strobe = 1;
     } else if (kind == 'A') {
       dut->i_arm = 1;
       tick();

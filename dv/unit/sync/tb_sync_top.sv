@@ -11,6 +11,8 @@ module tb_sync_top
     input  logic                                     i_bw40,
     input  logic        [         15:0]              i_det_thr,
     input  logic        [          7:0]              i_plateau_len,
+    input  logic        [          3:0]              i_restart_ratio,
+    input  logic        [         15:0]              i_agc_settle,
     input  logic                                     i_arm,
     input  logic                                     i_trim_valid,
     input  logic signed [    NCO_W-1:0]              i_trim_freq,
@@ -32,6 +34,7 @@ module tb_sync_top
     output logic                                     o_fine_valid,
     output logic signed [  ANGLE_W-1:0]              o_fine_angle,
     output logic                                     o_fail_valid,
+    output logic                                     o_restart_valid,
     output logic        [SMP_IDX_W-1:0]              o_info_p0,
     output logic        [         31:0]              o_info_power,
     output logic signed [    NCO_W-1:0]              o_info_coarse,
@@ -45,38 +48,41 @@ module tb_sync_top
 
   // drive the configuration fields under test
   always_comb begin
-    cfg             = '0;
-    cfg.enable      = i_enable;
-    cfg.bw40        = i_bw40;
-    cfg.det_thr     = i_det_thr;
-    cfg.plateau_len = i_plateau_len;
+    cfg               = '0;
+    cfg.enable        = i_enable;
+    cfg.bw40          = i_bw40;
+    cfg.det_thr       = i_det_thr;
+    cfg.plateau_len   = i_plateau_len;
+    cfg.restart_ratio = i_restart_ratio;
+    cfg.agc_settle    = i_agc_settle;
   end
 
   oui_sync u_sync (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_smp_valid (i_smp_valid),
-      .i_smp_data  (i_smp_data),
-      .i_cfg       (cfg),
-      .i_arm       (i_arm),
-      .i_rot_valid (o_rot_valid),
-      .i_rot_data  (rot_data),
-      .i_rot_idx   (o_rot_idx),
-      .o_in_valid  (o_in_valid),
-      .o_in_data   (in_data),
-      .o_in_idx    (o_in_idx),
-      .o_smp_err   (o_smp_err),
-      .o_smp_clip  (o_smp_clip),
-      .o_nco_clear (o_nco_clear),
-      .o_nco_load  (o_nco_load),
-      .o_nco_freq  (o_nco_freq),
-      .o_gain_lock (o_gain_lock),
-      .o_det_valid (o_det_valid),
-      .o_tim_valid (o_tim_valid),
-      .o_fine_valid(o_fine_valid),
-      .o_fine_angle(o_fine_angle),
-      .o_fail_valid(o_fail_valid),
-      .o_info      (info)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_smp_valid    (i_smp_valid),
+      .i_smp_data     (i_smp_data),
+      .i_cfg          (cfg),
+      .i_arm          (i_arm),
+      .i_rot_valid    (o_rot_valid),
+      .i_rot_data     (rot_data),
+      .i_rot_idx      (o_rot_idx),
+      .o_in_valid     (o_in_valid),
+      .o_in_data      (in_data),
+      .o_in_idx       (o_in_idx),
+      .o_smp_err      (o_smp_err),
+      .o_smp_clip     (o_smp_clip),
+      .o_nco_clear    (o_nco_clear),
+      .o_nco_load     (o_nco_load),
+      .o_nco_freq     (o_nco_freq),
+      .o_gain_lock    (o_gain_lock),
+      .o_det_valid    (o_det_valid),
+      .o_tim_valid    (o_tim_valid),
+      .o_fine_valid   (o_fine_valid),
+      .o_fine_angle   (o_fine_angle),
+      .o_fail_valid   (o_fail_valid),
+      .o_restart_valid(o_restart_valid),
+      .o_info         (info)
   );
 
   oui_cfo u_cfo (

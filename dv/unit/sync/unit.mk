@@ -6,9 +6,17 @@ UNIT_SYNC_RTL   := rtl/oui_pkg.sv rtl/lib/oui_ram_1r1w.sv rtl/lib/oui_cmul.sv \
                    $(shell cat rtl/sync/sync.f rtl/cfo/cfo.f)
 UNIT_SYNC_VFLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -O2
 
-.PHONY: test-unit-sync
+.PHONY: test-unit-sync test-unit-sync-stats
 
-test-unit-sync:
+test-unit-sync: unit-sync-build
+	python3 dv/unit/sync/run_unit.py $(UNIT_SYNC_DIR)
+
+test-unit-sync-stats: unit-sync-build
+	python3 dv/unit/sync/stats.py $(UNIT_SYNC_DIR)
+
+.PHONY: unit-sync-build
+
+unit-sync-build:
 	@mkdir -p $(UNIT_SYNC_DIR)
 	@echo "== test-unit-sync: building the library harness"
 	$(VERILATOR) $(UNIT_SYNC_VFLAGS) --Mdir $(UNIT_SYNC_DIR)/lib --top-module tb_lib_top \
@@ -18,6 +26,5 @@ test-unit-sync:
 	$(VERILATOR) $(UNIT_SYNC_VFLAGS) --Mdir $(UNIT_SYNC_DIR)/sync --top-module tb_sync_top \
 	  -o ../tb_sync $(UNIT_SYNC_RTL) dv/unit/sync/tb_sync_top.sv dv/unit/sync/tb_sync.cpp \
 	  > $(UNIT_SYNC_DIR)/build_sync.log
-	python3 dv/unit/sync/run_unit.py $(UNIT_SYNC_DIR)
 
-UNIT_TESTS += test-unit-sync
+UNIT_TESTS += test-unit-sync test-unit-sync-stats

@@ -1,0 +1,383 @@
+"""Restart, CFO-limit and back-to-back cases of the synchronizer unit test."""
+
+import numpy as np
+
+import preamble
+import run_unit as ru
+import sync_model
+from run_unit import check
+
+FS = ru.FS
+NCO_TURN = ru.NCO_TURN
+SETTLE = 64
+PLATEAU = 32
+
+# spread of the restart sample after the start of the stronger packet, for the documentation
+restart_leads = []
+
+
+class Air:
+    """Sum of packets and noise on four antennas, before the ADC."""
+
+    def __init__(self, length, rng, noise_power):
+        self.rng = rng
+        self.rx = (rng.normal(size=(length, 4)) + 1j * rng.normal(size=(length, 4))) * np.sqrt(noise_power / 2)
+        self.truth = []
+
+    def add(self, bw40, start, cfo, gain_db, taps, n_data, fading=True, received=False):
+        """Add a packet. With received, the channel is scaled so that this packet's own received
+        power from p = 0 on, averaged over the antennas, is the nominal one."""
+        tx = preamble.transmit(bw40, self.rng, n_data)
+        end = min(len(self.rx), start + len(tx))
+        rx = preamble.propagate(tx, cfo, self.rng, taps=taps, start=start, fading=fading)
+        if received:
+            rx /= np.sqrt(np.mean(np.abs(rx[384:]) ** 2))
+        self.rx[start:end] += rx[: end - start] * 10 ** (gain_db / 20)
+        self.truth.append({"bw40": bw40, "start": start, "p0": start + 384, "cfo": cfo, "end": start + len(tx),
+                           "taps": taps})
+        return self.truth[-1]
+
+    def adc(self, rms, gain_step_at=None, step_db=0.0):
+        """Quantize, with an optional gain step of the AGC from one sample on."""
+        rx = self.rx.copy()
+        if gain_step_at is not None:
+            rx[gain_step_at:] *= 10 ** (step_db / 20)
+        return preamble.quantize(rx, rms)
+
+
+def fill(stream, i_part, q_part, arms=(), strobe_arms=()):
+    """Push the sets, with arms that reach the given samples."""
+    for n in range(len(i_part)):
+        if n in arms:
+            stream.arm()
+        if n in strobe_arms:
+            stream.arm(with_strobe=True)
+        stream.push(i_part[n:n + 1], q_part[n:n + 1])
+
+
+def make_stream(rng, bw40, i_part, q_part, ratio=3, settle=SETTLE, arms=(), strobe_arms=()):
+    stream = ru.Stream(rng)
+    stream.cfg(1, bw40, 0x1800, PLATEAU, ratio, settle)
+    fill(stream, i_part, q_part, arms, strobe_arms)
+    return stream
+
+
+def model_events(stream, bw40):
+    config = dict(stream.settings)
+    config.pop("bw40")
+    events, _, _ = sync_model.run(stream.samples, bw40, arms=stream.arms, **config)
+    return events
+
+
+def acquired(name, events, truth, tol_p0=2, tol_hz=ru.TONE_HZ * 0.01):
+    """Check that one packet of the truth was acquired, from the RTL events."""
+    tims = [e for e in events if e[0] == "TIM" and abs(e[2][0] - truth["p0"]) <= tol_p0]
+    check(len(tims) == 1, "%s: packet at sample %d acquired, p0 within %d of the truth (%s)"
+          % (name, truth["start"], tol_p0, [e[2][0] for e in events if e[0] == "TIM"]))
+    if not tims:
+        return
+    fines = [e for e in events if e[0] == "FINE" and e[1] == tims[0][2][0] + 255]
+    check(len(fines) == 1, "%s: fine CFO of that packet present" % name)
+    if fines:
+        total = (tims[0][2][1] + fines[0][2][0]) * FS / NCO_TURN
+        check(abs(total - truth["cfo"]) <= tol_hz, "%s: CFO %.0f Hz against true %.0f Hz, residual %.0f Hz "
+              "(limit %.0f Hz)" % (name, total, truth["cfo"], total - truth["cfo"], tol_hz))
+
+
+def run_case(build, name, stream, bw40):
+    result = ru.simulate(build, name, stream)
+    if result is None:
+        return None
+    ins, outs, events, trims, _ = result
+    ru.check_stream(name, stream, ins, outs, trims)
+    ru.model_check(name, stream, bw40, ins, events)
+    return ins, ru.rtl_events(ins, events), [e for e in events if e[0] == "LOCK"]
+
+
+def lock_checks(name, ins, got, locks, settle):
+    """Gain lock rises with each detection, falls with the restart and stays low for the settle."""
+    cycle_of = {s["idx"]: s["cycle"] for s in ins}
+    restarts = [e for e in got if e[0] == "RESTART"]
+    dets = [e for e in got if e[0] == "DET"]
+    for r in restarts:
+        fall = [c for c, v in ((l[1], l[2][0]) for l in locks) if v == 0 and c == cycle_of.get(r[1])]
+        later = [e for e in dets if e[1] > r[1]]
+        check(bool(fall), "%s: gain lock falls with o_restart_valid at sample %d" % (name, r[1]))
+        check(not later or later[0][1] >= r[1] + max(settle, 1),
+              "%s: no detection during the %d-sample settle (next at %s)"
+              % (name, max(settle, 1), later[0][1] if later else None))
+        rises = [c for c, v in ((l[1], l[2][0]) for l in locks) if v == 1 and c > cycle_of.get(r[1], 0)]
+        first_rise = rises[0] if rises else None
+        check(first_rise is None or not later or first_rise == cycle_of[later[0][1]] + ru.DET_LATENCY,
+              "%s: gain lock rises again only with the new detection" % name)
+
+
+def restart_preamble(build):
+    print("== restart: packet 15 dB stronger in the LTF of a 40 MHz packet, clipped, AGC step in the settle",
+          flush=True)
+    rng = np.random.default_rng(71)
+    air = Air(2600, rng, 0.01)
+    first = air.add(1, 300, 80e3, 0.0, 1, 6)
+    second = air.add(1, first["p0"] + 40, -120e3, 15.0, 3, 2)
+
+    # find the restart sample on the stream without AGC action, then let the AGC step in the settle
+    i_part, q_part = air.adc(600.0)
+    probe = make_stream(rng, 1, i_part, q_part)
+    ends = [e[1] for e in model_events(probe, 1) if e[0] == "RESTART"]
+    check(len(ends) == 1, "restart_preamble: the model restarts once (%s)" % ends)
+    if not ends:
+        return
+    i_part, q_part = air.adc(600.0, ends[0] + 16, -15.0)
+    span = slice(second["start"], ends[0])
+    clipped = int(np.sum(np.any((i_part[span] <= -2048) | (i_part[span] >= 2047) |
+                                (q_part[span] <= -2048) | (q_part[span] >= 2047), axis=1)))
+    check(clipped >= 0.1 * (ends[0] - second["start"]),
+          "restart_preamble: %d of %d sets of the stronger packet clipped before the AGC step"
+          % (clipped, ends[0] - second["start"]))
+    stream = make_stream(rng, 1, i_part, q_part)
+    result = run_case(build, "restart_preamble", stream, 1)
+    if result is None:
+        return
+    ins, got, locks = result
+    names = [e[0] for e in got if e[0] != "COARSE"]
+    check(names == ["DET", "TIM", "RESTART", "DET", "TIM", "FINE"],
+          "restart_preamble: timing of the first packet, no fine CFO for it, restart (%s)" % names)
+    n_r = ends[0] - sync_model.RESTART_DELAY
+    restart_leads.append(n_r - second["start"])
+    check(got[0][1] < second["start"] < n_r, "restart_preamble: first detection at %d, restart decided at %d "
+          "(%d samples after the stronger packet began)" % (got[0][1], n_r, n_r - second["start"]))
+    lock_checks("restart_preamble", ins, got, locks, SETTLE)
+    acquired("restart_preamble", got, second)
+
+
+def restart_data(build):
+    print("== restart: packet 15 dB stronger in the data of a 20 MHz packet, clipped throughout", flush=True)
+    rng = np.random.default_rng(72)
+    air = Air(4200, rng, 10 ** -2.5)
+    first = air.add(0, 250, -200e3, 0.0, 3, 12)
+    second = air.add(0, first["p0"] + 576 + 400, 150e3, 15.0, 1, 2)
+    i_part, q_part = air.adc(250.0)
+    stream = make_stream(rng, 0, i_part, q_part)
+    result = run_case(build, "restart_data", stream, 0)
+    if result is None:
+        return
+    ins, got, locks = result
+    names = [e[0] for e in got if e[0] != "COARSE"]
+    check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"], "restart_data: events %s" % names)
+    restarts = [e[1] for e in got if e[0] == "RESTART"]
+    if restarts:
+        restart_leads.append(restarts[0] - sync_model.RESTART_DELAY - second["start"])
+    acquired("restart_data: first", got, first)
+    acquired("restart_data: second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+    lock_checks("restart_data", ins, got, locks, SETTLE)
+
+
+def restart_ratio(build):
+    print("== restart by the ratio: packet 4 dB stronger in the data, restart ratio 3 and then 1", flush=True)
+    rng = np.random.default_rng(73)
+    air = Air(3600, rng, 0.01)
+    first = air.add(1, 200, 40e3, 0.0, 1, 10, fading=False)
+    second = air.add(1, first["p0"] + 700, -60e3, 4.0, 1, 2, fading=False)
+    i_part, q_part = air.adc(300.0)
+    for ratio, settle, want in ((3, SETTLE, ["DET", "TIM", "FINE"]),
+                                (1, 0, ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"])):
+        name = "ratio%d" % ratio
+        stream = make_stream(rng, 1, i_part, q_part, ratio=ratio, settle=settle)
+        result = run_case(build, name, stream, 1)
+        if result is None:
+            continue
+        ins, got, locks = result
+        names = [e[0] for e in got if e[0] != "COARSE"]
+        check(names == want, "%s: a 4 dB step %s the packet (%s)"
+              % (name, "pre-empts" if "RESTART" in want else "does not pre-empt", names))
+        acquired(name + ": first", got, first)
+        if "RESTART" in want:
+            # the second packet is acquired over the data of the first, 4 dB below it
+            acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+            lock_checks(name, ins, got, locks, settle)
+
+
+def restart_arm(build):
+    print("== restart met by an arm: at the end sample, before it, and in the settle", flush=True)
+    rng = np.random.default_rng(74)
+    air = Air(2400, rng, 0.01)
+    first = air.add(1, 300, -30e3, 0.0, 1, 4)
+    second = air.add(1, first["start"] + 200, 250e3, 15.0, 1, 2)
+    i_part, q_part = air.adc(200.0)
+    probe = make_stream(rng, 1, i_part, q_part)
+    ends = [e[1] for e in model_events(probe, 1) if e[0] == "RESTART"]
+    check(len(ends) == 1, "restart_arm: the model restarts once in the STF of the stronger packet (%s)" % ends)
+    if not ends:
+        return
+    n_e = ends[0]
+    restart_leads.append(n_e - sync_model.RESTART_DELAY - second["start"])
+    cases = (("arm_with_end_strobe", (), (n_e,), False), ("arm_before_end", (n_e,), (), False),
+             ("arm_before_decision", (n_e - 3,), (), False), ("arm_in_settle", (n_e + 1,), (), True))
+    for name, arms, strobe_arms, restart in cases:
+        stream = make_stream(rng, 1, i_part, q_part, arms=arms, strobe_arms=strobe_arms)
+        result = run_case(build, name, stream, 1)
+        if result is None:
+            continue
+        ins, got, locks = result
+        names = [e[0] for e in got if e[0] != "COARSE"]
+        want = ["DET", "RESTART", "DET", "TIM", "FINE"] if restart else ["DET", "DET", "TIM", "FINE"]
+        check(names == want, "%s: events %s" % (name, names))
+        clears = [s["idx"] for s in ins if s["clear"]]
+        arm_at = (arms + strobe_arms)[0]
+        check(arm_at in clears, "%s: NCO clear on sample %d reached by the arm" % (name, arm_at))
+        if not restart:
+            cycle_of = {s["idx"]: s["cycle"] for s in ins}
+            falls = [l[1] for l in locks if l[2][0] == 0]
+            arm_cycle = cycle_of[arm_at] - 1 if strobe_arms else cycle_of[arm_at - 1]
+            check(falls and falls[0] == arm_cycle + 1, "%s: gain lock falls in the cycle after the arm" % name)
+        else:
+            lock_checks(name, ins, got, locks, SETTLE)
+        acquired(name, got, second)
+
+
+def restart_boundary(build):
+    print("== restart decided next to a load: on the last fine CFO sample, one after it, three before the "
+          "fine and the coarse loads", flush=True)
+    cases = (("restart_fine_drop", "fine", 0, 80), ("restart_fine_flight", "fine", 1, 80),
+             ("restart_fine_load", "fine", 6, 82), ("restart_coarse_load", "coarse", 65, 80))
+    for name, anchor, lag, seed in cases:
+        rng = np.random.default_rng(seed)
+        noise = (rng.normal(size=(2600, 4)) + 1j * rng.normal(size=(2600, 4))) * np.sqrt(0.01 / 2)
+        first_rx = preamble.propagate(preamble.transmit(1, rng, 6), 60e3, rng, start=300)
+        second_tx = preamble.transmit(1, rng, 2)
+
+        # place the stronger packet so that the restart lands lag samples after the anchor
+        guess = (300 + 384 + 255 if anchor == "fine" else 300 + 68) + lag - 70
+        ends, want_r, n_r = [], None, None
+        for offset in [guess + d for d in (0, 1, -1, 2, -2, 3, -3, 4, -4, 5, -5, 6, -6, 7, -7, 8, -8)]:
+            air = Air(2600, rng, 0.0)
+            air.rx = noise.copy()
+            air.rx[300:300 + len(first_rx)] += first_rx[: 2600 - 300]
+            second_h = np.random.default_rng(seed + 100)
+            rx = preamble.propagate(second_tx, -90e3, second_h, start=offset) * 10 ** 0.75
+            air.rx[offset:offset + len(rx)] += rx[: 2600 - offset]
+            i_part, q_part = air.adc(400.0)
+            stream = make_stream(rng, 1, i_part, q_part)
+            events = model_events(stream, 1)
+            ends = [e[1] for e in events if e[0] == "RESTART"]
+            tims = [e[2] for e in events if e[0] == "TIM"]
+            dets = [e[1] for e in events if e[0] == "DET"]
+            if anchor == "fine":
+                want_r = tims[0] + 255 + lag if tims else None
+            else:
+                want_r = dets[0] + lag if dets else None
+            if ends and want_r is not None:
+                n_r = ends[0] - sync_model.RESTART_DELAY
+                if n_r == want_r:
+                    break
+        check(bool(ends) and n_r == want_r, "%s: the model restarts %d samples after the %s anchor (%s)"
+              % (name, lag, anchor, ends))
+        if not ends or n_r != want_r:
+            continue
+        result = run_case(build, name, stream, 1)
+        if result is None:
+            continue
+        ins, got, locks = result
+        names = [e[0] for e in got]
+        if anchor == "fine":
+            want = ["DET", "TIM", "FINE", "RESTART"] if lag else ["DET", "TIM", "RESTART", "DET"]
+            check(names[:4] == want, "%s: the fine CFO event of the pre-empted packet %s (%s)"
+                  % (name, "comes before the restart" if lag else "is dropped", names))
+            load_at = tims[0] + ru.FINE_LAND
+        else:
+            check(names[:2] == ["DET", "RESTART"], "%s: restart before any timing event (%s)" % (name, names))
+            load_at = dets[0] + ru.COARSE_LOAD
+        made = [s["idx"] for s in ins if s["load"] and s["idx"] == load_at]
+        check(bool(made) == (load_at < ends[0]), "%s: %s load at sample %d %s, the restart ends the packet at %d"
+              % (name, anchor, load_at, "made" if made else "not made", ends[0]))
+
+
+def cfo_limit(build):
+    print("== CFO at the short-training ambiguity limit and beyond it", flush=True)
+    rng = np.random.default_rng(75)
+    for name, bw40, cfo, inside in (("cfo_plus600", 1, 600e3, True), ("cfo_minus600", 0, -600e3, True),
+                                    ("cfo_plus700", 1, 700e3, False), ("cfo_minus700", 0, -700e3, False)):
+        air = Air(1600, rng, 0.01)
+        truth = air.add(bw40, 300, cfo, 0.0, 1, 2)
+        i_part, q_part = air.adc(300.0)
+        stream = make_stream(rng, bw40, i_part, q_part)
+        result = run_case(build, name, stream, bw40)
+        if result is None:
+            continue
+        ins, got, locks = result
+        loads = [s for s in ins if s["load"]]
+        coarse_hz = loads[0]["freq"] * FS / NCO_TURN if loads else None
+        if inside:
+            acquired(name, got, truth)
+            continue
+        alias = cfo - np.sign(cfo) * 1.25e6
+        check(coarse_hz is not None and abs(coarse_hz - alias) < 15e3,
+              "%s: coarse estimate %s Hz aliased by 1.25 MHz to about %.0f Hz"
+              % (name, None if coarse_hz is None else "%.0f" % coarse_hz, alias))
+        print("INFO %s: events %s, true p0 %d" % (name, got, truth["p0"]))
+        tims = [e for e in got if e[0] == "TIM"]
+        fines = [e for e in got if e[0] == "FINE"]
+        if tims and fines:
+            total = (tims[0][2][1] + fines[0][2][0]) * FS / NCO_TURN
+            check(abs(total - alias) < 20e3, "%s: reported CFO %.0f Hz stays 1.25 MHz off" % (name, total))
+
+
+def back_to_back(build):
+    print("== back-to-back packets 16 us apart, arm at each last sample", flush=True)
+    rng = np.random.default_rng(76)
+    gap = 640
+    n_data = 8
+    bws = [1, 0, 1]
+    starts = [250 + k * (384 + 320 + n_data * 144 + gap) for k in range(len(bws))]
+    air = Air(starts[-1] + 384 + 320 + n_data * 144 + 100, rng, 10 ** -2.5)
+    truths = [air.add(bw40, s, float(rng.uniform(-295e3, 295e3)), 0.0, 3, n_data) for bw40, s in zip(bws, starts)]
+    i_part, q_part = air.adc(300.0)
+
+    # arm after each last sample and switch the bandwidth for the next packet, as oui_ctl would
+    stream = ru.Stream(rng)
+    stream.cfg(1, bws[0], 0x1800, PLATEAU, 3, SETTLE)
+    pos = 0
+    for k, t in enumerate(truths):
+        stream.push(i_part[pos:t["end"]], q_part[pos:t["end"]])
+        stream.arm()
+        pos = t["end"]
+        if k + 1 < len(truths):
+            stream.cfg(1, bws[k + 1], 0x1800, PLATEAU, 3, SETTLE)
+    stream.push(i_part[pos:], q_part[pos:])
+    result = ru.simulate(build, "back_to_back", stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    ru.check_stream("back_to_back", stream, ins, outs, trims)
+    got = ru.rtl_events(ins, events)
+    names = [e[0] for e in got]
+    check(names == ["DET", "TIM", "FINE"] * 3, "back_to_back: three packets, no false alarm (%s)" % names)
+    for k, t in enumerate(truths):
+        acquired("back_to_back: packet %d (%s MHz, %d samples after the previous one)"
+                 % (k, "40" if t["bw40"] else "20", gap), got, t, tol_p0=3, tol_hz=3 * ru.TONE_HZ * 0.01)
+
+    # compare each packet with the model run from the arm before it, where every window has refilled
+    for k, t in enumerate(truths):
+        lo = 0 if k == 0 else truths[k - 1]["end"]
+        part = ru.Stream(rng)
+        part.cfg(1, t["bw40"], 0x1800, PLATEAU, 3, SETTLE)
+        part.samples = stream.samples[lo:t["end"]]
+        want = [(e[0], e[1] + lo, e[2] + lo if e[0] == "TIM" else e[2])
+                for e in model_events(part, t["bw40"]) if e[0] != "COARSE"]
+        have = [(e[0], e[1], e[2][0] if e[0] == "TIM" else e[2]) for e in got if lo <= (e[1] or 0) < t["end"]]
+        check(have == want, "back_to_back: packet %d events bit-exact against the model from the arm on" % k)
+        if have != want:
+            print("  model %s\n  rtl   %s" % (want, have))
+
+
+def run_all(build):
+    restart_preamble(build)
+    restart_data(build)
+    restart_ratio(build)
+    restart_arm(build)
+    restart_boundary(build)
+    cfo_limit(build)
+    back_to_back(build)
+    if restart_leads:
+        print("INFO restart decided %d to %d samples after the stronger packet began (%d runs)"
+              % (min(restart_leads), max(restart_leads), len(restart_leads)))
