@@ -1,0 +1,813 @@
+/* Reference model self-test */
+
+#include <complex.h>
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "oui_model.h"
+
+#define FS_HZ 40e6
+
+static int failures;
+
+static void result(int ok, const char *name, const char *detail) {
+  printf("%s %s: %s\n", ok ? "PASS" : "FAIL", name, detail);
+  fflush(stdout);
+  if (!ok) failures++;
+}
+
+/* Find the data-tone index of a tone number, -1 for none */
+static int data_index(int bw40, int k) {
+  for (int d = 0; d < oui_data_tones(bw40); d++)
+    if (oui_data_to_tone(bw40, d) == k) return d;
+  return -1;
+}
+
+static int llr_of(const oui_beat_t *b, int i) {
+  int v = (int)((b->data >> (6 * i)) & 0x3f);
+  return v >= 32 ? v - 64 : v;
+}
+
+/* Sequences, header coding and constellations */
+static void test_tables(void) {
+  char text[160];
+  printf("== tables\n");
+
+  /* check the PN start and weight */
+  static const int start[8] = {0, 0, 0, 0, 1, 1, 1, 0};
+  int ok = 1, ones = 0;
+  for (int i = 0; i < 8; i++) ok &= oui_pn(i) == start[i];
+  for (int i = 0; i < 127; i++) ones += oui_pn(i);
+  snprintf(text, sizeof(text), "first eight bits %s, %d ones in 127", ok ? "match" : "differ", ones);
+  result(ok && ones == 64, "pn", text);
+
+  /* divide each header word by the CRC polynomial */
+  int bad = 0;
+  for (int nss = 1; nss <= 4; nss++)
+    for (int mod = 0; mod < 4; mod++)
+      for (int len = 1; len <= 4095; len += 97) {
+        uint32_t info = oui_hdr_info(nss, mod, len);
+        uint64_t poly = 0;
+        for (int i = 0; i < 24; i++) poly = (poly << 1) | ((info >> i) & 1u);
+        for (int i = 7; i >= 0; i--) poly = (poly << 1) | ((info >> (24 + i)) & 1u);
+        for (int i = 31; i >= 8; i--)
+          if ((poly >> i) & 1u) poly ^= (uint64_t)0x107 << (i - 8);
+        if (poly != 0 || ((info >> 16) & 0xff) != 0) bad++;
+      }
+  snprintf(text, sizeof(text), "%d header words with a remainder", bad);
+  result(bad == 0, "crc8", text);
+
+  /* check power and Gray neighbours */
+  for (int mod = 0; mod < 4; mod++) {
+    int m = oui_bits_per_tone(mod), points = 1 << m, gray_bad = 0;
+    double power = 0.0, levels[64];
+    int labels[64];
+    for (int p = 0; p < points; p++) {
+      uint8_t bits[6];
+      for (int i = 0; i < m; i++) bits[i] = (uint8_t)((p >> (m - 1 - i)) & 1);
+      double re, im;
+      oui_tx_map(mod, bits, &re, &im);
+      power += re * re + im * im;
+      levels[p] = re;
+      labels[p] = p >> (m - (m + 1) / 2);
+    }
+    for (int p = 0; p < points; p++)
+      for (int q = 0; q < points; q++) {
+        double gap = fabs(levels[p] - levels[q]);
+        double step = mod == OUI_BPSK ? 2.0 : mod == OUI_QPSK ? 2.0 / sqrt(2.0)
+                      : mod == OUI_QAM16 ? 2.0 / sqrt(10.0) : 2.0 / sqrt(42.0);
+        if (fabs(gap - step) < 1e-9 && __builtin_popcount((unsigned)(labels[p] ^ labels[q])) != 1)
+          gray_bad++;
+      }
+    snprintf(text, sizeof(text), "modulation %d mean power %.6f, %d non-Gray neighbours", mod,
+             power / points, gray_bad);
+    result(fabs(power / points - 1.0) < 1e-9 && gray_bad == 0, "constellation", text);
+  }
+}
+
+/* FFT against a double-precision DFT */
+static double dft_check(const oui_cpx_t (*win)[OUI_NUM_ANT], double *worst_excess,
+                        int *expo_out, int *expo_bad, double *sig, double *err) {
+  int64_t energy = 0;
+  for (int n = 0; n < OUI_FFT_N; n++)
+    for (int a = 0; a < OUI_NUM_ANT; a++)
+      energy += (int64_t)win[n][a].re * win[n][a].re + (int64_t)win[n][a].im * win[n][a].im;
+  int expect = 0;
+  for (double t = 67108864.0; t <= 4294967296.0; t *= 4.0)
+    if ((double)energy >= t) expect++;
+  int expo = oui_fft_expo(win);
+  if (expo != expect) (*expo_bad)++;
+  *expo_out = expo;
+  double scale = ldexp(1.0, expo);
+  long errors = 0;
+  for (int a = 0; a < OUI_NUM_ANT; a++) {
+    int64_t out[OUI_FFT_N][2];
+    oui_fft_transform(&win[0][a], OUI_NUM_ANT, out, &errors);
+    for (int q = 0; q < OUI_FFT_N; q++) {
+      int k = oui_bit_reverse7(q);
+      double complex ref = 0;
+      for (int n = 0; n < OUI_FFT_N; n++)
+        ref += (win[n][a].re + I * win[n][a].im) * cexp(-I * 2.0 * M_PI * n * k / OUI_FFT_N);
+      double complex got = scale * (oui_fft_tone(out[q][0], expo) + I * oui_fft_tone(out[q][1], expo));
+      if (fabs(creal(ref) / scale) > 32766.0 || fabs(cimag(ref) / scale) > 32766.0) continue;
+      double bound = (expo > 0 ? ldexp(1.0, expo - 1) : 0.0) + 16.0;
+      double e = fmax(fabs(creal(got - ref)), fabs(cimag(got - ref)));
+      if (e - bound > *worst_excess) *worst_excess = e - bound;
+      *sig += creal(ref) * creal(ref) + cimag(ref) * cimag(ref);
+      *err += creal(got - ref) * creal(got - ref) + cimag(got - ref) * cimag(got - ref);
+    }
+  }
+  return (double)errors;
+}
+
+static void test_fft(void) {
+  char text[200];
+  printf("== fft\n");
+  oui_rng_t rng;
+  oui_rng_seed(&rng, 77);
+
+  /* run random windows of every scale */
+  double worst = -1e9, sig = 0, err = 0;
+  int expo_bad = 0, seen[5] = {0};
+  double width_errors = 0;
+  for (int trial = 0; trial < 60; trial++) {
+    oui_cpx_t win[OUI_FFT_N][OUI_NUM_ANT];
+    int shift = trial % 12;
+    for (int n = 0; n < OUI_FFT_N; n++)
+      for (int a = 0; a < OUI_NUM_ANT; a++) {
+        win[n][a].re = (int32_t)(oui_rng_next(&rng) % 4096) - 2048;
+        win[n][a].im = (int32_t)(oui_rng_next(&rng) % 4096) - 2048;
+        win[n][a].re >>= shift;
+        win[n][a].im >>= shift;
+
+        /* only a window of corner samples reaches exponent 4 */
+        if (trial == 0) win[n][a].re = win[n][a].im = -2048;
+      }
+    int expo;
+    width_errors += dft_check((const oui_cpx_t(*)[OUI_NUM_ANT])win, &worst, &expo, &expo_bad,
+                              &sig, &err);
+    seen[expo]++;
+  }
+  snprintf(text, sizeof(text),
+           "60 random windows, exponents 0..4 seen %d %d %d %d %d, %d wrong, width overruns %.0f",
+           seen[0], seen[1], seen[2], seen[3], seen[4], expo_bad, width_errors);
+  result(expo_bad == 0 && width_errors == 0 && seen[0] && seen[4], "fft exponent", text);
+  snprintf(text, sizeof(text), "largest error over 2^(expo-1) + 16 is %.2f", worst);
+  result(worst <= 0.0, "fft tone error", text);
+
+  /* measure SQNR on 64-QAM windows, -30 to -6 dBFS */
+  oui_pkt_cfg_t pkt;
+  oui_pkt_default(&pkt);
+  pkt.len = 8;
+  oui_tx_t tx;
+  oui_tx_build(&tx, &pkt);
+  long data0 = 384 + OUI_MTF_START + 4L * OUI_MTF_LEN;
+  double worst_sqnr = 1e9;
+  for (int level = -30; level <= -6; level += 6) {
+    double amp = 2048.0 * pow(10.0, level / 20.0);
+    double s = 0, e = 0, dummy = -1e9;
+    int expo, bad = 0;
+    for (int j = 0; j < pkt.len; j++) {
+      oui_cpx_t win[OUI_FFT_N][OUI_NUM_ANT];
+      for (int n = 0; n < OUI_FFT_N; n++)
+        for (int a = 0; a < OUI_NUM_ANT; a++) {
+          oui_dcpx_t v = tx.x[a][data0 + (long)j * 144 + 16 + n];
+          win[n][a].re = (int32_t)oui_sat(llround(v.re * amp), 12);
+          win[n][a].im = (int32_t)oui_sat(llround(v.im * amp), 12);
+        }
+      dft_check((const oui_cpx_t(*)[OUI_NUM_ANT])win, &dummy, &expo, &bad, &s, &e);
+    }
+    double sqnr = 10.0 * log10(s / e);
+    printf("  64-QAM at %d dBFS: SQNR %.1f dB\n", level, sqnr);
+    if (sqnr < worst_sqnr) worst_sqnr = sqnr;
+  }
+  oui_tx_free(&tx);
+  snprintf(text, sizeof(text), "lowest SQNR %.1f dB against 44 dB", worst_sqnr);
+  result(worst_sqnr >= 44.0, "fft sqnr", text);
+}
+
+/* Derotator against a double-precision rotation by the summed increments */
+static void test_cfo(void) {
+  char text[200];
+  printf("== cfo\n");
+  oui_rx_t *rx = oui_rx_new(4, 1);
+  oui_rng_t rng;
+  oui_rng_seed(&rng, 99);
+  const int32_t load_freq = 123457, trim_freq = -300001;
+  const uint32_t load_at = 40, trim_at = 300, trim_sent = 250, late_at = 500, late_sent = 520;
+  double theta = 0.0, worst_excess = -1e9;
+  int32_t freq = 0;
+  for (uint32_t n = 0; n < 700; n++) {
+    rx->n = n;
+    if (n == load_at) oui_cfo_load(rx, load_freq, n);
+
+    /* follow the expected increment */
+    if (n == load_at) freq = load_freq;
+    if (n == trim_at) freq += trim_freq;
+    if (n == late_sent + 1) freq += trim_freq;
+    theta += freq;
+    oui_cpx_t raw[OUI_NUM_ANT], rot[OUI_NUM_ANT];
+    for (int a = 0; a < OUI_NUM_ANT; a++) {
+      raw[a].re = (int32_t)(oui_rng_next(&rng) % 4095) - 2047;
+      raw[a].im = (int32_t)(oui_rng_next(&rng) % 4095) - 2047;
+    }
+    oui_cfo_sample(rx, raw, rot);
+    double phi = 2.0 * M_PI * fmod(theta, 16777216.0) / 16777216.0;
+    for (int a = 0; a < OUI_NUM_ANT; a++) {
+      double complex x = raw[a].re + I * raw[a].im;
+      double complex y = x * cexp(-I * phi);
+      double mag = cabs(x);
+      double bound = mag * (M_PI / 4096.0 + 2.0 / 32767.0) + 1.0;
+      double e = cabs(y - (rot[a].re + I * rot[a].im));
+      if (fabs(creal(y)) < 2047.0 && fabs(cimag(y)) < 2047.0 && e - bound > worst_excess)
+        worst_excess = e - bound;
+    }
+
+    /* send one trim in time and one late */
+    if (n == trim_sent) oui_cfo_trim(rx, trim_freq, trim_at);
+    if (n == late_sent) oui_cfo_trim(rx, trim_freq, late_at);
+  }
+  oui_rx_free(rx);
+  snprintf(text, sizeof(text),
+           "load, trim at its index and late trim: largest error over the bound %.2f LSB",
+           worst_excess);
+  result(worst_excess <= 0.0, "cfo derotation", text);
+}
+
+/* Read set n of a stream as complex values */
+static void stream_at(const oui_stream_t *st, long n, double complex y[OUI_NUM_ANT]) {
+  uint32_t word[OUI_NUM_ANT];
+  oui_cpx_t x[OUI_NUM_ANT];
+  oui_stream_set(st, n, word);
+  oui_unpack_set(word, x);
+  for (int a = 0; a < OUI_NUM_ANT; a++) y[a] = x[a].re + I * x[a].im;
+}
+
+/* Stimulus: level, SNR, CFO, SFO, clipping and AGC measured on the ADC stream */
+static void test_channel(void) {
+  char text[200];
+  printf("== channel\n");
+
+  /* measure powers and CFO without AGC */
+  oui_scn_t scn;
+  oui_scn_default(&scn);
+  scn.agc_en = 0;
+  scn.noise_dbfs = -45.0;
+  oui_pkt_cfg_t *p = &scn.pkt[0];
+  p->profile = OUI_CHAN_FLAT;
+  p->snr_db = 20.0;
+  p->level_dbfs = -25.0;
+  p->cfo_hz = 100e3;
+  p->gap = 2000;
+  oui_stream_t *st = oui_stream_build(&scn);
+  if (!st) {
+    result(0, "channel", oui_model_error());
+    return;
+  }
+  oui_truth_t truth;
+  oui_stream_truth(st, 0, &truth);
+  double noise = 0.0, signal = 0.0;
+  double complex corr = 0;
+  for (long n = 100; n < 1900; n++) {
+    double complex y[OUI_NUM_ANT];
+    stream_at(st, n, y);
+    for (int a = 0; a < OUI_NUM_ANT; a++) noise += creal(y[a] * conj(y[a]));
+  }
+  noise /= 1800.0 * OUI_NUM_ANT;
+  for (long n = truth.p0_smp + 8; n < truth.p0_smp + 120; n++) {
+    double complex y0[OUI_NUM_ANT], y1[OUI_NUM_ANT];
+    stream_at(st, n, y0);
+    stream_at(st, n + 128, y1);
+    for (int a = 0; a < OUI_NUM_ANT; a++) {
+      signal += creal(y0[a] * conj(y0[a]));
+      corr += y1[a] * conj(y0[a]);
+    }
+  }
+  signal /= 112.0 * OUI_NUM_ANT;
+  double full = 2048.0 * 2048.0;
+  double noise_db = 10.0 * log10(noise / full), level_db = 10.0 * log10((signal - noise) / full);
+  double cfo = carg(corr) / (2.0 * M_PI * 128.0) * 40e6;
+  snprintf(text, sizeof(text), "noise %.2f dBFS (set -45), long training %.2f dBFS (set -25)",
+           noise_db, level_db);
+  result(fabs(noise_db + 45.0) < 0.3 && fabs(level_db + 25.0) < 0.3, "channel level", text);
+  snprintf(text, sizeof(text), "CFO over the long symbols %.0f Hz (set 100000)", cfo);
+  result(fabs(cfo - 100e3) < 500.0, "channel cfo", text);
+  oui_stream_free(st);
+
+  /* find the long-symbol spacing under SFO */
+  p->cfo_hz = 0.0;
+  p->snr_db = 60.0;
+  p->sfo_ppm = 2000.0;
+  scn.noise_dbfs = -85.0;
+  st = oui_stream_build(&scn);
+  oui_stream_truth(st, 0, &truth);
+  double best = 0.0, best_lag = 0.0;
+  for (double lag = 127.0; lag <= 129.0; lag += 0.01) {
+    double complex acc = 0;
+    double e = 0.0;
+    for (long n = truth.p0_smp + 16; n < truth.p0_smp + 112; n++) {
+      double complex y0[OUI_NUM_ANT], ya[OUI_NUM_ANT], yb[OUI_NUM_ANT];
+      long k = n + (long)floor(lag);
+      double f = lag - floor(lag);
+      stream_at(st, n, y0);
+      stream_at(st, k, ya);
+      stream_at(st, k + 1, yb);
+      for (int a = 0; a < OUI_NUM_ANT; a++) {
+        double complex v = (1.0 - f) * ya[a] + f * yb[a];
+        acc += v * conj(y0[a]);
+        e += creal(v * conj(v));
+      }
+    }
+    double m = cabs(acc) / sqrt(e);
+    if (m > best) {
+      best = m;
+      best_lag = lag;
+    }
+  }
+  double expect = 128.0 / (1.0 + 2000e-6);
+  snprintf(text, sizeof(text), "long symbols %.2f sets apart (expected %.2f)", best_lag, expect);
+  result(fabs(best_lag - expect) < 0.06, "channel sfo", text);
+  oui_stream_free(st);
+
+  /* clip a loud packet */
+  p->sfo_ppm = 0.0;
+  p->level_dbfs = 3.0;
+  p->snr_db = 30.0;
+  scn.noise_dbfs = -27.0;
+  st = oui_stream_build(&scn);
+  long clipped = 0, beyond = 0;
+  for (long n = 0; n < oui_stream_len(st); n++) {
+    uint32_t word[OUI_NUM_ANT];
+    oui_cpx_t x[OUI_NUM_ANT];
+    oui_stream_set(st, n, word);
+    oui_unpack_set(word, x);
+    for (int a = 0; a < OUI_NUM_ANT; a++) {
+      clipped += x[a].re == -2048 || x[a].re == 2047 || x[a].im == -2048 || x[a].im == 2047;
+      beyond += (word[a] >> 24) != 0;
+    }
+  }
+  snprintf(text, sizeof(text), "%ld clipped components at +3 dBFS, %ld words over 24 bits",
+           clipped, beyond);
+  result(clipped > 100 && beyond == 0, "channel clip", text);
+  oui_stream_free(st);
+
+  /* bring a weak packet to the AGC target */
+  oui_scn_default(&scn);
+  scn.noise_dbfs = -60.0;
+  scn.agc_target_dbfs = -15.0;
+  p = &scn.pkt[0];
+  p->profile = OUI_CHAN_FLAT;
+  p->nss = 1;
+  p->len = 2;
+  p->level_dbfs = -40.0;
+  p->snr_db = 20.0;
+  scn.cfg.det_thr = 0x1800;
+  scn.cfg.plateau_len = 32;
+  st = oui_stream_build(&scn);
+  oui_stream_truth(st, 0, &truth);
+  signal = 0.0;
+  for (long n = truth.p0_smp; n < truth.p0_smp + 256; n++) {
+    double complex y[OUI_NUM_ANT];
+    stream_at(st, n, y);
+    for (int a = 0; a < OUI_NUM_ANT; a++) signal += creal(y[a] * conj(y[a]));
+  }
+  level_db = 10.0 * log10(signal / (256.0 * OUI_NUM_ANT) / full);
+
+  /* the gain is set on the STF, which has 56 of the 114 tones of the long training */
+  double expect_db = -15.0 + 10.0 * log10(114.0 / 56.0);
+  snprintf(text, sizeof(text), "gain %.1f dB frozen at gain lock, long training at %.1f dBFS "
+           "(expected %.1f)", truth.agc_gain_db, level_db, expect_db);
+  result(fabs(level_db - expect_db) < 1.5 && truth.agc_gain_db > 20.0, "channel agc", text);
+  oui_stream_free(st);
+}
+
+/* Bits of every data symbol from the LLR signs, and the block structure */
+static long check_bits(const oui_run_t *run, int pkt, const oui_pkt_cfg_t *cfg, long *blocks,
+                       char *why, size_t why_len) {
+  oui_truth_t truth;
+  oui_stream_truth(run->stream, pkt, &truth);
+  int m = oui_bits_per_tone(cfg->mod), ndata = oui_data_tones(cfg->bw40);
+  long errors = 0, beats = 0, last_ok = 1, hdr_beats = 0;
+  int tag = -1;
+  for (long i = 0; i < oui_rx_num_recs(run->rx, OUI_REC_HDR_RET); i++) {
+    oui_rec_t rec;
+    oui_rx_rec(run->rx, OUI_REC_HDR_RET, i, &rec);
+    if (rec.pkt == pkt) tag = rec.v[0];
+  }
+  *blocks = 0;
+  why[0] = 0;
+  for (long i = 0; i < oui_rx_num_beats(run->rx); i++) {
+    const oui_beat_t *b = oui_rx_beat(run->rx, i);
+    int btag = (int)((b->user >> 22) & 0xf), hdr = (int)((b->user >> 21) & 1);
+    int sym = (int)((b->user >> 9) & 0xfff), stream = (int)(b->user & 3);
+    int k = (int)((b->user >> 2) & 0x7f);
+    if (k >= 64) k -= 128;
+    if (btag != tag) continue;
+    int d = data_index(cfg->bw40, k);
+    if (hdr) {
+      hdr_beats++;
+      continue;
+    }
+    if (d < 0 || sym >= cfg->len || stream >= cfg->nss) {
+      snprintf(why, why_len, "beat %ld has tone %d sym %d stream %d", i, k, sym, stream);
+      return -1;
+    }
+    beats++;
+    int expect_last = d == ndata - 1 && stream == cfg->nss - 1;
+    if (b->last != expect_last) last_ok = 0;
+    if (b->last) (*blocks)++;
+    const uint8_t *bits = truth.bits + ((size_t)sym * cfg->nss + stream) * truth.n_bits;
+    for (int j = 0; j < m; j++) {
+      int llr = llr_of(b, j);
+      if (llr == 0 || (llr > 0) != (bits[d * m + j] != 0)) errors++;
+    }
+    for (int j = m; j < 6; j++)
+      if (llr_of(b, j) != 0) errors++;
+  }
+  if (beats != (long)cfg->len * ndata * cfg->nss || hdr_beats != 2L * ndata || !last_ok) {
+    snprintf(why, why_len, "%ld data beats, %ld header beats, tlast %s", beats, hdr_beats,
+             last_ok ? "ok" : "misplaced");
+    return -1;
+  }
+  return errors;
+}
+
+/* Header return the model played against the transmitted header */
+static int check_header(const oui_run_t *run, int pkt, const oui_pkt_cfg_t *cfg) {
+  for (long i = 0; i < oui_rx_num_recs(run->rx, OUI_REC_HDR_RET); i++) {
+    oui_rec_t rec;
+    oui_rx_rec(run->rx, OUI_REC_HDR_RET, i, &rec);
+    if (rec.pkt != pkt || rec.n < 6) continue;
+    return rec.v[1] == 1 && rec.v[2] == cfg->nss && rec.v[3] == cfg->mod && rec.v[4] == cfg->len &&
+           rec.v[5] == OUI_HDR_R_ACCEPT;
+  }
+  return 0;
+}
+
+static void test_ber(void) {
+  char text[256], why[160];
+  printf("== bits from LLR signs, 40 dB, no CFO or SFO\n");
+  static const struct {
+    int profile;
+    int nss_max;
+  } chans[2] = {{OUI_CHAN_FLAT, 4}, {OUI_CHAN_RAYLEIGH, 1}};
+  for (int c = 0; c < 2; c++)
+    for (int bw40 = 1; bw40 >= 0; bw40--)
+      for (int nss = 1; nss <= chans[c].nss_max; nss++)
+        for (int mod = 0; mod < 4; mod++) {
+          oui_scn_t scn;
+          oui_scn_default(&scn);
+          oui_pkt_cfg_t *p = &scn.pkt[0];
+          p->bw40 = bw40;
+          p->nss = nss;
+          p->mod = mod;
+          p->len = 3;
+          p->snr_db = 40.0;
+          p->level_dbfs = -15.0;
+          p->profile = chans[c].profile;
+          p->chan_seed = (uint32_t)(100 + 16 * nss + mod);
+          p->data_seed = (uint32_t)(200 + 16 * nss + mod);
+          scn.noise_dbfs = -55.0;
+          scn.cfg.det_thr = 0x1800;
+          scn.cfg.plateau_len = 32;
+          scn.seed = (uint32_t)(300 + 4 * nss + mod + 64 * bw40);
+          oui_run_t run;
+          if (oui_run(&scn, &run) != 0) {
+            result(0, "ber", oui_model_error());
+            continue;
+          }
+          long blocks = 0;
+          long errors = check_bits(&run, 0, p, &blocks, why, sizeof(why));
+          int hdr = check_header(&run, 0, p);
+          snprintf(text, sizeof(text), "%s bw%d nss %d mod %d: %ld bit errors, %ld blocks, header %s%s%s",
+                   c ? "rayleigh" : "flat", bw40 ? 40 : 20, nss, mod, errors, blocks,
+                   hdr ? "ok" : "wrong", why[0] ? ", " : "", why);
+          result(errors == 0 && blocks == p->len && hdr && oui_fft_errors(run.rx) == 0, "ber",
+                 text);
+          oui_run_free(&run);
+        }
+}
+
+/* Acquisition at 15 dB over the offset range */
+static void test_acq(void) {
+  char text[256];
+  printf("== acquisition, 15 dB, +/-295 kHz CFO, +/-50 ppm SFO, Rayleigh\n");
+  const int packets = 24;
+  oui_scn_t scn;
+  oui_scn_default(&scn);
+  scn.seed = 41;
+  scn.n_pkts = packets;
+  scn.cfg.det_thr = 0x1800;
+  scn.cfg.plateau_len = 32;
+  scn.noise_dbfs = -30.0;
+  oui_rng_t rng;
+  oui_rng_seed(&rng, 4242);
+  for (int i = 0; i < packets; i++) {
+    oui_pkt_cfg_t *p = &scn.pkt[i];
+    oui_pkt_default(p);
+    p->nss = 1 + (int)(oui_rng_next(&rng) % 4);
+    p->mod = OUI_QPSK;
+    p->len = 2;
+    p->snr_db = 15.0;
+    p->level_dbfs = -15.0;
+    p->cfo_hz = (2.0 * oui_rng_uniform(&rng) - 1.0) * 295e3;
+    p->sfo_ppm = (2.0 * oui_rng_uniform(&rng) - 1.0) * 50.0;
+    p->chan_seed = 1000u + (uint32_t)i;
+    p->data_seed = 2000u + (uint32_t)i;
+    p->gap = 600;
+  }
+  oui_run_t run;
+  if (oui_run(&scn, &run) != 0) {
+    result(0, "acq", oui_model_error());
+    return;
+  }
+  int found = 0, timing_bad = 0, coarse_bad = 0;
+  double sum_sq = 0.0, worst = 0.0;
+  for (int i = 0; i < packets; i++) {
+    oui_truth_t truth;
+    oui_stream_truth(run.stream, i, &truth);
+    oui_rec_t tim, fine, coarse;
+    int have_tim = 0, have_fine = 0, have_coarse = 0;
+    for (long r = 0; r < oui_rx_num_recs(run.rx, OUI_REC_TIM); r++)
+      if (oui_rx_rec(run.rx, OUI_REC_TIM, r, &tim) == 0 && tim.pkt == i) {
+        have_tim = 1;
+        break;
+      }
+    for (long r = 0; r < oui_rx_num_recs(run.rx, OUI_REC_FINE); r++)
+      if (oui_rx_rec(run.rx, OUI_REC_FINE, r, &fine) == 0 && fine.pkt == i) {
+        have_fine = 1;
+        break;
+      }
+    for (long r = 0; r < oui_rx_num_recs(run.rx, OUI_REC_COARSE); r++)
+      if (oui_rx_rec(run.rx, OUI_REC_COARSE, r, &coarse) == 0 && coarse.pkt == i) {
+        have_coarse = 1;
+        break;
+      }
+    if (!have_tim || !have_fine || !have_coarse) {
+      printf("  packet %d: not acquired\n", i);
+      continue;
+    }
+    found++;
+    long p0 = (long)(((uint32_t)tim.v[0] - (uint32_t)truth.p0_smp + 0x8000u) & 0xffffu) - 0x8000;
+    double coarse_hz = coarse.v[2] * FS_HZ / 16777216.0;
+    double total_hz = (coarse.v[2] + fine.v[3]) * FS_HZ / 16777216.0;
+    double cfo = scn.pkt[i].cfo_hz;
+    double resid = cfo - total_hz;
+    printf("  packet %d: p0 %+ld, CFO %.0f Hz, coarse error %.0f Hz, residual %.0f Hz\n", i, p0,
+           cfo, cfo - coarse_hz, resid);
+    if (p0 < -2 || p0 > 4) timing_bad++;
+    if (fabs(cfo - coarse_hz) > 30e3) coarse_bad++;
+    sum_sq += resid * resid;
+    if (fabs(resid) > worst) worst = fabs(resid);
+  }
+  double rms = found ? sqrt(sum_sq / found) : 1e9;
+  snprintf(text, sizeof(text), "%d of %d packets acquired", found, packets);
+  result(found == packets, "acq detect", text);
+  snprintf(text, sizeof(text), "%d packets with p0 outside -2..+4 of the first path", timing_bad);
+  result(timing_bad == 0, "acq timing", text);
+  snprintf(text, sizeof(text), "%d coarse estimates off by more than 30 kHz", coarse_bad);
+  result(coarse_bad == 0, "acq coarse", text);
+  snprintf(text, sizeof(text), "residual CFO %.0f Hz rms, %.0f Hz worst, limit 3125 Hz rms", rms,
+           worst);
+  result(rms <= 3125.0, "acq residual", text);
+  oui_run_free(&run);
+}
+
+/* Count packets detected in their STF and acquired, over batches of scenario packets */
+static void run_detect(int packets, int profile, double delay_ns, int *detected, int *acquired) {
+  oui_scn_t scn;
+  int done = 0;
+  *detected = *acquired = 0;
+  while (done < packets) {
+    int batch = packets - done > OUI_MAX_PKTS ? OUI_MAX_PKTS : packets - done;
+    oui_scn_default(&scn);
+    scn.seed = 91u + (uint32_t)done;
+    scn.cfg.det_thr = 0x1800;
+    scn.cfg.plateau_len = 32;
+    scn.n_pkts = batch;
+    scn.noise_dbfs = -18.0;
+    for (int i = 0; i < batch; i++) {
+      oui_pkt_cfg_t *p = &scn.pkt[i];
+      oui_pkt_default(p);
+      p->nss = 1;
+      p->mod = OUI_BPSK;
+      p->len = 1;
+      p->snr_db = 3.0;
+      p->level_dbfs = -15.0;
+      p->profile = profile;
+      p->delay_spread_ns = delay_ns;
+      p->chan_seed = 5000u + (uint32_t)(done + i);
+      p->data_seed = 6000u + (uint32_t)(done + i);
+      p->cfo_hz = 20e3 * ((done + i) % 7 - 3);
+      p->gap = 800;
+    }
+    oui_run_t run;
+    if (oui_run(&scn, &run) != 0) {
+      result(0, "detect", oui_model_error());
+      return;
+    }
+    int seen[OUI_MAX_PKTS] = {0}, timed[OUI_MAX_PKTS] = {0};
+    for (long r = 0; r < oui_rx_num_recs(run.rx, OUI_REC_DET); r++) {
+      oui_rec_t det;
+      oui_rx_rec(run.rx, OUI_REC_DET, r, &det);
+      if (det.pkt < 0) continue;
+      oui_truth_t truth;
+      oui_stream_truth(run.stream, det.pkt, &truth);
+      long at = (long)det.smp - truth.stf_smp;
+      if (at >= 0 && at < 320) seen[det.pkt] = 1;
+    }
+    for (long r = 0; r < oui_rx_num_recs(run.rx, OUI_REC_TIM); r++) {
+      oui_rec_t tim;
+      oui_rx_rec(run.rx, OUI_REC_TIM, r, &tim);
+      if (tim.pkt >= 0) timed[tim.pkt] = 1;
+    }
+    for (int i = 0; i < batch; i++) {
+      *detected += seen[i];
+      *acquired += seen[i] && timed[i];
+    }
+    oui_run_free(&run);
+    done += batch;
+  }
+}
+
+/* Back-to-back packets 16 us apart, each acquired once and decoded */
+static void test_back_to_back(void) {
+  char text[200], why[160];
+  printf("== back-to-back packets 16 us apart\n");
+  oui_scn_t scn;
+  oui_scn_default(&scn);
+  scn.seed = 17;
+  scn.agc_en = 0;
+  scn.noise_dbfs = -55.0;
+  scn.n_pkts = 6;
+  for (int i = 0; i < scn.n_pkts; i++) {
+    oui_pkt_cfg_t *p = &scn.pkt[i];
+    oui_pkt_default(p);
+    p->bw40 = i % 2;
+    p->nss = 1;
+    p->mod = OUI_QAM16;
+    p->len = 3;
+    p->snr_db = 30.0;
+    p->level_dbfs = -30.0;
+    p->cfo_hz = 40e3 * (i - 3);
+    p->chan_seed = 300u + (uint32_t)i;
+    p->data_seed = 400u + (uint32_t)i;
+    p->gap = i ? 640 - 8 : 600;
+  }
+  oui_run_t run;
+  if (oui_run(&scn, &run) != 0) {
+    result(0, "back to back", oui_model_error());
+    return;
+  }
+  long fails = oui_rx_num_recs(run.rx, OUI_REC_FAIL), dets = oui_rx_num_recs(run.rx, OUI_REC_DET);
+  long errors = 0, blocks = 0;
+  for (int i = 0; i < scn.n_pkts; i++) {
+    long b = 0, e = check_bits(&run, i, &scn.pkt[i], &b, why, sizeof(why));
+    if (e < 0) {
+      printf("  packet %d: %s\n", i, why);
+      errors += 1000000;
+    } else {
+      errors += e;
+    }
+    blocks += b;
+  }
+  snprintf(text, sizeof(text), "%ld detections, %ld false alarms, %ld of %d blocks, %ld bit errors",
+           dets, fails, blocks, 3 * scn.n_pkts, errors);
+  result(dets == scn.n_pkts && fails == 0 && blocks == 3 * scn.n_pkts && errors == 0,
+         "back to back", text);
+  oui_run_free(&run);
+}
+
+/* A packet 20 dB stronger pre-empts the current one, a 3 dB step does not */
+static void test_restart(void) {
+  char text[400], why[160];
+  printf("== restart on a stronger packet\n");
+  static const struct {
+    long overlap;
+    double step_db;
+    int restarts;
+  } cases[3] = {{200, 20.0, 1}, {1200, 20.0, 1}, {1200, 3.0, 0}};
+  for (int c = 0; c < 3; c++) {
+    oui_scn_t scn;
+    oui_scn_default(&scn);
+    scn.seed = 23;
+    scn.noise_dbfs = -55.0;
+    scn.n_pkts = 2;
+    for (int i = 0; i < 2; i++) {
+      oui_pkt_cfg_t *p = &scn.pkt[i];
+      oui_pkt_default(p);
+      p->nss = 1;
+      p->mod = OUI_QPSK;
+      p->len = 6;
+      p->level_dbfs = -30.0 + i * cases[c].step_db;
+      p->snr_db = 25.0 + i * cases[c].step_db;
+      p->chan_seed = 40u + (uint32_t)i;
+      p->data_seed = 50u + (uint32_t)i;
+    }
+    scn.pkt[1].overlap = cases[c].overlap;
+    oui_run_t run;
+    if (oui_run(&scn, &run) != 0) {
+      result(0, "restart", oui_model_error());
+      continue;
+    }
+    long restarts = oui_rx_num_recs(run.rx, OUI_REC_RESTART), preempted = 0, blocks = 0;
+    for (long r = 0; r < oui_rx_num_recs(run.rx, OUI_REC_PKT); r++) {
+      oui_rec_t rec;
+      oui_rx_rec(run.rx, OUI_REC_PKT, r, &rec);
+      preempted += rec.v[1] == OUI_PKT_PREEMPTED;
+    }
+    int ok = restarts == cases[c].restarts && preempted == cases[c].restarts;
+    if (cases[c].restarts) {
+      long errors = check_bits(&run, 1, &scn.pkt[1], &blocks, why, sizeof(why));
+      ok = ok && errors == 0 && blocks == scn.pkt[1].len;
+      snprintf(text, sizeof(text), "+%.0f dB %ld sets after the STF: %ld restart, %ld pre-empted, "
+               "second packet %ld blocks, %ld bit errors%s%s", cases[c].step_db,
+               cases[c].overlap, restarts, preempted, blocks, errors, why[0] ? ", " : "", why);
+    } else {
+      snprintf(text, sizeof(text), "+%.0f dB %ld sets after the STF: %ld restarts, %ld pre-empted",
+               cases[c].step_db, cases[c].overlap, restarts, preempted);
+    }
+    result(ok, "restart", text);
+    oui_run_free(&run);
+  }
+}
+
+/* Detection at 3 dB and false alarms on noise */
+static void test_detect(int packets, long noise_symbols) {
+  char text[200];
+  int detected, acquired;
+  printf("== detection at 3 dB over %d packets, unitary channel without fading\n", packets);
+  run_detect(packets, OUI_CHAN_FLAT, 0.0, &detected, &acquired);
+  snprintf(text, sizeof(text), "%d of %d detected in their STF, %d acquired, need 99%%", detected,
+           packets, acquired);
+  result(detected * 100 >= 99 * packets && acquired * 100 >= 99 * packets, "detect 3 dB", text);
+
+  /* Rayleigh fading sets the SNR only on average, so these are measurements, not checks */
+  run_detect(packets, OUI_CHAN_RAYLEIGH, 50.0, &detected, &acquired);
+  printf("  Rayleigh, 50 ns: %d of %d detected, %d acquired (measured)\n", detected, packets,
+         acquired);
+
+  printf("== false alarms on %ld noise-only symbols\n", noise_symbols);
+  oui_scn_t scn;
+  oui_scn_default(&scn);
+  scn.cfg.det_thr = 0x1800;
+  scn.cfg.plateau_len = 32;
+  scn.n_pkts = 0;
+  scn.tail = noise_symbols * 144;
+  scn.seed = 5;
+  oui_run_t run;
+  if (oui_run(&scn, &run) != 0) {
+    result(0, "false alarm", oui_model_error());
+    return;
+  }
+  long alarms = oui_rx_num_recs(run.rx, OUI_REC_DET);
+  snprintf(text, sizeof(text), "%ld detections, limit %ld", alarms, noise_symbols / 10000);
+  result(alarms * 10000 <= noise_symbols, "false alarm", text);
+  oui_run_free(&run);
+
+  /* count detections at fixed levels without AGC */
+  printf("== false alarms without AGC, noise -50 to -20 dBFS, 1,500 symbols each\n");
+  alarms = 0;
+  for (int level = -50; level <= -20; level += 5) {
+    oui_scn_default(&scn);
+    scn.cfg.det_thr = 0x1800;
+    scn.cfg.plateau_len = 32;
+    scn.n_pkts = 0;
+    scn.agc_en = 0;
+    scn.noise_dbfs = level;
+    scn.tail = 1500L * 144;
+    scn.seed = (uint32_t)(600 - level);
+    if (oui_run(&scn, &run) != 0) {
+      result(0, "false alarm", oui_model_error());
+      return;
+    }
+    long n = oui_rx_num_recs(run.rx, OUI_REC_DET);
+    printf("  %d dBFS: %ld detections\n", level, n);
+    alarms += n;
+    oui_run_free(&run);
+  }
+  snprintf(text, sizeof(text), "%ld detections in 10,500 symbols, limit 1", alarms);
+  result(alarms <= 1, "false alarm low level", text);
+}
+
+int main(int argc, char **argv) {
+  int all = argc < 2;
+  for (int i = 1; i < argc || all; i++) {
+    const char *name = all ? "all" : argv[i];
+    int any = !strcmp(name, "all");
+    if (any || !strcmp(name, "tables")) test_tables();
+    if (any || !strcmp(name, "fft")) test_fft();
+    if (any || !strcmp(name, "cfo")) test_cfo();
+    if (any || !strcmp(name, "channel")) test_channel();
+    if (any || !strcmp(name, "ber")) test_ber();
+    if (any || !strcmp(name, "acq")) test_acq();
+    if (any || !strcmp(name, "detect")) test_detect(100, 10000);
+    if (any || !strcmp(name, "b2b")) test_back_to_back();
+    if (any || !strcmp(name, "restart")) test_restart();
+    if (all) break;
+  }
+  printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
+  return failures ? 1 : 0;
+}
