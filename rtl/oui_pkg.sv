@@ -180,10 +180,14 @@ package oui_pkg;
   } qr_word_t;
 
   // per-pass results of oui_sqrd
+  localparam int SNR_SHIFT_W = 7;
+
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic [NSS_W-1:0] nss_m1;
-    logic [EXP_W-1:0] h_expo;
+    logic [TAG_W-1:0]              tag;
+    logic                          mtf;
+    logic [NSS_W-1:0]              nss_m1;
+    logic [EXP_W-1:0]              h_expo;
+    logic signed [SNR_SHIFT_W-1:0] snr_shift;
   } qr_info_t;
 
   // per-symbol tracking correction
@@ -277,7 +281,7 @@ package oui_pkg;
   endfunction
 
   // orthogonal cover of the MIMO training, P[stream][symbol]
-  function automatic int cover(int stream, int sym);
+  function automatic int mtf_cover(int stream, int sym);
     logic [15:0] neg;
     neg = 16'b0001_1000_0100_0010;
     return neg[4*stream+sym] ? -1 : 1;

@@ -1,0 +1,267 @@
+// FFT unit
+
+module oui_fft
+  import oui_pkg::*;
+  import oui_fft_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // derotated samples
+    input  logic                       i_rot_valid,
+    input  smp_set_t                   i_rot_data,
+    input  logic       [SMP_IDX_W-1:0] i_rot_idx,
+    // window descriptors
+    input  logic                       i_desc_valid,
+    output logic                       o_desc_ready,
+    input  sym_desc_t                  i_desc,
+    // tone stream
+    output logic                       o_tone_valid,
+    output tone_beat_t                 o_tone,
+    output logic                       o_flush_valid,
+    output sym_desc_t                  o_flush_desc,
+    // tone buffer
+    output logic                       o_tb_sym_valid,
+    output sym_desc_t                  o_tb_sym_desc,
+    output logic       [    EXP_W-1:0] o_tb_sym_expo,
+    input  logic                       i_tb_release,
+    input  logic                       i_tb_rd_en,
+    input  logic       [    BIN_W-1:0] i_tb_rd_bin,
+    output tone_word_t                 o_tb_rd_data,
+    output logic                       o_tb_drop,
+    output logic       [ QR_BANKS-1:0] o_tb_bank_busy
+);
+
+  // pipeline input
+  logic                         push_valid;
+  logic                         push_real;
+  logic                         push_last;
+  smp_t                         push_data;
+  logic                         flush_valid;
+  sym_desc_t                    flush_desc;
+
+  // exponent
+  logic                         expo_valid;
+  logic        [     EXP_W-1:0] expo;
+
+  // butterfly and twiddle outputs
+  logic                         lvl1_valid;
+  logic                         lvl2_valid;
+  logic                         tw2_valid;
+  logic                         lvl3_valid;
+  logic                         lvl4_valid;
+  logic                         tw4_valid;
+  logic                         lvl5_valid;
+  logic                         lvl6_valid;
+  logic                         tw6_valid;
+  logic                         lvl7_valid;
+  logic signed [level_w(1)-1:0] lvl1_re;
+  logic signed [level_w(1)-1:0] lvl1_im;
+  logic signed [level_w(2)-1:0] lvl2_re;
+  logic signed [level_w(2)-1:0] lvl2_im;
+  logic signed [level_w(2)-1:0] tw2_re;
+  logic signed [level_w(2)-1:0] tw2_im;
+  logic signed [level_w(3)-1:0] lvl3_re;
+  logic signed [level_w(3)-1:0] lvl3_im;
+  logic signed [level_w(4)-1:0] lvl4_re;
+  logic signed [level_w(4)-1:0] lvl4_im;
+  logic signed [level_w(4)-1:0] tw4_re;
+  logic signed [level_w(4)-1:0] tw4_im;
+  logic signed [level_w(5)-1:0] lvl5_re;
+  logic signed [level_w(5)-1:0] lvl5_im;
+  logic signed [level_w(6)-1:0] lvl6_re;
+  logic signed [level_w(6)-1:0] lvl6_im;
+  logic signed [level_w(6)-1:0] tw6_re;
+  logic signed [level_w(6)-1:0] tw6_im;
+  logic signed [level_w(7)-1:0] lvl7_re;
+  logic signed [level_w(7)-1:0] lvl7_im;
+
+  oui_fft_in u_in (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rot_valid  (i_rot_valid),
+      .i_rot_data   (i_rot_data),
+      .i_rot_idx    (i_rot_idx),
+      .i_desc_valid (i_desc_valid),
+      .o_desc_ready (o_desc_ready),
+      .i_desc       (i_desc),
+      .o_push_valid (push_valid),
+      .o_push_real  (push_real),
+      .o_push_last  (push_last),
+      .o_push_data  (push_data),
+      .o_flush_valid(flush_valid),
+      .o_flush_desc (flush_desc)
+  );
+
+  oui_fft_expo u_expo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push_valid),
+      .i_push_real (push_real),
+      .i_push_last (push_last),
+      .i_push_data (push_data),
+      .o_expo_valid(expo_valid),
+      .o_expo      (expo)
+  );
+
+  oui_fft_bf_ram u_bf1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push_valid),
+      .i_re   (push_data.re),
+      .i_im   (push_data.im),
+      .o_valid(lvl1_valid),
+      .o_re   (lvl1_re),
+      .o_im   (lvl1_im)
+  );
+
+  oui_fft_bf #(
+      .STAGE(2)
+  ) u_bf2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lvl1_valid),
+      .i_re   (lvl1_re),
+      .i_im   (lvl1_im),
+      .o_valid(lvl2_valid),
+      .o_re   (lvl2_re),
+      .o_im   (lvl2_im)
+  );
+
+  oui_fft_twiddle #(
+      .STAGE(2)
+  ) u_tw2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lvl2_valid),
+      .i_re   (lvl2_re),
+      .i_im   (lvl2_im),
+      .o_valid(tw2_valid),
+      .o_re   (tw2_re),
+      .o_im   (tw2_im)
+  );
+
+  oui_fft_bf #(
+      .STAGE(3)
+  ) u_bf3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tw2_valid),
+      .i_re   (tw2_re),
+      .i_im   (tw2_im),
+      .o_valid(lvl3_valid),
+      .o_re   (lvl3_re),
+      .o_im   (lvl3_im)
+  );
+
+  oui_fft_bf #(
+      .STAGE(4)
+  ) u_bf4 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lvl3_valid),
+      .i_re   (lvl3_re),
+      .i_im   (lvl3_im),
+      .o_valid(lvl4_valid),
+      .o_re   (lvl4_re),
+      .o_im   (lvl4_im)
+  );
+
+  oui_fft_twiddle #(
+      .STAGE(4)
+  ) u_tw4 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lvl4_valid),
+      .i_re   (lvl4_re),
+      .i_im   (lvl4_im),
+      .o_valid(tw4_valid),
+      .o_re   (tw4_re),
+      .o_im   (tw4_im)
+  );
+
+  oui_fft_bf #(
+      .STAGE(5)
+  ) u_bf5 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tw4_valid),
+      .i_re   (tw4_re),
+      .i_im   (tw4_im),
+      .o_valid(lvl5_valid),
+      .o_re   (lvl5_re),
+      .o_im   (lvl5_im)
+  );
+
+  oui_fft_bf #(
+      .STAGE(6)
+  ) u_bf6 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lvl5_valid),
+      .i_re   (lvl5_re),
+      .i_im   (lvl5_im),
+      .o_valid(lvl6_valid),
+      .o_re   (lvl6_re),
+      .o_im   (lvl6_im)
+  );
+
+  oui_fft_twiddle #(
+      .STAGE(6)
+  ) u_tw6 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lvl6_valid),
+      .i_re   (lvl6_re),
+      .i_im   (lvl6_im),
+      .o_valid(tw6_valid),
+      .o_re   (tw6_re),
+      .o_im   (tw6_im)
+  );
+
+  oui_fft_bf #(
+      .STAGE(7)
+  ) u_bf7 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tw6_valid),
+      .i_re   (tw6_re),
+      .i_im   (tw6_im),
+      .o_valid(lvl7_valid),
+      .o_re   (lvl7_re),
+      .o_im   (lvl7_im)
+  );
+
+  oui_fft_out u_out (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (lvl7_valid),
+      .i_re         (lvl7_re),
+      .i_im         (lvl7_im),
+      .i_expo_valid (expo_valid),
+      .i_expo       (expo),
+      .i_flush_valid(flush_valid),
+      .i_flush_desc (flush_desc),
+      .o_tone_valid (o_tone_valid),
+      .o_tone       (o_tone)
+  );
+
+  oui_fft_tbuf u_tbuf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tone_valid(o_tone_valid),
+      .i_tone      (o_tone),
+      .o_sym_valid (o_tb_sym_valid),
+      .o_sym_desc  (o_tb_sym_desc),
+      .o_sym_expo  (o_tb_sym_expo),
+      .i_release   (i_tb_release),
+      .i_rd_en     (i_tb_rd_en),
+      .i_rd_bin    (i_tb_rd_bin),
+      .o_rd_data   (o_tb_rd_data),
+      .o_drop      (o_tb_drop),
+      .o_bank_busy (o_tb_bank_busy)
+  );
+
+  assign o_flush_valid = flush_valid;
+  assign o_flush_desc  = flush_desc;
+
+endmodule

@@ -1,0 +1,188 @@
+// FFT output scaling and tone beats
+
+module oui_fft_out
+  import oui_pkg::*;
+  import oui_fft_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // last butterfly
+    input  logic                      i_valid,
+    input  logic signed [FINAL_W-1:0] i_re,
+    input  logic signed [FINAL_W-1:0] i_im,
+    // symbol exponent and descriptor
+    input  logic                      i_expo_valid,
+    input  logic        [  EXP_W-1:0] i_expo,
+    input  logic                      i_flush_valid,
+    input  sym_desc_t                 i_flush_desc,
+    // tone beats
+    output logic                      o_tone_valid,
+    output tone_beat_t                o_tone
+);
+
+  localparam int ROUND_W = FINAL_W + 1;
+  localparam int CNT_W = FRAME_W + 1;
+  localparam logic signed [ROUND_W-1:0] TONE_HI = ROUND_W'(TONE_MAX);
+  localparam logic signed [ROUND_W-1:0] TONE_LO = -ROUND_W'(TONE_MAX);
+
+  // output frame count, odd frames are flush frames
+  logic        [  CNT_W-1:0] cnt_r;
+  logic                      real_frame;
+  logic        [  ANT_W-1:0] ant;
+  logic        [  BIN_W-1:0] q;
+
+  // symbol state
+  logic        [  EXP_W-1:0] expo_r;
+  logic                      expo_fresh_r;
+  sym_desc_t                 desc_r;
+  logic                      desc_fresh_r;
+
+  // rounding stage
+  logic                      rnd_valid_r;
+  logic        [  ANT_W-1:0] rnd_ant_r;
+  logic        [  BIN_W-1:0] rnd_q_r;
+  logic signed [ROUND_W-1:0] rnd_re_r;
+  logic signed [ROUND_W-1:0] rnd_im_r;
+  logic signed [ROUND_W-1:0] half;
+
+  // shift and clamp stage
+  logic                      sat_valid_r;
+  logic        [  ANT_W-1:0] sat_ant_r;
+  logic        [  BIN_W-1:0] sat_q_r;
+  tone_t                     sat_r;
+  logic signed [ROUND_W-1:0] shift_re;
+  logic signed [ROUND_W-1:0] shift_im;
+
+  logic                      sym_end;
+
+  // beat
+  logic                      tone_valid_r;
+  tone_beat_t                tone_r;
+
+  // clamp symmetrically to the tone range
+  function automatic logic signed [TONE_W-1:0] clamp_tone(logic signed [ROUND_W-1:0] v);
+    if (v > TONE_HI) return TONE_W'(TONE_HI);
+    if (v < TONE_LO) return TONE_W'(TONE_LO);
+    return TONE_W'(v);
+  endfunction
+
+  assign real_frame = !cnt_r[CNT_W-1];
+  assign ant        = cnt_r[ANT_W-1:0];
+  assign q          = cnt_r[FRAME_W-1:ANT_W];
+  assign half       = (expo_r == '0) ? '0 : ROUND_W'(1) <<< (expo_r - 1'b1);
+
+  // count outputs, starting inside the flush frame before the first window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= CNT_W'(FRAME_LEN + stage_pos_init(STAGES + 1));
+    end else if (i_valid) begin
+      cnt_r <= cnt_r + 1'b1;
+    end
+  end
+
+  // hold the exponent and descriptor of the symbol
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expo_r       <= '0;
+      expo_fresh_r <= 1'b0;
+    end else begin
+      if (i_expo_valid) begin
+        expo_r       <= i_expo;
+        expo_fresh_r <= 1'b1;
+      end else if (sym_end) begin
+        expo_fresh_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_flush_valid) desc_r <= i_flush_desc;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_fresh_r <= 1'b0;
+    end else begin
+      if (i_flush_valid) desc_fresh_r <= 1'b1;
+      else if (tone_valid_r && tone_r.last) desc_fresh_r <= 1'b0;
+    end
+  end
+
+  // add the rounding half
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rnd_valid_r <= 1'b0;
+    end else begin
+      rnd_valid_r <= i_valid && real_frame;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rnd_ant_r <= ant;
+    rnd_q_r   <= q;
+    rnd_re_r  <= ROUND_W'(i_re) + half;
+    rnd_im_r  <= ROUND_W'(i_im) + half;
+  end
+
+  // shift by the exponent and clamp
+  assign shift_re = rnd_re_r >>> expo_r;
+  assign shift_im = rnd_im_r >>> expo_r;
+  assign sym_end  = sat_valid_r && (sat_q_r == BIN_W'(FFT_N - 1))
+      && (sat_ant_r == ANT_W'(NUM_ANT - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_valid_r <= 1'b0;
+    end else begin
+      sat_valid_r <= rnd_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sat_ant_r <= rnd_ant_r;
+    sat_q_r   <= rnd_q_r;
+    sat_r.re  <= clamp_tone(shift_re);
+    sat_r.im  <= clamp_tone(shift_im);
+  end
+
+  // gather four antennas into one beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tone_valid_r <= 1'b0;
+    end else begin
+      tone_valid_r <= sat_valid_r && (sat_ant_r == ANT_W'(NUM_ANT - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sat_valid_r) begin
+      tone_r.data[sat_ant_r] <= sat_r;
+      tone_r.desc            <= desc_r;
+      tone_r.expo            <= expo_r;
+      tone_r.bin             <= bitrev(sat_q_r);
+      tone_r.first           <= (sat_q_r == '0);
+      tone_r.last            <= (sat_q_r == BIN_W'(FFT_N - 1));
+    end
+  end
+
+  assign o_tone_valid = tone_valid_r;
+  assign o_tone       = tone_r;
+
+`ifndef SYNTHESIS
+  // the exponent is in place before the first tone is scaled
+  a_expo_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && real_frame && (q == '0) && (ant == '0)) |-> expo_fresh_r);
+
+  // the descriptor is in place before the first beat
+  a_desc_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sat_valid_r && (sat_q_r == '0) && (sat_ant_r == '0)) |-> desc_fresh_r);
+
+  // the exponent holds while a symbol is scaled
+  a_expo_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rnd_valid_r || sat_valid_r) |-> !i_expo_valid);
+`endif
+
+endmodule
