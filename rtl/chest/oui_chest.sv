@@ -1,0 +1,532 @@
+// Channel estimation
+
+module oui_chest
+  import oui_pkg::*;
+  import oui_chest_pkg::*;
+  import oui_ready_order_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // tone stream
+    input  logic                         i_tone_valid,
+    input  tone_beat_t                   i_tone,
+    // fine CFO
+    input  logic                         i_fine_valid,
+    input  logic signed [   ANGLE_W-1:0] i_fine_angle,
+    // training complete
+    input  logic                         i_train_valid,
+    input  train_done_t                  i_train,
+    // pass progress
+    output logic                         o_pass_valid,
+    output train_done_t                  o_pass,
+    output logic                         o_pass_mtf,
+    output logic        [     EXP_W-1:0] o_pass_expo,
+    output logic                         o_pass_bw40,
+    output logic                         o_pass_smooth,
+    output logic        [  USED_IDX_W:0] o_ready_cnt,
+    // H read port
+    input  logic                         i_h_rd_en,
+    input  logic        [USED_IDX_W-1:0] i_h_rd_tone,
+    output h_word_t                      o_h_rd_data,
+    // noise
+    output logic                         o_sigma2_valid,
+    output logic        [  SIGMA2_W-1:0] o_sigma2,
+    output logic        [     EXP_W-1:0] o_sigma2_expo,
+    output logic        [   FLOOR_W-1:0] o_sigma2_floor,
+    // pilot channel
+    output logic                         o_pil_valid,
+    output pilot_h_t                     o_pil
+);
+
+  localparam int ACC_WORD_W = $bits(acc_word_t);
+  localparam int STORE_AW = $clog2(MAX_USED);
+
+  // input register
+  logic                          in_valid_r;
+  tone_beat_t                    in_r;
+  logic                          pending_first_r;
+  logic        [   USED_IDX_W:0] used_cnt_r;
+  logic                          in_train;
+  logic        [   USED_IDX_W:0] in_used;
+  logic                          in_first;
+  logic                          push;
+  logic                          flush;
+  beat_t                         push_beat;
+
+  // queue and update
+  logic                          q_valid;
+  logic                          q_ready;
+  beat_t                         q_beat;
+  logic                          fine_armed_r;
+  logic                          rot_ready_r;
+  logic                          cordic_start;
+  logic                          cordic_done;
+  logic signed [       CS_W-1:0] rot_cos;
+  logic signed [       CS_W-1:0] rot_sin;
+  logic                          upd_rd_en;
+  logic        [ USED_IDX_W-1:0] upd_rd_tone;
+  logic                          upd_wr_en;
+  logic        [ USED_IDX_W-1:0] upd_wr_tone;
+  acc_word_t                     upd_wr_data;
+  logic                          done_valid;
+  beat_info_t                    done_info;
+  logic        [      EXP_W-1:0] done_expo;
+  logic                          diff_valid;
+  diff_word_t                    diff;
+
+  // H store port
+  logic                          left_r;
+  logic                          right_r;
+  logic        [ USED_IDX_W-1:0] sqrd_tone_r;
+  logic                          port_free;
+  logic                          pil_rd;
+  logic                          ram_rd_en;
+  logic        [ USED_IDX_W-1:0] ram_rd_tone;
+  logic                          path_valid;
+  rd_role_e                      path_role;
+  acc_word_t                     ram_rd_data;
+  logic        [ ACC_WORD_W-1:0] ram_rd_bits;
+
+  // pass state
+  logic                          pass_valid_r;
+  train_done_t                   pass_r;
+  logic                          pass_mtf_r;
+  logic        [      EXP_W-1:0] pass_expo_r;
+  logic                          pass_bw40_r;
+  logic                          pass_smooth_r;
+  logic        [    FLOOR_W-1:0] pass_floor_r;
+  logic        [   USED_IDX_W:0] ready_cnt_r;
+  logic                          train_seen_r;
+  train_done_t                   train_r;
+  logic                          mtf_begun_r;
+  logic                          cur_valid_r;
+  logic        [            1:0] cur_idx_r;
+  logic        [      POS_W-1:0] cur_pos_r;
+  logic                          cur_done_r;
+  logic        [      EXP_W-1:0] cur_expo_r;
+  logic                          cur_bw40_r;
+  logic                          cur_smooth_r;
+  logic                          ltf_event;
+  logic                          mtf_last_sym;
+  logic                          mtf_begin;
+  logic                          mtf_active;
+  logic                          mtf_event;
+  logic        [      POS_W-1:0] prev_pos_r;
+  logic                          ltf_begin;
+  logic                          sigma_final;
+  logic                          pil_start;
+  logic                          pil_busy_r;
+  logic        [PILOT_IDX_W-1:0] pil_idx_r;
+  logic                          pil_valid_path;
+  logic        [PILOT_IDX_W-1:0] pil_idx_path;
+  h_word_t                       pil_h_path;
+  logic                          pil_valid_r;
+  pilot_h_t                      pil_r;
+  logic                          noise_valid;
+  logic        [   USED_IDX_W:0] done_used;
+  logic        [   SIGMA2_W-1:0] noise_sigma2;
+
+  // ready count of a tone plan after beat position pos
+  function automatic logic [USED_IDX_W:0] ready_count(logic bw40, logic smooth,
+                                                      logic [POS_W-1:0] pos);
+    if (bw40) return smooth ? READY_CNT_40_SM[pos] : READY_CNT_40[pos];
+    return smooth ? READY_CNT_20_SM[pos] : READY_CNT_20[pos];
+  endfunction
+
+  // register the tone stream
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_tone_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tone_valid) in_r <= i_tone;
+  end
+
+  // keep used training beats, marking the first and last of each symbol
+  assign in_train = (in_r.desc.kind == SYM_LTF) || (in_r.desc.kind == SYM_MTF);
+  assign in_used  = bin_to_used(in_r.desc.ctx.bw40, in_r.bin);
+  assign in_first = in_r.first || pending_first_r;
+  assign push     = in_valid_r && in_train && in_used[USED_IDX_W];
+  assign flush    = push && in_first && (in_r.desc.kind == SYM_LTF) && (in_r.desc.idx == '0);
+
+  always_comb begin
+    push_beat = '0;
+    push_beat.info.tag = in_r.desc.ctx.tag;
+    push_beat.info.bw40 = in_r.desc.ctx.bw40;
+    push_beat.info.smooth = in_r.desc.ctx.smooth;
+    push_beat.info.sigma2_floor = in_r.desc.ctx.sigma2_floor;
+    push_beat.info.qr_bank = in_r.desc.qr_bank;
+    push_beat.info.mtf = (in_r.desc.kind == SYM_MTF);
+    push_beat.info.idx = in_r.desc.idx[1:0];
+    push_beat.info.first = in_first;
+    push_beat.info.last = ((in_first ? '0 : used_cnt_r) == used_count(in_r.desc.ctx.bw40) - 1'b1);
+    push_beat.info.expo = in_r.expo;
+    push_beat.info.bin = in_r.bin;
+    push_beat.info.tone = in_used[USED_IDX_W-1:0];
+    push_beat.data = in_r.data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_first_r <= 1'b0;
+      used_cnt_r      <= '0;
+    end else if (in_valid_r && in_train) begin
+      if (push) begin
+        pending_first_r <= 1'b0;
+        used_cnt_r      <= (in_first ? '0 : used_cnt_r) + 1'b1;
+      end else if (in_r.first) begin
+        pending_first_r <= 1'b1;
+        used_cnt_r      <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) prev_pos_r <= bin_pos(in_r.bin);
+  end
+
+  oui_chest_queue u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush),
+      .i_push     (push),
+      .i_push_beat(push_beat),
+      .o_valid    (q_valid),
+      .i_ready    (q_ready),
+      .o_beat     (q_beat)
+  );
+
+  // rotation factor for the second long symbol
+  assign cordic_start = i_fine_valid && fine_armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fine_armed_r <= 1'b0;
+      rot_ready_r  <= 1'b0;
+    end else if (flush) begin
+      fine_armed_r <= 1'b1;
+      rot_ready_r  <= 1'b0;
+    end else begin
+      if (cordic_start) fine_armed_r <= 1'b0;
+      if (cordic_done) rot_ready_r <= 1'b1;
+    end
+  end
+
+  oui_chest_cordic u_cordic (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(cordic_start),
+      .i_angle(i_fine_angle),
+      .o_done (cordic_done),
+      .o_cos  (rot_cos),
+      .o_sin  (rot_sin)
+  );
+
+  // reads of oui_sqrd take the port first, then the update, then the pilots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      left_r  <= 1'b0;
+      right_r <= 1'b0;
+    end else begin
+      left_r  <= i_h_rd_en && pass_smooth_r;
+      right_r <= left_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_h_rd_en) sqrd_tone_r <= i_h_rd_tone;
+  end
+
+  assign port_free = !i_h_rd_en && !left_r && !right_r;
+  assign pil_rd    = pil_busy_r && port_free && !upd_rd_en;
+
+  always_comb begin
+    ram_rd_en   = 1'b1;
+    ram_rd_tone = upd_rd_tone;
+    path_valid  = 1'b0;
+    path_role   = ROLE_CENTER;
+    if (i_h_rd_en) begin
+      ram_rd_tone = i_h_rd_tone;
+      path_valid  = 1'b1;
+    end else if (left_r) begin
+      ram_rd_tone = has_left(pass_bw40_r, sqrd_tone_r) ? sqrd_tone_r - 1'b1 : sqrd_tone_r;
+      path_valid  = 1'b1;
+      path_role   = ROLE_LEFT;
+    end else if (right_r) begin
+      ram_rd_tone = has_right(pass_bw40_r, sqrd_tone_r) ? sqrd_tone_r + 1'b1 : sqrd_tone_r;
+      path_valid  = 1'b1;
+      path_role   = ROLE_RIGHT;
+    end else if (pil_rd) begin
+      ram_rd_tone = pilot_tone(pass_bw40_r, pil_idx_r);
+      path_valid  = 1'b1;
+      path_role   = ROLE_PILOT;
+    end else if (!upd_rd_en) begin
+      ram_rd_en = 1'b0;
+    end
+  end
+
+  oui_chest_update u_update (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(q_valid),
+      .o_beat_ready(q_ready),
+      .i_beat      (q_beat),
+      .i_port_free (port_free),
+      .i_rot_ready (rot_ready_r),
+      .i_cos       (rot_cos),
+      .i_sin       (rot_sin),
+      .o_rd_en     (upd_rd_en),
+      .o_rd_tone   (upd_rd_tone),
+      .i_rd_data   (ram_rd_data),
+      .o_wr_en     (upd_wr_en),
+      .o_wr_tone   (upd_wr_tone),
+      .o_wr_data   (upd_wr_data),
+      .o_done_valid(done_valid),
+      .o_done_info (done_info),
+      .o_done_expo (done_expo),
+      .o_diff_valid(diff_valid),
+      .o_diff      (diff)
+  );
+
+  // Gate the RAM enables with the reset, so that state left over from before reset never
+  // reaches the RAM.
+  oui_ram_1r1w #(
+      .DEPTH(MAX_USED),
+      .WIDTH(ACC_WORD_W)
+  ) u_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (upd_wr_en && i_rst_n),
+      .i_wr_addr(STORE_AW'(upd_wr_tone)),
+      .i_wr_data(upd_wr_data),
+      .i_rd_en  (ram_rd_en && i_rst_n),
+      .i_rd_addr(STORE_AW'(ram_rd_tone)),
+      .o_rd_data(ram_rd_bits)
+  );
+
+  assign ram_rd_data = acc_word_t'(ram_rd_bits);
+
+  oui_chest_read u_read (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_valid (path_valid),
+      .i_rd_role  (path_role),
+      .i_rd_tone  (ram_rd_tone),
+      .i_rd_pilot (pil_idx_r),
+      .i_ram_data (ram_rd_data),
+      .i_shift    (SHIFT_W'(pass_r.n_ltf_log2)),
+      .i_smooth   (pass_smooth_r),
+      .o_h_data   (o_h_rd_data),
+      .o_pil_valid(pil_valid_path),
+      .o_pil_idx  (pil_idx_path),
+      .o_pil_h    (pil_h_path)
+  );
+
+  // pass events from written beats
+  assign done_used = used_count(done_info.bw40);
+  assign ltf_event = done_valid && !done_info.mtf && (done_info.idx == 2'd1);
+  assign ltf_begin = ltf_event && done_info.first;
+  assign sigma_final = ltf_event && done_info.last;
+  assign mtf_last_sym = cur_valid_r && (cur_idx_r == 2'((1 << train_r.n_ltf_log2) - 1));
+  assign mtf_begin = train_seen_r && !mtf_begun_r && mtf_last_sym;
+  assign mtf_active = mtf_begun_r || mtf_begin;
+  assign mtf_event    = done_valid && done_info.mtf && train_seen_r &&
+                        (done_info.idx == 2'((1 << train_r.n_ltf_log2) - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_seen_r <= 1'b0;
+      train_r      <= '0;
+      mtf_begun_r  <= 1'b0;
+      cur_valid_r  <= 1'b0;
+      cur_idx_r    <= '0;
+      cur_pos_r    <= '0;
+      cur_done_r   <= 1'b0;
+      cur_expo_r   <= '0;
+      cur_bw40_r   <= 1'b0;
+      cur_smooth_r <= 1'b0;
+    end else begin
+      if (done_valid && done_info.first && !done_info.mtf && (done_info.idx == 2'd0)) begin
+        train_seen_r <= 1'b0;
+        mtf_begun_r  <= 1'b0;
+        cur_valid_r  <= 1'b0;
+      end else begin
+        if (i_train_valid) begin
+          train_seen_r <= 1'b1;
+          train_r      <= i_train;
+        end
+        if (mtf_begin) mtf_begun_r <= 1'b1;
+        if (done_valid && done_info.mtf) begin
+          cur_valid_r <= 1'b1;
+          cur_idx_r <= done_info.idx;
+          cur_pos_r <= bin_pos(done_info.bin);
+          cur_done_r <= done_info.last;
+          cur_expo_r <= done_expo;
+          cur_bw40_r <= done_info.bw40;
+          cur_smooth_r <= done_info.smooth;
+        end
+      end
+    end
+  end
+
+  // pass registers and ready count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_valid_r  <= 1'b0;
+      pass_r        <= '0;
+      pass_mtf_r    <= 1'b0;
+      pass_expo_r   <= '0;
+      pass_bw40_r   <= 1'b0;
+      pass_smooth_r <= 1'b0;
+      pass_floor_r  <= '0;
+      ready_cnt_r   <= '0;
+    end else begin
+      pass_valid_r <= ltf_begin || mtf_begin;
+      if (ltf_begin) begin
+        pass_r.tag        <= done_info.tag;
+        pass_r.n_ltf_log2 <= 2'd1;
+        pass_r.nss_m1     <= '0;
+        pass_r.qr_bank    <= done_info.qr_bank;
+        pass_mtf_r        <= 1'b0;
+        pass_expo_r       <= done_expo;
+        pass_bw40_r       <= done_info.bw40;
+        pass_smooth_r     <= done_info.smooth;
+        pass_floor_r      <= done_info.sigma2_floor;
+      end else if (mtf_begin) begin
+        pass_r        <= train_r;
+        pass_mtf_r    <= 1'b1;
+        pass_expo_r   <= cur_expo_r;
+        pass_bw40_r   <= cur_bw40_r;
+        pass_smooth_r <= cur_smooth_r;
+      end
+
+      // a beat written in the cycle the data pass begins is the newer one
+      if (ltf_event || (mtf_active && mtf_event)) begin
+        ready_cnt_r <= ready_count(done_info.bw40, done_info.smooth, bin_pos(done_info.bin));
+      end else if (mtf_begin) begin
+        ready_cnt_r <= cur_done_r ? used_count(cur_bw40_r) :
+            ready_count(cur_bw40_r, cur_smooth_r, cur_pos_r);
+      end
+    end
+  end
+
+  // pilot sweep once the last symbol of a pass is written
+  assign pil_start = sigma_final || (mtf_begin && cur_done_r) ||
+                     (mtf_active && mtf_event && done_info.last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pil_busy_r <= 1'b0;
+      pil_idx_r  <= '0;
+    end else if (pil_start) begin
+      pil_busy_r <= 1'b1;
+      pil_idx_r  <= '0;
+    end else if (pil_rd) begin
+      pil_idx_r <= pil_idx_r + 1'b1;
+      if (pil_idx_r == (pass_bw40_r ? PILOT_IDX_W'(PILOTS_40 - 1) : PILOT_IDX_W'(PILOTS_20 - 1))) begin
+        pil_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pil_valid_r <= 1'b0;
+      pil_r       <= '0;
+    end else begin
+      pil_valid_r <= pil_valid_path;
+      if (pil_valid_path) begin
+        pil_r.mtf   <= pass_mtf_r;
+        pil_r.tag   <= pass_r.tag;
+        pil_r.pilot <= pil_idx_path;
+        pil_r.expo  <= pass_expo_r;
+        pil_r.h     <= pil_h_path;
+      end
+    end
+  end
+
+  // noise variance
+  oui_chest_noise u_noise (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (flush),
+      .i_diff_valid(diff_valid),
+      .i_diff      (diff),
+      .i_final     (sigma_final),
+      .i_bw40      (pass_bw40_r),
+      .o_valid     (noise_valid),
+      .o_sigma2    (noise_sigma2)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sigma2_valid <= 1'b0;
+      o_sigma2       <= '0;
+      o_sigma2_expo  <= '0;
+      o_sigma2_floor <= '0;
+    end else begin
+      o_sigma2_valid <= noise_valid;
+      if (noise_valid) begin
+        o_sigma2       <= noise_sigma2;
+        o_sigma2_expo  <= pass_expo_r;
+        o_sigma2_floor <= pass_floor_r;
+      end
+    end
+  end
+
+  assign o_pass_valid  = pass_valid_r;
+  assign o_pass        = pass_r;
+  assign o_pass_mtf    = pass_mtf_r;
+  assign o_pass_expo   = pass_expo_r;
+  assign o_pass_bw40   = pass_bw40_r;
+  assign o_pass_smooth = pass_smooth_r;
+  assign o_ready_cnt   = ready_cnt_r;
+  assign o_pil_valid   = pil_valid_r;
+  assign o_pil         = pil_r;
+
+`ifndef SYNTHESIS
+  // oui_sqrd reads at most once every four cycles
+  a_read_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_h_rd_en |=> !i_h_rd_en [* 3]);
+
+  // only final tones are read
+  a_read_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_h_rd_en |-> (ready_cnt_r != '0));
+
+  // training beats arrive in bit-reversed bin order
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push && !in_first) |-> (bin_pos(
+      in_r.bin
+  ) > prev_pos_r));
+
+  // every used tone of a training symbol arrives
+  a_symbol_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (in_valid_r && in_train && in_r.last) |=> (used_cnt_r == used_count(
+      in_r.desc.ctx.bw40
+  )));
+
+  // writes stay within the tone plan, at an exponent no finer than the symbol's
+  a_write_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_valid |-> ({1'b0, done_info.tone} < done_used) && (done_expo >= done_info.expo));
+
+  // store addresses fit the build before they are cut to the RAM width
+  a_store_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (upd_wr_en |-> (int'(upd_wr_tone) < MAX_USED)) and
+      (ram_rd_en |-> (int'(ram_rd_tone) < MAX_USED)));
+
+  // the count stays within the tone plan
+  a_ready_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_cnt_r <= used_count(pass_bw40_r));
+
+  // the pilot sweep ends before the next one starts
+  a_pilot_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pil_start |-> !pil_busy_r);
+`endif
+
+endmodule

@@ -1,0 +1,116 @@
+// Noise variance from the long-symbol difference
+
+module oui_chest_noise
+  import oui_pkg::*;
+  import oui_chest_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic                      i_diff_valid,
+    input  diff_word_t                i_diff,
+    input  logic                      i_final,
+    input  logic                      i_bw40,
+    output logic                      o_valid,
+    output logic       [SIGMA2_W-1:0] o_sigma2
+);
+
+  localparam int SQ_W = 2 * DIFF_W;
+  localparam int PAIR_W = SQ_W + 1;
+  localparam int QUAD_W = SQ_W + 2;
+  localparam int BEAT_W = SQ_W + 3;
+  localparam int PART_W = 16;
+  localparam int PROD_W = PART_W + NORM_W;
+  localparam int MID_W = PROD_W + PART_W + 1;
+  localparam int FULL_W = NOISE_W + NORM_W;
+  localparam int SUM_STAGES = 4;
+
+  logic [          NUM_ANT-1:0][       1:0][SQ_W-1:0] sq_r;
+  logic [          NUM_ANT-1:0][PAIR_W-1:0]           ant_r;
+  logic [                  1:0][QUAD_W-1:0]           half_r;
+  logic [           BEAT_W-1:0]                       beat_r;
+  logic [       SUM_STAGES-1:0]                       valid_r;
+  logic [          NOISE_W-1:0]                       sum_r;
+  logic [         SUM_STAGES:0]                       final_r;
+  logic [                  2:0][PROD_W-1:0]           part_r;
+  logic [            MID_W-1:0]                       mid_r;
+  logic [           PROD_W-1:0]                       top_r;
+  logic [FULL_W-NORM_SHIFT-1:0]                       full_r;
+  logic [                  2:0]                       norm_valid_r;
+  logic                                               valid_out_r;
+  logic [         SIGMA2_W-1:0]                       sigma2_r;
+  logic [           NORM_W-1:0]                       norm;
+  logic [FULL_W-NORM_SHIFT-1:0]                       scaled;
+
+  // square every component
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      sq_r[a][0] <= SQ_W'(i_diff[a].re * i_diff[a].re);
+      sq_r[a][1] <= SQ_W'(i_diff[a].im * i_diff[a].im);
+    end
+  end
+
+  // add them up over the beat
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < NUM_ANT; a++) ant_r[a] <= PAIR_W'(sq_r[a][0]) + PAIR_W'(sq_r[a][1]);
+    for (int h = 0; h < 2; h++) half_r[h] <= QUAD_W'(ant_r[2*h]) + QUAD_W'(ant_r[2*h+1]);
+    beat_r <= BEAT_W'(half_r[0]) + BEAT_W'(half_r[1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      final_r <= '0;
+      sum_r   <= '0;
+    end else begin
+      valid_r <= {valid_r[SUM_STAGES-2:0], i_diff_valid};
+      final_r <= {final_r[SUM_STAGES-1:0], i_final};
+      if (i_clear) sum_r <= '0;
+      else if (valid_r[SUM_STAGES-1]) sum_r <= sum_r + NOISE_W'(beat_r);
+    end
+  end
+
+  // Normalize by a constant in three partial products. The rounding bit sits below the
+  // shifted top product, so it is merged into that operand.
+  assign norm = i_bw40 ? NORM_40 : NORM_20;
+
+  always_ff @(posedge i_clk) begin
+    if (final_r[SUM_STAGES]) begin
+      for (int p = 0; p < 3; p++) begin
+        part_r[p] <= PROD_W'(PART_W'(sum_r >> (PART_W * p))) * PROD_W'(norm);
+      end
+    end
+    mid_r <= MID_W'(part_r[0]) + (MID_W'(part_r[1]) << PART_W);
+    top_r <= part_r[2];
+    full_r <= (FULL_W - NORM_SHIFT)'((FULL_W'(mid_r) + ((FULL_W'(top_r) << (2 * PART_W)) |
+                                                       FULL_W'(1 << (NORM_SHIFT - 1)))) >> NORM_SHIFT);
+  end
+
+  assign scaled = full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      norm_valid_r <= '0;
+      valid_out_r  <= 1'b0;
+      sigma2_r     <= '0;
+    end else begin
+      norm_valid_r <= {norm_valid_r[1:0], final_r[SUM_STAGES]};
+      valid_out_r  <= norm_valid_r[2];
+      if (norm_valid_r[2]) begin
+        sigma2_r <= (scaled > (FULL_W - NORM_SHIFT)'({SIGMA2_W{1'b1}})) ? {SIGMA2_W{1'b1}}
+                                                                         : SIGMA2_W'(scaled);
+      end
+    end
+  end
+
+  assign o_valid  = valid_out_r;
+  assign o_sigma2 = sigma2_r;
+
+`ifndef SYNTHESIS
+  // the sum is final before it is normalized
+  a_final_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      final_r[SUM_STAGES] |-> (valid_r == '0) && !i_diff_valid);
+`endif
+
+endmodule
