@@ -1,0 +1,382 @@
+oui_sqrd
+========
+
+oui_sqrd turns the channel estimate in the H store of ``oui_chest`` into the QR store that
+``oui_det`` reads. For one stream it forms ``q = h/||h||`` and ``r = ||h||`` with no
+regularization, so maximum-ratio combining is the one-stream case of the same detector. For
+two to four streams it computes the MMSE sorted QR decomposition of the augmented matrix
+``[H; sigma I]`` by modified Gram-Schmidt, as described in the 4x4 MIMO-OFDM 802.11n 600 Mbps
+transceiver paper, section III.D (MIMO Decoder). Each pass reads the tones in the order in
+which their estimate becomes final, so it can finish while the FFT is still delivering the last
+training symbol. The noise variance from ``oui_chest`` is turned into ``sigma`` and
+``1/sigma^2`` once per packet, and every reciprocal square root comes from one pipelined unit
+built from a seed table and Newton steps.
+
+QR store
+--------
+
+The QR store holds two banks. Each bank holds one ``qr_word_t`` per used tone ``u``, written
+by one pass and read by ``oui_det``. Layer ``l`` is column ``l`` of the sorted decomposition.
+Layer 0 is the stream picked first by the sort, which is the weakest, and the detector
+starts from the last layer ``Nss-1``. With ``y`` the received tone of the four antennas,
+aligned to the H exponent of the bank, the decomposition gives
+
+.. code-block:: text
+
+   z[l] = sum over a of conj(q[l][a]) y[a]
+        = r_diag[l] x[order[l]] + sum over j > l of r_off(l, j) x[order[j]] + noise
+
+where ``x[s]`` is the symbol of stream ``s`` at unit average power, scaled into the received
+units by the channel. Layers from ``Nss`` up to ``MAX_STREAMS-1`` are written as zero, with
+``order[l] = l``, so ``order`` is always a permutation of ``0`` to ``MAX_STREAMS-1``.
+
+.. list-table:: Fields of ``qr_word_t``
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``q[l][a]``
+     - Q1.14, signed 16-bit ``re`` and ``im``
+     - Entry of the antenna rows of ``Q`` for layer ``l`` and antenna ``a``, value
+       ``q[l][a] / 2^14``. For one stream it is ``h[a]/||h||``. Every entry lies in the
+       range -1 to +1, and the column norm is 1 within the bound given under Accuracy.
+   * - ``r_diag[l]``
+     - unsigned 18-bit integer
+     - Diagonal of ``R`` for layer ``l``, in the units of the H word at the bank's
+       ``h_expo`` (one LSB of ``h_t``). It is at least 1 for every layer below ``Nss``. For
+       one stream it is ``||h||``.
+   * - ``r_off[k]``
+     - signed 18-bit integer ``re`` and ``im``
+     - Entry ``r(i, j)``, ``i < j``, of ``R``, in the same units as ``r_diag``. The index is
+       ``k = i (2 MAX_STREAMS - i - 1) / 2 + j - i - 1``, which for four streams orders the
+       pairs (0,1), (0,2), (0,3), (1,2), (1,3), (2,3). Zero for one stream.
+   * - ``order[l]``
+     - 2-bit stream index
+     - Stream detected on layer ``l``
+   * - ``snr[l]``
+     - unsigned 16-bit
+     - The LLR weight of layer ``l``, ``r_diag[l] / sigma^2 = snr[l] * 2^(-snr_shift)``
+       with ``sigma^2`` in the squared units of the H word and ``snr_shift`` from the bank's
+       ``qr_info_t``. Zero for layers from ``Nss`` up.
+
+The LLR weight is ``r/sigma^2`` rather than ``r^2/sigma^2`` because ``oui_det`` forms its
+distances from ``z`` against constellation points scaled by ``r_diag``. Its max-log LLR of a
+bit is then ``(snr[l] * 2^(-snr_shift)) * (d0 - d1)`` with ``d0 - d1`` the difference of the
+nearest distances, in the units of ``z``. How ``oui_det`` applies the weight and the LLR scale is stated in ``doc/det.rst``.
+
+.. list-table:: Fields of ``qr_info_t`` (one per bank)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``tag``
+     - 4-bit
+     - Packet tag of the pass that wrote the bank
+   * - ``mtf``
+     - 1-bit
+     - 0 for the header pass over the LTF estimate, 1 for the data pass over the MTF estimate
+   * - ``nss_m1``
+     - 2-bit
+     - Stream count of the pass minus one, 0 for the header pass
+   * - ``h_expo``
+     - unsigned 4-bit
+     - Exponent of the H estimate. A value ``v`` in H-word units is ``v * 2^h_expo`` in the
+       units of a tone word at exponent 0.
+   * - ``snr_shift``
+     - signed 7-bit
+     - Exponent of the ``snr`` field. The formula under Single-stream pass keeps it within
+       -35 to +56, so it is never clamped or wrapped.
+
+Read port
+~~~~~~~~~
+
+``oui_det`` reads one word per cycle at most. A read issued with ``i_qr_rd_en`` high,
+``i_qr_rd_bank`` and ``i_qr_rd_tone`` (the used-tone index ``u``) in cycle ``t`` returns the
+word on ``o_qr_rd_data`` in cycle ``t+2``, held until the next read returns. A read of a bank
+whose ``o_qr_ready`` is low returns an undefined word, and so does a read of a tone past the
+bandwidth's used tones.
+
+Ready flags and banks
+~~~~~~~~~~~~~~~~~~~~~
+
+``oui_ctl`` names the bank of each pass. The header pass writes the bank in the ``qr_bank``
+field of the LTF descriptors, and the data pass writes the bank in the training-complete
+event. A pass into bank ``b`` begins only once ``i_bank_busy[b]`` is low, which is the case
+when no waiting or unread symbol still uses bank ``b``. The header pass also waits until
+``1/sigma^2`` of its packet is ready, because ``sigma^2`` needs every LTF tone. While a pass
+waits, the bank keeps its old contents and its ``o_qr_ready`` bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Behaviour
+   * - ``o_qr_ready[b]``
+     - Falls in the cycle after a pass into bank ``b`` begins, and rises in the cycle after
+       the last word of that pass is written. While it is high every used tone of bank ``b``
+       holds the result of that pass.
+   * - ``o_qr_info[b]``
+     - Loaded together with the fall of ``o_qr_ready[b]``, so it is valid whenever
+       ``o_qr_ready[b]`` is high
+   * - ``o_qr_done``
+     - High for one cycle, together with the rise of ``o_qr_ready``, when any pass completes
+
+A symbol may be detected from bank ``b`` once ``o_qr_ready[b]`` is high and
+``o_qr_info[b].tag`` and ``mtf`` match the symbol (``mtf`` low for header symbols), and
+``oui_det`` keeps ``i_bank_busy[b]`` high from the time such a symbol is waiting until its
+last read of the bank. Only one pass runs at a time, and passes run in the order ``oui_chest``
+starts them.
+
+Note that the busy rule cannot tell a symbol of the previous packet from one that waits for
+the pass itself. A symbol of the same packet must therefore never reach the tone buffer before
+its pass has begun, or the two would wait for each other. With the packet timing of
+``doc/interface.rst`` the header pass begins about 1,500 cycles before the first header symbol
+reaches the tone buffer, and the data pass about 1,300 cycles before the first data symbol.
+
+Ready order
+-----------
+
+A pass reads the tones of its estimate in the ready order, the order in which they become
+final while the last training symbol leaves the FFT. The FFT delivers the bins of a symbol
+in bit-reversed order, so the beat of bin ``b`` is beat number ``bitrev7(b)`` of the symbol.
+The key of used tone ``u`` is the beat number of its bin, or with smoothing the largest beat
+number among the bins of ``u`` and of its neighbours in the same half of the used tones
+(``doc/chest.rst``, Read port). The ready order lists the used tones by ascending key, ties
+broken by ascending ``u``, and ``READY_CNT[p]`` is the number of used tones whose key is at
+most ``p``, for ``p = 0`` to 127.
+
+There is one order and one count table for each bandwidth and smoothing setting. They are
+generated by ``scripts/gen_ready_order.py`` into ``rtl/chest/oui_ready_order_pkg.sv``
+(``READY_40``, ``READY_40_SM``, ``READY_20``, ``READY_20_SM`` and the matching ``READY_CNT_``
+tables), which is committed with the script. At 40 MHz the last tone becomes final with beat
+125, and at 20 MHz with beat 127.
+
+A pass issues the read of entry ``n`` of its order once ``i_ready_cnt > n`` and at least
+four cycles after its previous read, so the one-stream pass takes at least 456 cycles at
+40 MHz.
+
+Reciprocal square root
+----------------------
+
+One pipelined unit computes ``1/sqrt(x)`` for an unsigned 34-bit ``x >= 1``. It returns a
+mantissa ``y`` and an exponent ``j`` with ``1/sqrt(x) = y 2^(-15-j)``, and the normalized
+input ``m`` that the callers use to form ``sqrt(x)``.
+
+1. Let ``p`` be the bit position of the leading one of ``x`` and ``j = p >> 1``. Then
+   ``m = x << (14 - 2j)`` when ``2j <= 14``, and ``m = x >> (2j - 14)`` (truncated)
+   otherwise, so ``2^14 <= m < 2^16`` and ``m / 2^14`` lies in [1, 4).
+2. The seed is ``y0 = SEED[m >> 10]``, with ``SEED[i] = round(131072 / sqrt(i + 0.5))`` for
+   ``i = 16`` to 63, the value of ``1/sqrt`` at the middle of each interval in UQ1.15. The
+   table runs from 32268 at ``i = 16`` to 16448 at ``i = 63``.
+3. Two Newton steps follow, each computing from ``y``:
+
+   .. code-block:: text
+
+      t  = (y * y + 2^14) >> 15
+      v  = 3 * 2^14 - ((m * t + 2^14) >> 15)
+      y' = min(65535, (y * max(v, 0) + 2^14) >> 15)
+
+The result ``y`` is the value after the second step. With ``y`` in UQ1.15 the first line is
+``y^2``, the second ``3 - m y^2`` in UQ2.14, and the third ``y (3 - m y^2) / 2``. The seed is
+within 1.6% of the true value, and after two steps ``y 2^(-15-j) sqrt(x)`` lies within
+``2^-13`` of 1 over the whole input range, a bound the unit testbench checks.
+
+Noise terms
+-----------
+
+``sigma^2`` is the variance of the complex noise on one received tone of one antenna,
+``E|n|^2`` with both axes together. Once per packet, when ``i_sigma2_valid`` is high, it is
+floored and turned into ``sigma`` and ``1/sigma^2``:
+
+.. code-block:: text
+
+   x      = max(i_sigma2, 16 * i_sigma2_floor, 1)      (UQ28.4, H-word units squared)
+   y, j, m = rsqrt(x)
+   sigma  = min(2^20 - 1, (m * y + 2^(26-j)) >> (27 - j))      (UQ16.4)
+   w      = y * y
+   if w >= 2^29:  inv_m = min(65535, (w + 2^13) >> 14),  inv_e = 12 + 2j
+   else:          inv_m = min(65535, (w + 2^12) >> 13),  inv_e = 13 + 2j
+
+so that ``1/sigma^2 = inv_m 2^(-inv_e)`` in the H-word units of the LTF exponent
+``i_sigma2_expo``, and ``sigma`` is held for the MMSE rows of later passes. The floor field
+counts whole H-word units squared, so ``16 * floor`` is the floor in the units of
+``i_sigma2``. The floor keeps ``1/sigma^2`` finite for a noise-free input and bounds the LLR
+weight of the strongest tones. For the sorted QR it also bounds every ``r_kk`` from below, so
+a rank-deficient channel still gives finite LLRs. The reset value of 16 (a noise amplitude of
+4 LSB, about 72 dB below a full-scale H entry) leaves every realistic noise level untouched. The terms are ready 21 cycles after ``i_sigma2_valid``, and they stay in use
+for every pass until the next ``i_sigma2_valid``. A header pass request marks them stale until
+the noise variance of its packet has been converted, so the header pass waits for them.
+
+Single-stream pass
+------------------
+
+A pass with ``nss_m1 = 0`` uses column 0 of the H word, ``h[a] = H[0][a]`` for antennas 0 to
+3, as returned by the read port of ``oui_chest``. Every tone is computed the same way:
+
+.. code-block:: text
+
+   n2   = sum over a of (h[a].re^2 + h[a].im^2)                (34-bit, exact)
+   y, j, m = rsqrt(max(n2, 1))
+   q[0][a].re = sat((h[a].re * y + 2^j) >> (j + 1), 16)          (Q1.14, same for im)
+   r_diag[0]  = max(1, min(2^18 - 1, (m * y + 2^(28-j)) >> (29 - j)))
+   snr[0]     = min(65535, (r_diag[0] * inv_m + 2^16) >> 17)
+
+``q`` is ``h y 2^(-15-j)`` in Q1.14, ``r_diag`` is ``sqrt(n2)`` rounded, and ``snr`` is
+``r_diag / sigma^2``. All other layers, ``r_off`` and ``snr`` entries are zero and ``order``
+is ``0, 1, 2, 3`` (``0, 1`` in the two-stream build). The exponent of the pass is
+
+.. code-block:: text
+
+   snr_shift = inv_e - 17 + 2 (i_sigma2_expo - h_expo)
+
+with ``h_expo`` the ``i_pass_expo`` of the pass, because ``sigma^2`` was measured at the LTF
+exponent. For the header pass the last term is zero. Because ``x`` is below ``2^32``, ``j`` is
+at most 15 and ``inv_e`` lies in 12 to 43, and with both exponents in 0 to 15 the shift lies
+in -35 to +56.
+
+Passes and banks
+----------------
+
+``oui_sqrd`` takes one pass request at a time from ``i_pass_valid`` and holds it until it can
+begin. A pass begins once ``i_bank_busy`` of its bank is low and the noise terms of its
+packet are ready. For a data pass they always are, because they come from the long symbols. In the cycle after it begins, ``o_qr_ready`` of the bank falls and ``o_qr_info`` of
+the bank is loaded with the tag, ``mtf``, ``nss_m1``, ``h_expo = i_pass_expo`` and
+``snr_shift``. The pass then reads the tones in the ready order, writes each result to the
+bank at address ``u``, and raises ``o_qr_ready`` and ``o_qr_done`` in the cycle after its last
+write. A result is written 33 cycles after its read is issued, so the one-stream pass at
+40 MHz takes at least 4 x 113 + 34 = 486 cycles from its first read. A new pass request must not
+arrive before the previous pass has completed.
+
+Sorted QR
+---------
+
+A pass with ``nss_m1 > 0`` computes the MMSE sorted QR decomposition of the augmented matrix
+by modified Gram-Schmidt. The ``Nss = nss_m1 + 1`` streams occupy slots ``s = 0`` to
+``Nss-1``, and slots from ``Nss`` up are empty. Entries are signed with 2 fraction bits
+(units of a quarter H-word LSB) and 20 bits wide.
+
+Augmented matrix
+~~~~~~~~~~~~~~~~
+
+With ``d = i_sigma2_expo - h_expo``, ``sigma`` the UQ16.4 value of Noise terms and ``x`` the
+floored input of its reciprocal square root, the pass forms once
+
+.. code-block:: text
+
+   sigma_v = min(2^19 - 1, sigma << (d - 2))   if d >= 2,   else rs(sigma, 2 - d)
+   floor_v = min(2^44 - 1, x << 2d)            if d >= 0,   else rs(x, -2d)
+
+which are ``sigma`` and ``sigma^2`` in the units of the entries. Each tone gives eight rows
+of four slots,
+
+.. code-block:: text
+
+   a[r][s]   = 4 H[s][r]                      rows r = 0 to 3, slots s < Nss
+   a[4+t][s] = sigma_v if s = t, else 0       rows 4 to 7, slots s < Nss (real)
+
+and zero in the empty slots. The starting norms are ``n[s] = sum over rows of |a[r][s]|^2``,
+exact in 44 bits, and the empty slots are marked done.
+
+Column steps
+~~~~~~~~~~~~
+
+Step ``k``, for ``k = 0`` to ``Nss-1``, takes these actions in order.
+
+1. Pick the pivot ``p``, the slot that is not done with the smallest ``n[p]``, the lowest slot
+   on a tie, and set ``order[k] = p``.
+2. Accumulate ``P[s] = sum over rows of conj(a[r][p]) a[r][s]`` for every slot, exact in
+   44 bits per component. ``P[p]`` is the norm of the pivot accumulated afresh.
+3. Take ``y, j, m = rsqrt(max(P[p].re, floor_v, 1))`` and form
+
+   .. code-block:: text
+
+      r_diag[k] = max(1, min(2^18 - 1, (m y + 2^(30-j)) >> (31 - j)))
+      snr[k]    = min(65535, (r_diag[k] inv_m + 2^16) >> 17)
+
+4. For every slot ``s`` that is not done and not ``p``, form the entry of ``R`` in entry units
+
+   .. code-block:: text
+
+      c[s]   = rs(P[s], j)                          (re and im)
+      rv[s]  = sat(rs(c[s] y, 15), 23)              (re and im)
+
+   and ``rv[s] = 0`` for the other slots. Then ``n[s] = max(0, n[s] - rv[s].re^2 -
+   rv[s].im^2)`` for those slots, and ``p`` is marked done. The downdated norms serve the next
+   pivot only.
+5. For every row, ``g[r] = sat(rs(2 a[r][p] y, j), 18)`` (re and im, Q1.16), and for every slot
+   ``s`` that is not done
+
+   .. code-block:: text
+
+      a[r][s] = sat(a[r][s] - rs(rv[s] g[r], 16), 20)     (complex product, re and im)
+
+   while ``a[r][p]`` becomes zero. Column ``k`` of ``Q1`` is ``q[k][a] = sat(rs(g[a], 2), 16)``
+   for the antenna rows ``a = 0`` to 3.
+
+The entries of ``R`` above the diagonal are ``r_off(l, k) = sat(rs(rv_l[order[k]], 2), 18)``
+for ``l < k``, with ``rv_l`` the ``rv`` of step ``l``, which puts them in H-word units. Layers
+from ``Nss`` up are zero with ``order[l] = l``, and so are their ``r_off`` entries.
+
+Structure
+~~~~~~~~~
+
+The H word of a tone enters a norm stage, which forms the starting norms and the first pivot
+and streams the eight rows one per cycle through one stage group per column step. Reads are
+issued on a fixed eight-cycle grid. Each step accumulates ``P`` as the rows go in, writes
+them to a row buffer of 1R1W RAM, and reads them back once ``rv`` is known, about 30 cycles
+later. The pivot, the norms and the rows of ``R`` found so far travel with the tone through a
+small 1R1W RAM in each step. A step passes row ``r`` on 38 cycles after it took it, which is
+6 modulo 8, so the four steps use the shared reciprocal square root in four different cycles
+of the tone slot. Each step writes its own layer of the QR store, whose words are split into
+one RAM per layer and read in parallel, so the read port stays as stated under QR store.
+
+A tone takes about 175 cycles from its read to its last layer write. In the ready order the
+last of 114 tones is read about 1,210 cycles after the last training sample, so the pass ends
+at about 1,385 cycles, before the first data symbol leaves the FFT at about 1,460 cycles with
+the 0.4 us GI.
+
+Accuracy
+--------
+
+The unit testbench compares the one-stream pass and the reciprocal square root with a
+double-precision computation on the same inputs. It checks ``|y 2^(-15-j) sqrt(x) - 1| <=
+2^-13``, ``| |q|^2 - 1 | <= 2^-11`` for ``n2 >= 2^16``, ``|r_diag - sqrt(n2)| <= 1 +
+2^-13 sqrt(n2)``, ``r_diag >= 1`` and a relative ``snr`` error within ``2^-10`` plus one LSB.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_pass_valid``, ``i_pass``, ``i_pass_mtf``, ``i_pass_expo``, ``i_pass_bw40``,
+       ``i_pass_smooth``
+     - in
+     - Pass request from ``oui_chest``
+   * - ``i_ready_cnt``
+     - in
+     - Final tones of the ready order
+   * - ``o_h_rd_en``, ``o_h_rd_tone``, ``i_h_rd_data``
+     - out, out, in
+     - H read port of ``oui_chest``
+   * - ``i_sigma2_valid``, ``i_sigma2``, ``i_sigma2_expo``, ``i_sigma2_floor``
+     - in
+     - Noise variance of the packet and its floor
+   * - ``i_bank_busy``
+     - in
+     - A waiting or unread symbol still uses the bank
+   * - ``i_qr_rd_en``, ``i_qr_rd_bank``, ``i_qr_rd_tone``, ``o_qr_rd_data``
+     - in, in, in, out
+     - QR read port, two cycles
+   * - ``o_qr_ready``, ``o_qr_info``, ``o_qr_done``
+     - out
+     - Bank state

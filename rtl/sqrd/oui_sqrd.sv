@@ -1,0 +1,529 @@
+// Sorted QR decomposition
+
+module oui_sqrd
+  import oui_pkg::*;
+  import oui_sqrd_pkg::*;
+  import oui_ready_order_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // pass request
+    input  logic                         i_pass_valid,
+    input  train_done_t                  i_pass,
+    input  logic                         i_pass_mtf,
+    input  logic        [     EXP_W-1:0] i_pass_expo,
+    input  logic                         i_pass_bw40,
+    input  logic                         i_pass_smooth,
+    input  logic        [  USED_IDX_W:0] i_ready_cnt,
+    // H read port, whose columns 1 and up will feed the sorted QR
+    output logic                         o_h_rd_en,
+    output logic        [USED_IDX_W-1:0] o_h_rd_tone,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  h_word_t                      i_h_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // noise
+    input  logic                         i_sigma2_valid,
+    input  logic        [  SIGMA2_W-1:0] i_sigma2,
+    input  logic        [     EXP_W-1:0] i_sigma2_expo,
+    input  logic        [   FLOOR_W-1:0] i_sigma2_floor,
+    // banks
+    input  logic        [  QR_BANKS-1:0] i_bank_busy,
+    input  logic                         i_qr_rd_en,
+    input  logic                         i_qr_rd_bank,
+    input  logic        [USED_IDX_W-1:0] i_qr_rd_tone,
+    output qr_word_t                     o_qr_rd_data,
+    output logic        [  QR_BANKS-1:0] o_qr_ready,
+    output qr_info_t    [  QR_BANKS-1:0] o_qr_info,
+    output logic                         o_qr_done
+);
+
+  localparam int H_RD_LAT = oui_chest_pkg::H_RD_LAT;
+  localparam int GAP_W = $clog2(READ_GAP);
+
+  localparam int MS = MAX_STREAMS;
+  localparam int META_W = $bits(meta_t);
+  localparam int SINGLE_PAY_W = META_W + $bits(h_t) * NUM_ANT;
+  localparam int STEP_PAY_W = $bits(step_pay_t);
+  localparam int PAY_W = (SINGLE_PAY_W > STEP_PAY_W) ? SINGLE_PAY_W : STEP_PAY_W;
+  localparam int ID_W = 3;
+  localparam int RS_TAG_W = ID_W + PAY_W;
+  localparam logic [ID_W-1:0] ID_SIGMA = 3'd0;
+  localparam logic [ID_W-1:0] ID_SINGLE = 3'd1;
+  localparam logic [ID_W-1:0] ID_STEP = 3'd2;
+  localparam int GRID_W = $clog2(GRID);
+
+  typedef enum logic [1:0] {
+    PASS_IDLE  = 2'd0,
+    PASS_WAIT  = 2'd1,
+    PASS_READ  = 2'd2,
+    PASS_DRAIN = 2'd3
+  } pass_state_e;
+
+  pass_state_e                    state_r;
+  logic        [       TAG_W-1:0] req_tag_r;
+  logic        [       NSS_W-1:0] req_nss_m1_r;
+  logic                           req_bank_r;
+  logic                           req_mtf_r;
+  logic        [       EXP_W-1:0] req_expo_r;
+  logic                           req_bw40_r;
+  logic                           req_smooth_r;
+  logic                           begin_pass;
+  logic                           complete;
+  qr_info_t                       begin_info;
+  logic        [    USED_IDX_W:0] count_r;
+  logic        [    USED_IDX_W:0] used;
+  logic        [       GAP_W-1:0] gap_r;
+  logic        [  USED_IDX_W-1:0] next_tone_r;
+  logic                           issue;
+  meta_t                          rd_meta_r       [1:H_RD_LAT];
+  logic                           rd_valid_r      [1:H_RD_LAT];
+
+  // noise terms
+  logic                           sigma_pending_r;
+  logic        [      RS_X_W-1:0] sigma_x_r;
+  logic        [       EXP_W-1:0] sigma_expo_r;
+  logic                           inv_ready_r;
+  logic        [      RS_Y_W-1:0] inv_m_r;
+  logic        [     INV_E_W-1:0] inv_e_r;
+  logic        [     SIGMA_W-1:0] sigma_r;
+  logic        [      RS_Y_W-1:0] pass_inv_m_r;
+  logic                           noise_valid;
+  logic        [     SIGMA_W-1:0] noise_sigma;
+  logic        [      RS_Y_W-1:0] noise_inv_m;
+  logic        [     INV_E_W-1:0] noise_inv_e;
+  logic        [    SIGMA2_W+4:0] floor_scaled;
+  logic        [    SIGMA2_W+4:0] sigma2_max;
+
+  // shared reciprocal square root
+  logic                           tone_rs_valid;
+  logic        [      RS_X_W-1:0] tone_rs_x;
+  logic        [SINGLE_PAY_W-1:0] tone_rs_tag;
+  logic                           rs_in_valid;
+  logic        [      RS_X_W-1:0] rs_in_x;
+  logic        [    RS_TAG_W-1:0] rs_in_tag;
+  logic                           rs_valid;
+  logic        [    RS_TAG_W-1:0] rs_tag;
+  logic        [      RS_M_W-1:0] rs_m;
+  logic        [      RS_J_W-1:0] rs_j;
+  logic        [      RS_Y_W-1:0] rs_y;
+  logic                           sigma_slot;
+
+  // results
+  logic                           res_valid;
+  meta_t                          res_meta;
+  q_t          [     NUM_ANT-1:0] res_q;
+  logic        [         R_W-1:0] res_r;
+  logic        [       SNR_W-1:0] res_snr;
+  h_t          [     NUM_ANT-1:0] col0;
+
+  // sorted QR
+  logic                           mgs_r;
+  logic        [      GRID_W-1:0] grid_r;
+  logic        [         V_W-1:0] sigma_v_r;
+  logic        [       NRM_W-1:0] floor_v_r;
+  logic signed [             6:0] expo_diff;
+  logic                           norm_valid;
+  logic        [   ROW_IDX_W-1:0] norm_idx;
+  row_t                           norm_row;
+  side_t                          norm_side;
+  logic        [            MS:0] st_valid;
+  logic        [   ROW_IDX_W-1:0] st_idx          [      MS+1];
+  row_t                           st_row          [      MS+1];
+  side_t                          st_side         [      MS+1];
+  logic        [          MS-1:0] st_rs_valid;
+  logic        [      RS_X_W-1:0] st_rs_x         [        MS];
+  step_pay_t                      st_rs_pay       [        MS];
+  logic        [          MS-1:0] st_layer_valid;
+  meta_t                          st_layer_meta   [        MS];
+  layer_t                         st_layer        [        MS];
+
+  // layer writes
+  logic        [          MS-1:0] wr_en;
+  meta_t       [          MS-1:0] wr_meta;
+  layer_t      [          MS-1:0] wr_layer;
+
+  // ready order of the requested tone plan
+  function automatic logic [USED_IDX_W-1:0] ready_tone(logic bw40, logic smooth,
+                                                       logic [USED_IDX_W:0] n);
+    if (bw40) begin
+      if (n >= (USED_IDX_W + 1)'(USED_40)) return '0;
+      return smooth ? READY_40_SM[USED_IDX_W'(n)] : READY_40[USED_IDX_W'(n)];
+    end
+    if (n >= (USED_IDX_W + 1)'(USED_20)) return '0;
+    return smooth ? READY_20_SM[n[5:0]] : READY_20[n[5:0]];
+  endfunction
+
+  // floor and inject sigma^2 into a free slot of the shared unit
+  assign floor_scaled = (SIGMA2_W + 5)'(i_sigma2_floor) << 4;
+  assign sigma2_max   = ((SIGMA2_W + 5)'(i_sigma2) > floor_scaled) ? (SIGMA2_W + 5)'(i_sigma2)
+                                                                    : floor_scaled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sigma_pending_r <= 1'b0;
+      sigma_x_r       <= '0;
+      sigma_expo_r    <= '0;
+    end else if (i_sigma2_valid) begin
+      sigma_pending_r <= 1'b1;
+      sigma_x_r       <= (sigma2_max == '0) ? RS_X_W'(1) : RS_X_W'(sigma2_max);
+      sigma_expo_r    <= i_sigma2_expo;
+    end else if (sigma_slot) begin
+      sigma_pending_r <= 1'b0;
+    end
+  end
+
+  // Tones and steps never ask in the same cycle, because sorted reads keep to the grid and the
+  // step latency spreads the steps over it. Sigma takes any cycle left free.
+  assign sigma_slot  = sigma_pending_r && !tone_rs_valid && (st_rs_valid == '0);
+  assign rs_in_valid = tone_rs_valid || (st_rs_valid != '0) || sigma_slot;
+
+  always_comb begin
+    rs_in_x   = sigma_x_r;
+    rs_in_tag = {ID_SIGMA, PAY_W'(0)};
+    if (tone_rs_valid) begin
+      rs_in_x   = tone_rs_x;
+      rs_in_tag = {ID_SINGLE, PAY_W'(tone_rs_tag)};
+    end
+    for (int k = 0; k < MS; k++) begin
+      if (st_rs_valid[k]) begin
+        rs_in_x   = st_rs_x[k];
+        rs_in_tag = {ID_STEP + ID_W'(k), PAY_W'(st_rs_pay[k])};
+      end
+    end
+  end
+
+  oui_sqrd_rsqrt #(
+      .TAG_W(RS_TAG_W)
+  ) u_rsqrt (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rs_in_valid),
+      .i_tag  (rs_in_tag),
+      .i_x    (rs_in_x),
+      .o_valid(rs_valid),
+      .o_tag  (rs_tag),
+      .o_m    (rs_m),
+      .o_j    (rs_j),
+      .o_y    (rs_y)
+  );
+
+  oui_sqrd_noise u_noise (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rs_valid && (rs_tag[RS_TAG_W-1-:ID_W] == ID_SIGMA)),
+      .i_m    (rs_m),
+      .i_j    (rs_j),
+      .i_y    (rs_y),
+      .o_valid(noise_valid),
+      .o_sigma(noise_sigma),
+      .o_inv_m(noise_inv_m),
+      .o_inv_e(noise_inv_e)
+  );
+
+  // a header pass request announces a new packet, whose noise terms follow
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_ready_r <= 1'b0;
+      inv_m_r     <= '0;
+      inv_e_r     <= '0;
+      sigma_r     <= '0;
+    end else begin
+      if (i_pass_valid && !i_pass_mtf) inv_ready_r <= 1'b0;
+      if (noise_valid) begin
+        inv_ready_r <= 1'b1;
+        inv_m_r     <= noise_inv_m;
+        inv_e_r     <= noise_inv_e;
+        sigma_r     <= noise_sigma;
+      end
+    end
+  end
+
+  // pass sequencing
+  assign used = req_bw40_r ? (USED_IDX_W + 1)'(USED_40) : (USED_IDX_W + 1)'(USED_20);
+  assign begin_pass = (state_r == PASS_WAIT) && !i_bank_busy[req_bank_r] && inv_ready_r;
+  assign issue      = (state_r == PASS_READ) && (gap_r == '0) && (i_ready_cnt > count_r) &&
+                      (!mgs_r || (grid_r == '0));
+  assign complete   = mgs_r ? st_layer_valid[MS-1] && st_layer_meta[MS-1].last
+                               : res_valid && res_meta.last;
+
+  always_comb begin
+    begin_info = '0;
+    begin_info.tag = req_tag_r;
+    begin_info.mtf = req_mtf_r;
+    begin_info.nss_m1 = req_nss_m1_r;
+    begin_info.h_expo = req_expo_r;
+    begin_info.snr_shift = SNR_SHIFT_W'(signed'(int'(inv_e_r)) - 17 +
+                                        2 * (int'(sigma_expo_r) - int'(req_expo_r)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= PASS_IDLE;
+      req_tag_r    <= '0;
+      req_nss_m1_r <= '0;
+      req_bank_r   <= 1'b0;
+      req_mtf_r    <= 1'b0;
+      req_expo_r   <= '0;
+      req_bw40_r   <= 1'b0;
+      req_smooth_r <= 1'b0;
+      count_r      <= '0;
+      gap_r        <= '0;
+      pass_inv_m_r <= '0;
+      mgs_r        <= 1'b0;
+    end else begin
+      if (i_pass_valid) begin
+        req_tag_r    <= i_pass.tag;
+        req_nss_m1_r <= i_pass.nss_m1;
+        req_bank_r   <= i_pass.qr_bank;
+        req_mtf_r    <= i_pass_mtf;
+        req_expo_r   <= i_pass_expo;
+        req_bw40_r   <= i_pass_bw40;
+        req_smooth_r <= i_pass_smooth;
+      end
+      if (gap_r != '0) gap_r <= gap_r - 1'b1;
+      case (state_r)
+        PASS_IDLE: begin
+          if (i_pass_valid) state_r <= PASS_WAIT;
+        end
+        PASS_WAIT: begin
+          // hold the first read until the tone lookup has seen the cleared count
+          if (begin_pass) begin
+            state_r      <= PASS_READ;
+            count_r      <= '0;
+            gap_r        <= GAP_W'(2);
+            pass_inv_m_r <= inv_m_r;
+            mgs_r        <= (req_nss_m1_r != '0);
+          end
+        end
+        PASS_READ: begin
+          if (issue) begin
+            count_r <= count_r + 1'b1;
+            gap_r   <= GAP_W'(READ_GAP - 1);
+            if (count_r == used - 1'b1) state_r <= PASS_DRAIN;
+          end
+        end
+        default: begin
+          if (complete) state_r <= PASS_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // look the next tone up ahead of its read
+  always_ff @(posedge i_clk) begin
+    next_tone_r <= ready_tone(req_bw40_r, req_smooth_r, issue ? count_r + 1'b1 : count_r);
+  end
+
+  assign o_h_rd_en   = issue;
+  assign o_h_rd_tone = next_tone_r;
+
+  // tag each read until its word returns
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 1; i <= H_RD_LAT; i++) rd_valid_r[i] <= 1'b0;
+    end else begin
+      rd_valid_r[1] <= issue;
+      for (int i = 2; i <= H_RD_LAT; i++) rd_valid_r[i] <= rd_valid_r[i-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_meta_r[1] <= '{bank: req_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
+    for (int i = 2; i <= H_RD_LAT; i++) rd_meta_r[i] <= rd_meta_r[i-1];
+  end
+
+  // column 0 of the word, the one-stream channel
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) col0[a] = i_h_rd_data[0][a];
+  end
+
+  oui_sqrd_single #(
+      .META_W(META_W)
+  ) u_single (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (rd_valid_r[H_RD_LAT] && !mgs_r),
+      .i_meta    (rd_meta_r[H_RD_LAT]),
+      .i_h       (col0),
+      .o_rs_valid(tone_rs_valid),
+      .o_rs_x    (tone_rs_x),
+      .o_rs_tag  (tone_rs_tag),
+      .i_rs_valid(rs_valid && (rs_tag[RS_TAG_W-1-:ID_W] == ID_SINGLE)),
+      .i_rs_tag  (rs_tag[SINGLE_PAY_W-1:0]),
+      .i_rs_m    (rs_m),
+      .i_rs_j    (rs_j),
+      .i_rs_y    (rs_y),
+      .i_inv_m   (pass_inv_m_r),
+      .o_valid   (res_valid),
+      .o_meta    (res_meta),
+      .o_q       (res_q),
+      .o_r       (res_r),
+      .o_snr     (res_snr)
+  );
+
+  // read grid of the sorted QR
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) grid_r <= '0;
+    else grid_r <= grid_r + 1'b1;
+  end
+
+  // sigma and its floor in entry units at the exponent of the pass
+  assign expo_diff = 7'(signed'({1'b0, sigma_expo_r})) - 7'(signed'({1'b0, req_expo_r}));
+
+  always_ff @(posedge i_clk) begin
+    if (expo_diff >= 7'sd2) begin
+      logic [V_W+SIGMA_W-1:0] up;
+      up = (V_W + SIGMA_W)'(sigma_r) << (expo_diff - 7'sd2);
+      sigma_v_r <= (up > (V_W + SIGMA_W)'((1 << (V_W - 1)) - 1)) ? V_W'((1 << (V_W - 1)) - 1)
+                                                                : V_W'(up);
+    end else begin
+      sigma_v_r <= V_W'(rs_u(SIGMA_W'(sigma_r), 6'(7'sd2 - expo_diff)));
+    end
+    if (expo_diff >= 7'sd0) begin
+      logic [2*NRM_W-1:0] up;
+      up = (2 * NRM_W)'(sigma_x_r) << (2 * expo_diff);
+      floor_v_r <= (up > (2 * NRM_W)'({NRM_W{1'b1}})) ? {NRM_W{1'b1}} : NRM_W'(up);
+    end else begin
+      floor_v_r <= rs_x(sigma_x_r, 6'(-2 * expo_diff));
+    end
+  end
+
+  oui_sqrd_norm u_norm (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (rd_valid_r[H_RD_LAT] && mgs_r),
+      .i_meta   (rd_meta_r[H_RD_LAT]),
+      .i_nss_m1 (req_nss_m1_r),
+      .i_h      (i_h_rd_data),
+      .i_sigma_v(sigma_v_r),
+      .o_valid  (norm_valid),
+      .o_row_idx(norm_idx),
+      .o_row    (norm_row),
+      .o_side   (norm_side)
+  );
+
+  assign st_valid[0] = norm_valid;
+  assign st_idx[0]   = norm_idx;
+  assign st_row[0]   = norm_row;
+  assign st_side[0]  = norm_side;
+
+  // one stage group per column step
+  for (genvar k = 0; k < MS; k++) begin : g_step
+    oui_sqrd_step #(
+        .STEP(k)
+    ) u_step (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_floor_v    (floor_v_r),
+        .i_inv_m      (pass_inv_m_r),
+        .i_valid      (st_valid[k]),
+        .i_row_idx    (st_idx[k]),
+        .i_row        (st_row[k]),
+        .i_side       (st_side[k]),
+        .o_rs_valid   (st_rs_valid[k]),
+        .o_rs_x       (st_rs_x[k]),
+        .o_rs_pay     (st_rs_pay[k]),
+        .i_rs_valid   (rs_valid && (rs_tag[RS_TAG_W-1-:ID_W] == ID_STEP + ID_W'(k))),
+        .i_rs_pay     (step_pay_t'(rs_tag[STEP_PAY_W-1:0])),
+        .i_rs_m       (rs_m),
+        .i_rs_j       (rs_j),
+        .i_rs_y       (rs_y),
+        .o_valid      (st_valid[k+1]),
+        .o_row_idx    (st_idx[k+1]),
+        .o_row        (st_row[k+1]),
+        .o_side       (st_side[k+1]),
+        .o_layer_valid(st_layer_valid[k]),
+        .o_layer_meta (st_layer_meta[k]),
+        .o_layer      (st_layer[k])
+    );
+  end
+
+  // layers from the one-stream path, or each from its column step
+  always_comb begin
+    for (int l = 0; l < MS; l++) begin
+      wr_en[l]    = mgs_r ? st_layer_valid[l] : res_valid;
+      wr_meta[l]  = mgs_r ? st_layer_meta[l] : res_meta;
+      wr_layer[l] = st_layer[l];
+      if (!mgs_r) begin
+        wr_layer[l]       = '0;
+        wr_layer[l].order = STREAM_W'(l);
+        if (l == 0) begin
+          wr_layer[l].q      = res_q;
+          wr_layer[l].r_diag = res_r;
+          wr_layer[l].snr    = res_snr;
+        end
+      end
+    end
+  end
+
+  oui_sqrd_store u_store (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_begin     (begin_pass),
+      .i_begin_bank(req_bank_r),
+      .i_begin_info(begin_info),
+      .i_complete  (complete),
+      .i_wr_en     (wr_en),
+      .i_wr_meta   (wr_meta),
+      .i_wr_layer  (wr_layer),
+      .i_rd_en     (i_qr_rd_en),
+      .i_rd_bank   (i_qr_rd_bank),
+      .i_rd_tone   (i_qr_rd_tone),
+      .o_rd_data   (o_qr_rd_data),
+      .o_ready     (o_qr_ready),
+      .o_info      (o_qr_info),
+      .o_done      (o_qr_done)
+  );
+
+  // house rounding of unsigned values
+  function automatic logic [SIGMA_W-1:0] rs_u(logic [SIGMA_W-1:0] x, logic [5:0] d);
+    if (d == '0) return x;
+    return SIGMA_W'(((SIGMA_W + 1)'(x) + ((SIGMA_W + 1)'(1) << (d - 1'b1))) >> d);
+  endfunction
+
+  function automatic logic [NRM_W-1:0] rs_x(logic [RS_X_W-1:0] x, logic [5:0] d);
+    if (d == '0) return NRM_W'(x);
+    return NRM_W'(((RS_X_W + 1)'(x) + ((RS_X_W + 1)'(1) << (d - 1'b1))) >> d);
+  endfunction
+
+`ifndef SYNTHESIS
+  // the shared unit gets one request at a time
+  a_rsqrt_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({tone_rs_valid, st_rs_valid}));
+
+  // every column has been taken once the rows leave the last step
+  a_rows_consumed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      st_valid[MS] |-> (st_row[MS] == '0) && (st_side[MS].done == '1 || st_idx[MS] != '0));
+
+  // a header pass averages the two long symbols
+  a_header_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pass_valid && !i_pass_mtf) |-> (i_pass.n_ltf_log2 == 2'd1));
+
+  // one pass at a time
+  a_one_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_valid |-> (state_r == PASS_IDLE));
+
+  // a pass never begins on a busy bank
+  a_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) begin_pass |-> !i_bank_busy[req_bank_r]);
+
+  // reads are spaced for the smoothing reads of oui_chest
+  a_read_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |=> !issue [* 3]);
+
+  // a sigma job waits at most one cycle for its slot
+  a_sigma_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sigma_pending_r |=> !sigma_pending_r || $past(
+      i_sigma2_valid
+  ));
+
+  // results arrive only while a pass runs
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_valid |-> (state_r == PASS_READ) || (state_r == PASS_DRAIN));
+`endif
+
+endmodule

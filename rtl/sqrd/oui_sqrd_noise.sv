@@ -1,0 +1,77 @@
+// Noise terms from the reciprocal square root of sigma squared
+
+module oui_sqrd_noise
+  import oui_sqrd_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    input  logic [ RS_M_W-1:0] i_m,
+    input  logic [ RS_J_W-1:0] i_j,
+    input  logic [ RS_Y_W-1:0] i_y,
+    output logic               o_valid,
+    output logic [SIGMA_W-1:0] o_sigma,
+    output logic [ RS_Y_W-1:0] o_inv_m,
+    output logic [INV_E_W-1:0] o_inv_e
+);
+
+  localparam int PROD_W = RS_M_W + RS_Y_W;
+
+  logic               valid_r;
+  logic [ PROD_W-1:0] w_r;
+  logic [ PROD_W-1:0] my_r;
+  logic [ RS_J_W-1:0] j_r;
+  logic               out_valid_r;
+  logic [SIGMA_W-1:0] sigma_r;
+  logic [ RS_Y_W-1:0] inv_m_r;
+  logic [INV_E_W-1:0] inv_e_r;
+  logic               upper;
+  logic [   PROD_W:0] inv_round;
+  logic [   PROD_W:0] sigma_round;
+
+  // square of the estimate and the square root
+  always_ff @(posedge i_clk) begin
+    w_r  <= PROD_W'(i_y) * PROD_W'(i_y);
+    my_r <= PROD_W'(i_m) * PROD_W'(i_y);
+    j_r  <= i_j;
+  end
+
+  // normalize 1/sigma^2 to a 16-bit mantissa
+  assign upper = |w_r[PROD_W-1:PROD_W-3];
+  assign inv_round   = upper ? ((PROD_W + 1)'(w_r) + (PROD_W + 1)'(1 << 13)) >> 14
+                             : ((PROD_W + 1)'(w_r) + (PROD_W + 1)'(1 << 12)) >> 13;
+  assign sigma_round = ((PROD_W + 1)'(my_r) + ((PROD_W + 1)'(1) << (26 - int'(j_r)))) >>
+                       (27 - int'(j_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r     <= 1'b0;
+      out_valid_r <= 1'b0;
+      sigma_r     <= '0;
+      inv_m_r     <= '0;
+      inv_e_r     <= '0;
+    end else begin
+      valid_r     <= i_valid;
+      out_valid_r <= valid_r;
+      if (valid_r) begin
+        inv_m_r <= (inv_round > (PROD_W + 1)'({RS_Y_W{1'b1}})) ? {RS_Y_W{1'b1}}
+                                                               : RS_Y_W'(inv_round);
+        inv_e_r <= INV_E_W'(12 + 2 * int'(j_r) + (upper ? 0 : 1));
+        sigma_r <= (sigma_round > (PROD_W + 1)'({SIGMA_W{1'b1}})) ? {SIGMA_W{1'b1}}
+                                                                  : SIGMA_W'(sigma_round);
+      end
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_sigma = sigma_r;
+  assign o_inv_m = inv_m_r;
+  assign o_inv_e = inv_e_r;
+
+`ifndef SYNTHESIS
+  // sigma squared is at most 32 bits, so the square root exponent stays below 16
+  a_exponent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> (j_r < RS_J_W'(16)));
+`endif
+
+endmodule

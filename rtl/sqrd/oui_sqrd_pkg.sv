@@ -1,0 +1,110 @@
+// Sorted QR types
+
+package oui_sqrd_pkg;
+
+  import oui_pkg::*;
+
+  // reciprocal square root
+  localparam int RS_X_W = 44;
+  localparam int RS_Y_W = 16;
+  localparam int RS_M_W = 16;
+  localparam int RS_J_W = 5;
+  localparam int RS_LAT = 17;
+  localparam int SEED_IDX_W = 6;
+  localparam int SEED_FIRST = 16;
+
+  // noise terms
+  localparam int SIGMA_W = 20;
+  localparam int INV_E_W = 6;
+  localparam int SIGMA2_W = 32;
+
+  // read pacing of a pass, one stream and sorted
+  localparam int READ_GAP = 4;
+  localparam int GRID = 8;
+
+  // sorted QR entries and results
+  localparam int ROWS = 8;
+  localparam int ROW_IDX_W = 3;
+  localparam int V_W = 20;
+  localparam int NRM_W = 44;
+  localparam int P_W = 44;
+  localparam int RV_W = 23;
+  localparam int G_W = 18;
+  localparam int STEP_LAT = 38;
+  localparam int SLOT_W = STREAM_W;
+
+  typedef struct packed {
+    logic signed [V_W-1:0] re;
+    logic signed [V_W-1:0] im;
+  } v_t;
+
+  typedef v_t [MAX_STREAMS-1:0] row_t;
+
+  typedef struct packed {
+    logic signed [RV_W-1:0] re;
+    logic signed [RV_W-1:0] im;
+  } rv_t;
+
+  typedef rv_t [MAX_STREAMS-1:0] rv_row_t;
+
+  // tone metadata of a pass
+  typedef struct packed {
+    logic                  bank;
+    logic                  last;
+    logic [USED_IDX_W-1:0] tone;
+  } meta_t;
+
+  // what travels with a tone from step to step
+  typedef struct packed {
+    meta_t                             meta;
+    logic [NSS_W-1:0]                  nss_m1;
+    logic [MAX_STREAMS-1:0][NRM_W-1:0] norm;
+    logic [MAX_STREAMS-1:0]            done;
+    logic [SLOT_W-1:0]                 pivot;
+    rv_row_t [MAX_STREAMS-1:0]         rrow;
+  } side_t;
+
+  // what a step sends through the shared reciprocal square root
+  typedef struct packed {
+    logic signed [MAX_STREAMS-1:0][1:0][P_W-1:0] p;
+    logic [SLOT_W-1:0]                           pivot;
+    logic [MAX_STREAMS-1:0]                      done;
+    logic                                        active;
+  } step_pay_t;
+
+  // one layer of the QR store
+  typedef struct packed {
+    q_t [NUM_ANT-1:0]     q;
+    logic [R_W-1:0]       r_diag;
+    logic [SNR_W-1:0]     snr;
+    logic [STREAM_W-1:0]  order;
+    r_t [MAX_STREAMS-1:0] r_col;
+  } layer_t;
+
+  // seed of 1/sqrt at the middle of interval i, round(131072 / sqrt(i + 0.5)), found exactly
+  // as the largest n with (2n - 1)^2 (2i + 1) <= 2^37
+  function automatic logic [RS_Y_W-1:0] seed_value(int i);
+    longint lo;
+    longint hi;
+    longint mid;
+    lo = 1;
+    hi = 65536;
+    while (hi - lo > 1) begin
+      mid = (lo + hi) / 2;
+      if ((2 * mid - 1) * (2 * mid - 1) * (2 * longint'(i) + 1) <= (longint'(1) << 37)) lo = mid;
+      else hi = mid;
+    end
+    return RS_Y_W'(lo);
+  endfunction
+
+  function automatic logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] seed_table();
+    logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] table_out;
+    for (int i = 0; i < (1 << SEED_IDX_W); i++) begin
+      table_out[i] = (i < SEED_FIRST) ? '0 : seed_value(i);
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] SEED = seed_table();
+
+endpackage

@@ -1,0 +1,120 @@
+// Pipelined reciprocal square root
+
+module oui_sqrd_rsqrt
+  import oui_sqrd_pkg::*;
+#(
+    parameter int TAG_W = 1
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_valid,
+    input  logic [ TAG_W-1:0] i_tag,
+    input  logic [RS_X_W-1:0] i_x,
+    output logic              o_valid,
+    output logic [ TAG_W-1:0] o_tag,
+    output logic [RS_M_W-1:0] o_m,
+    output logic [RS_J_W-1:0] o_j,
+    output logic [RS_Y_W-1:0] o_y
+);
+
+  localparam int POS_W = $clog2(RS_X_W);
+
+  logic              valid_r   [1:3];
+  logic [ TAG_W-1:0] tag_r     [1:3];
+  logic [RS_X_W-1:0] x1_r;
+  logic [RS_J_W-1:0] j_r       [1:3];
+  logic [RS_M_W-1:0] m2_r;
+  logic [RS_M_W-1:0] m3_r;
+  logic [RS_Y_W-1:0] y3_r;
+  logic [ POS_W-1:0] lead;
+  logic [RS_M_W-1:0] m_norm;
+  logic              mid_valid;
+  logic [ TAG_W-1:0] mid_tag;
+  logic [RS_M_W-1:0] mid_m;
+  logic [RS_J_W-1:0] mid_j;
+  logic [RS_Y_W-1:0] mid_y;
+
+  // position of the leading one
+  always_comb begin
+    lead = '0;
+    for (int i = 0; i < RS_X_W; i++) begin
+      if (i_x[i]) lead = POS_W'(i);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 1; i <= 3; i++) valid_r[i] <= 1'b0;
+    end else begin
+      valid_r[1] <= i_valid;
+      valid_r[2] <= valid_r[1];
+      valid_r[3] <= valid_r[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_r[1] <= i_tag;
+    tag_r[2] <= tag_r[1];
+    tag_r[3] <= tag_r[2];
+    x1_r     <= i_x;
+    j_r[1]   <= RS_J_W'(lead >> 1);
+    j_r[2]   <= j_r[1];
+    j_r[3]   <= j_r[2];
+  end
+
+  // normalize to [1, 4) in UQ2.14, truncating
+  assign m_norm = RS_M_W'({x1_r, {RS_M_W{1'b0}}} >> (2 * int'(j_r[1]) + RS_M_W - 14));
+
+  always_ff @(posedge i_clk) m2_r <= m_norm;
+
+  // seed from the table
+  always_ff @(posedge i_clk) begin
+    m3_r <= m2_r;
+    y3_r <= SEED[m2_r[RS_M_W-1-:SEED_IDX_W]];
+  end
+
+  oui_sqrd_newton #(
+      .TAG_W(TAG_W)
+  ) u_step1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_r[3]),
+      .i_tag  (tag_r[3]),
+      .i_m    (m3_r),
+      .i_j    (j_r[3]),
+      .i_y    (y3_r),
+      .o_valid(mid_valid),
+      .o_tag  (mid_tag),
+      .o_m    (mid_m),
+      .o_j    (mid_j),
+      .o_y    (mid_y)
+  );
+
+  oui_sqrd_newton #(
+      .TAG_W(TAG_W)
+  ) u_step2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mid_valid),
+      .i_tag  (mid_tag),
+      .i_m    (mid_m),
+      .i_j    (mid_j),
+      .i_y    (mid_y),
+      .o_valid(o_valid),
+      .o_tag  (o_tag),
+      .o_m    (o_m),
+      .o_j    (o_j),
+      .o_y    (o_y)
+  );
+
+`ifndef SYNTHESIS
+  // zero has no reciprocal square root
+  a_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_x != '0));
+
+  // the normalized input lies in [1, 4)
+  a_normalized :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] |-> m2_r[RS_M_W-1-:2] != 2'b00);
+`endif
+
+endmodule
