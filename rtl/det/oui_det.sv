@@ -1,0 +1,291 @@
+// MIMO detector
+
+module oui_det
+  import oui_pkg::*;
+  import oui_det_pkg::*;
+(
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // tone buffer
+    input  logic                                        i_tb_sym_valid,
+    input  sym_desc_t                                   i_tb_sym_desc,
+    input  logic       [      EXP_W-1:0]                i_tb_sym_expo,
+    output logic                                        o_tb_release,
+    output logic                                        o_tb_rd_en,
+    output logic       [      BIN_W-1:0]                o_tb_rd_bin,
+    input  tone_word_t                                  i_tb_rd_data,
+    // tracking
+    input  logic                                        i_corr_valid,
+    input  trk_corr_t                                   i_corr,
+    // QR store
+    output logic                                        o_qr_rd_en,
+    output logic                                        o_qr_rd_bank,
+    output logic       [ USED_IDX_W-1:0]                o_qr_rd_tone,
+    input  qr_word_t                                    i_qr_rd_data,
+    input  logic       [   QR_BANKS-1:0]                i_qr_ready,
+    input  qr_info_t   [   QR_BANKS-1:0]                i_qr_info,
+    output logic       [   QR_BANKS-1:0]                o_bank_busy,
+    // LLR output
+    input  logic                                        i_credit_ret,
+    output logic                                        o_llr_valid,
+    output llr_beat_t                                   o_llr,
+    output logic                                        o_err_valid,
+    output logic       [MAX_STREAMS-1:0][ERR_OUT_W-1:0] o_err_energy
+);
+
+  localparam int ERR_LAT = 3;
+
+  // rows issued by the control
+  logic                       row_valid;
+  det_meta_t                  row_meta;
+  det_sym_t                   sym;
+
+  // row control down the pipeline, entry i is i+1 cycles after the read
+  logic        [  LLR_AT-1:0] valid_pipe_r;
+  det_meta_t                  meta_pipe_r   [       LLR_AT];
+
+  // datapath
+  logic                       z_valid;
+  logic signed [     Z_W-1:0] z_re;
+  logic signed [     Z_W-1:0] z_im;
+  logic        [     D_W-1:0] level;
+  logic        [     C_W-1:0] weight;
+  logic        [     D_W-1:0] level_at_v;
+  det_levels_t                levels;
+  det_levels_t                levels_late;
+  logic        [     C_W-1:0] weight_at_g;
+  logic                       phase_valid;
+  logic signed [    SC_W-1:0] cos_val;
+  logic signed [    SC_W-1:0] sin_val;
+  logic                       v_valid;
+  logic signed [     V_W-1:0] v_re;
+  logic signed [     V_W-1:0] v_im;
+  logic signed [     G_W-1:0] g_re          [BITS_PER_AXIS];
+  logic signed [     G_W-1:0] g_im          [BITS_PER_AXIS];
+  logic                       neg_re;
+  logic                       neg_im;
+  logic signed [     E_W-1:0] err_re;
+  logic signed [     E_W-1:0] err_im;
+  logic signed [   LLR_W-1:0] llr_re        [BITS_PER_AXIS];
+  logic signed [   LLR_W-1:0] llr_im        [BITS_PER_AXIS];
+  logic        [ERR_SQ_W-1:0] energy;
+  logic        [ERR_SQ_W-1:0] energy_at_llr;
+  logic                       bpsk;
+
+  oui_det_ctrl u_ctrl (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tb_sym_valid(i_tb_sym_valid),
+      .i_tb_sym_desc (i_tb_sym_desc),
+      .i_tb_sym_expo (i_tb_sym_expo),
+      .o_tb_release  (o_tb_release),
+      .o_tb_rd_en    (o_tb_rd_en),
+      .o_tb_rd_bin   (o_tb_rd_bin),
+      .i_corr_valid  (i_corr_valid),
+      .i_corr        (i_corr),
+      .o_qr_rd_en    (o_qr_rd_en),
+      .o_qr_rd_bank  (o_qr_rd_bank),
+      .o_qr_rd_tone  (o_qr_rd_tone),
+      .i_qr_ready    (i_qr_ready),
+      .i_qr_info     (i_qr_info),
+      .o_bank_busy   (o_bank_busy),
+      .i_credit_ret  (i_credit_ret),
+      .o_row_valid   (row_valid),
+      .o_row_meta    (row_meta),
+      .o_sym         (sym)
+  );
+
+  // carry the row control along the pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_pipe_r <= '0;
+    else valid_pipe_r <= {valid_pipe_r[LLR_AT-2:0], row_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    meta_pipe_r[0] <= row_meta;
+    for (int s = 1; s < LLR_AT; s++) meta_pipe_r[s] <= meta_pipe_r[s-1];
+  end
+
+  // form the row
+  oui_det_row u_row (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_pipe_r[RD_LAT-1]),
+      .i_row  (meta_pipe_r[RD_LAT-1].row),
+      .i_modu (sym.modu),
+      .i_tone (i_tb_rd_data),
+      .i_qr   (i_qr_rd_data),
+      .o_valid(z_valid),
+      .o_z_re (z_re),
+      .o_z_im (z_im),
+      .o_d    (level),
+      .o_c    (weight)
+  );
+
+  // look up the tracked phase of the tone
+  oui_det_phase u_phase (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_pipe_r[PHASE_IN_AT-1]),
+      .i_tone (meta_pipe_r[PHASE_IN_AT-1].tone),
+      .i_phase(sym.phase),
+      .i_slope(sym.slope),
+      .o_valid(phase_valid),
+      .o_cos  (cos_val),
+      .o_sin  (sin_val)
+  );
+
+  // align and rotate
+  oui_det_rotate u_rotate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (z_valid),
+      .i_z_re     (z_re),
+      .i_z_im     (z_im),
+      .i_expo_diff(sym.expo_diff),
+      .i_cos      (cos_val),
+      .i_sin      (sin_val),
+      .o_valid    (v_valid),
+      .o_v_re     (v_re),
+      .o_v_im     (v_im)
+  );
+
+  oui_det_pipe #(
+      .WIDTH(D_W),
+      .DEPTH(ROT_LAT)
+  ) u_level_pipe (
+      .i_clk (i_clk),
+      .i_data(level),
+      .o_data(level_at_v)
+  );
+
+  oui_det_pipe #(
+      .WIDTH(C_W),
+      .DEPTH(ROT_LAT + AXIS_LAT)
+  ) u_weight_pipe (
+      .i_clk (i_clk),
+      .i_data(weight),
+      .o_data(weight_at_g)
+  );
+
+  // axis functions, Q carries no level for BPSK
+  assign bpsk = (sym.modu == MOD_BPSK);
+
+  oui_det_levels u_levels (
+      .i_clk        (i_clk),
+      .i_d          (level_at_v),
+      .o_levels     (levels),
+      .o_levels_late(levels_late)
+  );
+
+  oui_det_axis u_axis_re (
+      .i_clk        (i_clk),
+      .i_x          (v_re),
+      .i_levels     (levels),
+      .i_levels_late(levels_late),
+      .i_modu       (sym.modu),
+      .i_no_level   (1'b0),
+      .o_g          (g_re),
+      .o_neg        (neg_re),
+      .o_err        (err_re)
+  );
+
+  oui_det_axis u_axis_im (
+      .i_clk        (i_clk),
+      .i_x          (v_im),
+      .i_levels     (levels),
+      .i_levels_late(levels_late),
+      .i_modu       (sym.modu),
+      .i_no_level   (bpsk),
+      .o_g          (g_im),
+      .o_neg        (neg_im),
+      .o_err        (err_im)
+  );
+
+  // weight each bit, the first bit of an axis is its sign bit
+  for (genvar b = 0; b < BITS_PER_AXIS; b++) begin : g_bit
+    oui_det_weight u_weight_re (
+        .i_clk  (i_clk),
+        .i_g    (g_re[b]),
+        .i_neg  (neg_re),
+        .i_odd  (b == 0),
+        .i_c    (weight_at_g),
+        .i_shift(sym.weight_shift),
+        .i_scale(sym.llr_scale),
+        .o_llr  (llr_re[b])
+    );
+
+    oui_det_weight u_weight_im (
+        .i_clk  (i_clk),
+        .i_g    (g_im[b]),
+        .i_neg  (neg_im),
+        .i_odd  (b == 0),
+        .i_c    (weight_at_g),
+        .i_shift(sym.weight_shift),
+        .i_scale(sym.llr_scale),
+        .o_llr  (llr_im[b])
+    );
+  end
+
+  // error energy against the decisions
+  oui_det_error u_error (
+      .i_clk   (i_clk),
+      .i_err_re(err_re),
+      .i_err_im(err_im),
+      .o_energy(energy)
+  );
+
+  oui_det_pipe #(
+      .WIDTH(ERR_SQ_W),
+      .DEPTH(WEIGHT_LAT - ERR_LAT)
+  ) u_energy_pipe (
+      .i_clk (i_clk),
+      .i_data(energy),
+      .o_data(energy_at_llr)
+  );
+
+  oui_det_out u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (valid_pipe_r[LLR_AT-1]),
+      .i_meta      (meta_pipe_r[LLR_AT-1]),
+      .i_sym       (sym),
+      .i_llr_re    (llr_re),
+      .i_llr_im    (llr_im),
+      .i_energy    (energy_at_llr),
+      .o_llr_valid (o_llr_valid),
+      .o_llr       (o_llr),
+      .o_err_valid (o_err_valid),
+      .o_err_energy(o_err_energy)
+  );
+
+`ifndef SYNTHESIS
+  // datapath valids line up with the row control
+  a_z_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_valid == valid_pipe_r[Z_AT-1]);
+
+  a_phase_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_valid == valid_pipe_r[SC_AT-1]);
+
+  a_v_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_valid == valid_pipe_r[V_AT-1]);
+
+  // a symbol starts only once the previous one has left the pipeline
+  a_sym_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(sym) |-> (valid_pipe_r == '0));
+
+  // every symbol ends with exactly one last beat
+  logic [$clog2(MAX_STREAMS*USED_40+1)-1:0] beat_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) beat_cnt_r <= '0;
+    else if (o_llr_valid) beat_cnt_r <= o_llr.last ? '0 : beat_cnt_r + 1'b1;
+  end
+
+  a_beats_per_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_llr_valid && o_llr.last |->
+      (int'(beat_cnt_r) + 1 == (int'(sym.nss_m1) + 1) * (sym.bw40 ? DATA_40 : DATA_20)));
+`endif
+
+endmodule

@@ -1,0 +1,117 @@
+// Exponent alignment and phase rotation
+
+module oui_det_rotate
+  import oui_pkg::*;
+  import oui_det_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  logic signed [   Z_W-1:0] i_z_re,
+    input  logic signed [   Z_W-1:0] i_z_im,
+    input  logic signed [DIFF_W-1:0] i_expo_diff,
+    input  logic signed [  SC_W-1:0] i_cos,
+    input  logic signed [  SC_W-1:0] i_sin,
+    output logic                     o_valid,
+    output logic signed [   V_W-1:0] o_v_re,
+    output logic signed [   V_W-1:0] o_v_im
+);
+
+  // wide enough for z shifted up by 15
+  localparam int UP_W = Z_W + (1 << (DIFF_W - 1));
+  localparam logic signed [UP_W-1:0] ZA_MAX = UP_W'((1 << (ZA_W - 1)) - 1);
+  localparam logic signed [UP_W-1:0] ZA_MIN = -UP_W'(1 << (ZA_W - 1));
+
+  logic        [       4:0] valid_r;
+
+  logic                     up_r;
+  logic signed [  UP_W-1:0] shift_re_r;
+  logic signed [  UP_W-1:0] shift_im_r;
+  logic signed [  ZA_W-1:0] za_re_r;
+  logic signed [  ZA_W-1:0] za_im_r;
+  logic                     rot_valid;
+  logic signed [ ROT_W-1:0] rot_re;
+  logic signed [ ROT_W-1:0] rot_im;
+  logic signed [ ROT_W-1:0] rot_round_re;
+  logic signed [ ROT_W-1:0] rot_round_im;
+  logic signed [   V_W-1:0] v_re_r;
+  logic signed [   V_W-1:0] v_im_r;
+  logic        [DIFF_W-2:0] down_by;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[3:0], i_valid};
+  end
+
+  // shift up, or down by one less than needed to keep the rounding bit
+  assign down_by = (DIFF_W - 1)'(-i_expo_diff - DIFF_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    up_r <= (i_expo_diff >= 0);
+    if (i_expo_diff >= 0) begin
+      shift_re_r <= UP_W'(i_z_re) <<< $unsigned(i_expo_diff);
+      shift_im_r <= UP_W'(i_z_im) <<< $unsigned(i_expo_diff);
+    end else begin
+      shift_re_r <= UP_W'(i_z_re) >>> down_by;
+      shift_im_r <= UP_W'(i_z_im) >>> down_by;
+    end
+  end
+
+  // saturate the upward shift, round the downward one
+  always_ff @(posedge i_clk) begin
+    if (up_r) begin
+      if (shift_re_r > ZA_MAX) za_re_r <= ZA_W'(ZA_MAX);
+      else if (shift_re_r < ZA_MIN) za_re_r <= ZA_W'(ZA_MIN);
+      else za_re_r <= ZA_W'(shift_re_r);
+      if (shift_im_r > ZA_MAX) za_im_r <= ZA_W'(ZA_MAX);
+      else if (shift_im_r < ZA_MIN) za_im_r <= ZA_W'(ZA_MIN);
+      else za_im_r <= ZA_W'(shift_im_r);
+    end else begin
+      za_re_r <= ZA_W'((shift_re_r + UP_W'(1)) >>> 1);
+      za_im_r <= ZA_W'((shift_im_r + UP_W'(1)) >>> 1);
+    end
+  end
+
+  // rotate by the conjugate of the tone phase
+  oui_cmul #(
+      .A_W(ZA_W),
+      .B_W(SC_W)
+  ) u_cmul (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (valid_r[1]),
+      .i_a_re  (za_re_r),
+      .i_a_im  (za_im_r),
+      .i_b_re  (i_cos),
+      .i_b_im  (i_sin),
+      .i_conj_b(1'b1),
+      .o_valid (rot_valid),
+      .o_p_re  (rot_re),
+      .o_p_im  (rot_im)
+  );
+
+  assign rot_round_re = (rot_re + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
+  assign rot_round_im = (rot_im + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
+
+  always_ff @(posedge i_clk) begin
+    v_re_r <= V_W'(rot_round_re);
+    v_im_r <= V_W'(rot_round_im);
+  end
+
+  assign o_valid = valid_r[4];
+  assign o_v_re  = v_re_r;
+  assign o_v_im  = v_im_r;
+
+`ifndef SYNTHESIS
+  // the multiplier runs in step with the valid pipeline
+  a_rot_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid == valid_r[3]);
+
+  // a rotation never grows past the width of v
+  a_rot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rot_valid |-> (rot_round_re == ROT_W'(V_W'(rot_round_re)))
+                 && (rot_round_im == ROT_W'(V_W'(rot_round_im))));
+`endif
+
+endmodule

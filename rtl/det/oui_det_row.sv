@@ -1,0 +1,152 @@
+// Row of Q1^H y
+
+module oui_det_row
+  import oui_pkg::*;
+  import oui_det_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    input  logic        [STREAM_W-1:0] i_row,
+    input  mod_e                       i_modu,
+    input  tone_word_t                 i_tone,
+    input  qr_word_t                   i_qr,
+    output logic                       o_valid,
+    output logic signed [     Z_W-1:0] o_z_re,
+    output logic signed [     Z_W-1:0] o_z_im,
+    output logic        [     D_W-1:0] o_d,
+    output logic        [     C_W-1:0] o_c
+);
+
+  localparam int LEVEL_PROD_W = R_W + AQ_W;
+  localparam int WEIGHT_PROD_W = SNR_W + AQ_W;
+  localparam logic signed [SUM_W-1:0] Z_MAX = SUM_W'((1 << (Z_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] Z_MIN = -SUM_W'(1 << (Z_W - 1));
+
+  logic        [              5:0] valid_r;
+
+  // registered tone and QR word, held for the rows of a tone
+  tone_word_t                      tone_r;
+  qr_word_t                        qr_r;
+  logic        [     STREAM_W-1:0] row_r;
+
+  // combining
+  logic                            prod_valid    [NUM_ANT];
+  logic signed [       CMUL_W-1:0] prod_re       [NUM_ANT];
+  logic signed [       CMUL_W-1:0] prod_im       [NUM_ANT];
+  logic signed [       PAIR_W-1:0] pair_re_r     [      2];
+  logic signed [       PAIR_W-1:0] pair_im_r     [      2];
+  logic signed [        SUM_W-1:0] sum_re_r;
+  logic signed [        SUM_W-1:0] sum_im_r;
+  logic signed [        SUM_W-1:0] round_re;
+  logic signed [        SUM_W-1:0] round_im;
+  logic signed [          Z_W-1:0] z_re_r;
+  logic signed [          Z_W-1:0] z_im_r;
+
+  // level spacing and weight
+  logic        [ LEVEL_PROD_W-1:0] level_prod_r;
+  logic        [WEIGHT_PROD_W-1:0] weight_prod_r;
+  logic        [          D_W-1:0] d_r;
+  logic        [          C_W-1:0] c_r;
+  logic        [          D_W-1:0] d_out;
+  logic        [          C_W-1:0] c_out;
+
+  // advance the valid pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[4:0], i_valid};
+  end
+
+  // register the words, loading them on the first row of a tone
+  always_ff @(posedge i_clk) begin
+    if (i_valid && (i_row == '0)) begin
+      tone_r <= i_tone;
+      qr_r   <= i_qr;
+    end
+    row_r <= i_row;
+  end
+
+  // multiply each antenna by the conjugate Q entry of the row
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
+    oui_cmul #(
+        .A_W(Y_W),
+        .B_W(Q_W)
+    ) u_cmul (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_valid (valid_r[0]),
+        .i_a_re  (tone_r[a].re),
+        .i_a_im  (tone_r[a].im),
+        .i_b_re  (qr_r.q[row_r][a].re),
+        .i_b_im  (qr_r.q[row_r][a].im),
+        .i_conj_b(1'b1),
+        .o_valid (prod_valid[a]),
+        .o_p_re  (prod_re[a]),
+        .o_p_im  (prod_im[a])
+    );
+  end
+
+  // sum the antennas
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 2; p++) begin
+      pair_re_r[p] <= PAIR_W'(prod_re[2*p]) + PAIR_W'(prod_re[2*p+1]);
+      pair_im_r[p] <= PAIR_W'(prod_im[2*p]) + PAIR_W'(prod_im[2*p+1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sum_re_r <= SUM_W'(pair_re_r[0]) + SUM_W'(pair_re_r[1]);
+    sum_im_r <= SUM_W'(pair_im_r[0]) + SUM_W'(pair_im_r[1]);
+  end
+
+  // round away the Q fraction and saturate
+  assign round_re = (sum_re_r + SUM_W'(1 << (Q_FRAC - 1))) >>> Q_FRAC;
+  assign round_im = (sum_im_r + SUM_W'(1 << (Q_FRAC - 1))) >>> Q_FRAC;
+
+  always_ff @(posedge i_clk) begin
+    if (round_re > Z_MAX) z_re_r <= Z_W'(Z_MAX);
+    else if (round_re < Z_MIN) z_re_r <= Z_W'(Z_MIN);
+    else z_re_r <= Z_W'(round_re);
+    if (round_im > Z_MAX) z_im_r <= Z_W'(Z_MAX);
+    else if (round_im < Z_MIN) z_im_r <= Z_W'(Z_MIN);
+    else z_im_r <= Z_W'(round_im);
+  end
+
+  // scale r and the weight by the level scale of the modulation
+  always_ff @(posedge i_clk) begin
+    level_prod_r  <= qr_r.r_diag[row_r] * level_scale(i_modu);
+    weight_prod_r <= qr_r.snr[row_r] * level_scale(i_modu);
+  end
+
+  always_ff @(posedge i_clk) begin
+    d_r <= D_W'((level_prod_r + LEVEL_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
+    c_r <= C_W'((weight_prod_r + WEIGHT_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
+  end
+
+  // hold d and c until z is ready
+  oui_det_pipe #(
+      .WIDTH(D_W + C_W),
+      .DEPTH(3)
+  ) u_level_pipe (
+      .i_clk (i_clk),
+      .i_data({d_r, c_r}),
+      .o_data({d_out, c_out})
+  );
+
+  // off-diagonal R and the order serve the cancellation stages
+  logic unused_qr;
+  assign unused_qr = ^{qr_r.r_off, qr_r.order};
+
+  assign o_valid   = valid_r[5];
+  assign o_z_re    = z_re_r;
+  assign o_z_im    = z_im_r;
+  assign o_d       = d_out;
+  assign o_c       = c_out;
+
+`ifndef SYNTHESIS
+  // the four multipliers run in step
+  a_cmul_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prod_valid[0] == valid_r[2]);
+`endif
+
+endmodule

@@ -1,0 +1,289 @@
+// Pilot phase tracker
+
+module oui_trk
+  import oui_pkg::*;
+  import oui_trk_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // tone stream
+    input  logic                        i_tone_valid,
+    input  tone_beat_t                  i_tone,
+    // pilot channel
+    input  logic                        i_pil_valid,
+    input  pilot_h_t                    i_pil,
+    // configuration
+    input  cfg_t                        i_cfg,
+    // correction to the detector
+    output logic                        o_corr_valid,
+    output trk_corr_t                   o_corr,
+    // NCO trim
+    output logic                        o_trim_valid,
+    output logic signed [    NCO_W-1:0] o_trim_freq,
+    output logic        [SMP_IDX_W-1:0] o_trim_idx,
+    // window slip
+    output logic                        o_slip_valid,
+    output logic signed [          1:0] o_slip
+);
+
+  localparam int CNT_W = PILOT_IDX_W + 1;
+  localparam int N_W = SYM_IDX_W + 1;
+
+  // input beat
+  logic                                           beat_valid_r;
+  tone_beat_t                                     beat_r;
+
+  // symbol being captured
+  logic                                           track_r;
+  trk_sym_t                                       sym_r;
+  trk_sym_t                                       sym_nxt;
+  logic        [        N_W-1:0]                  pol_n;
+  logic        [     PN_IDX_W:0]                  pol_fold;
+  logic        [   PN_IDX_W-1:0]                  pol_idx;
+  logic        [      CNT_W-1:0]                  num_pilots;
+
+  // pilot match
+  pilot_bins_t                                    bin_list;
+  logic                                           pilot_hit;
+  logic        [PILOT_IDX_W-1:0]                  pilot_m;
+
+  // captured pilots in arrival order
+  tone_word_t  [ MAX_PILOTS-1:0]                  cap_y_r;
+  logic        [ MAX_PILOTS-1:0][PILOT_IDX_W-1:0] cap_m_r;
+  logic        [      CNT_W-1:0]                  cap_cnt_r;
+
+  // pilot channel copies
+  h_t          [ MAX_PILOTS-1:0][    NUM_ANT-1:0] ltf_h_r;
+  h_word_t     [ MAX_PILOTS-1:0]                  mtf_h_r;
+  logic        [      TAG_W-1:0]                  ltf_tag_r;
+  logic        [      TAG_W-1:0]                  mtf_tag_r;
+
+  // term issue
+  logic        [      CNT_W-1:0]                  iss_pilot_r;
+  logic        [   STREAM_W-1:0]                  iss_ant_r;
+  logic                                           iss_valid;
+  logic                                           iss_first;
+  logic                                           iss_last;
+  logic        [PILOT_IDX_W-1:0]                  iss_m;
+  tone_t                                          iss_y;
+  h_t          [MAX_STREAMS-1:0]                  iss_h;
+  logic        [MAX_STREAMS-1:0]                  iss_neg;
+
+  // results
+  logic        [      TAG_W-1:0]                  pass_tag_r;
+  sym_kind_e                                      pass_kind_r;
+  logic        [  SYM_IDX_W-1:0]                  pass_idx_r;
+  logic                                           acc_valid;
+  logic signed [      ACC_W-1:0]                  acc_re;
+  logic signed [      ACC_W-1:0]                  acc_im;
+  logic                                           angle_valid;
+  logic signed [    ANGLE_W-1:0]                  angle;
+  logic                                           corr_valid_r;
+  trk_corr_t                                      corr_r;
+
+  // register the tone beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) beat_valid_r <= 1'b0;
+    else beat_valid_r <= i_tone_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tone_valid) beat_r <= i_tone;
+  end
+
+  // polarity index n mod 127, folded since 128 = 1 mod 127
+  assign pol_n = (beat_r.desc.kind == SYM_DATA) ? N_W'(beat_r.desc.idx) + N_W'(2)
+                                                : N_W'(beat_r.desc.idx);
+  assign pol_fold = (PN_IDX_W + 1)'(pol_n[N_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(pol_n[PN_IDX_W-1:0]);
+  assign pol_idx = (pol_fold >= (PN_IDX_W + 1)'(PN_LEN)) ? PN_IDX_W'(pol_fold - (PN_IDX_W + 1)'(PN_LEN))
+                                                       : PN_IDX_W'(pol_fold);
+
+  always_comb begin
+    sym_nxt.tag     = beat_r.desc.ctx.tag;
+    sym_nxt.kind    = beat_r.desc.kind;
+    sym_nxt.idx     = beat_r.desc.idx;
+    sym_nxt.nss_m1  = beat_r.desc.nss_m1;
+    sym_nxt.bw40    = BW40_EN && beat_r.desc.ctx.bw40;
+    sym_nxt.pol_neg = PN[pol_idx];
+  end
+
+  // open a symbol at its first beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r <= 1'b0;
+    end else if (beat_valid_r && beat_r.first) begin
+      track_r <= (beat_r.desc.kind == SYM_HDR) || (beat_r.desc.kind == SYM_DATA);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sym_r <= '0;
+    else if (beat_valid_r && beat_r.first) sym_r <= sym_nxt;
+  end
+
+  assign num_pilots = sym_r.bw40 ? CNT_W'(PILOTS_40) : CNT_W'(PILOTS_20);
+
+  // match the bin against the pilot bins of the bandwidth
+  assign bin_list   = sym_r.bw40 ? PILOT_BINS_40 : PILOT_BINS_20;
+
+  always_comb begin
+    pilot_hit = 1'b0;
+    pilot_m   = '0;
+    for (int m = 0; m < MAX_PILOTS; m++) begin
+      if ((CNT_W'(m) < num_pilots) && (beat_r.bin == bin_list[m])) begin
+        pilot_hit = 1'b1;
+        pilot_m   = PILOT_IDX_W'(m);
+      end
+    end
+  end
+
+  // capture the pilots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_cnt_r <= '0;
+    end else if (beat_valid_r && beat_r.first) begin
+      cap_cnt_r <= '0;
+    end else if (beat_valid_r && track_r && pilot_hit) begin
+      cap_cnt_r <= cap_cnt_r + CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid_r && track_r && pilot_hit && !beat_r.first) begin
+      cap_y_r[cap_cnt_r[PILOT_IDX_W-1:0]] <= beat_r.data;
+      cap_m_r[cap_cnt_r[PILOT_IDX_W-1:0]] <= pilot_m;
+    end
+  end
+
+  // keep the pilot channel of each pass
+  always_ff @(posedge i_clk) begin
+    if (i_pil_valid && !i_pil.mtf) begin
+      for (int a = 0; a < NUM_ANT; a++) ltf_h_r[i_pil.pilot][a] <= i_pil.h[0][a];
+      ltf_tag_r <= i_pil.tag;
+    end
+    if (i_pil_valid && i_pil.mtf) begin
+      mtf_h_r[i_pil.pilot] <= i_pil.h;
+      mtf_tag_r            <= i_pil.tag;
+    end
+  end
+
+  // issue one term per cycle, pilot by pilot in arrival order
+  assign iss_valid = (iss_pilot_r < cap_cnt_r);
+  assign iss_first = (iss_pilot_r == '0) && (iss_ant_r == '0);
+  assign iss_last  = (iss_pilot_r == num_pilots - CNT_W'(1)) && (iss_ant_r == STREAM_W'(NUM_ANT - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_pilot_r <= '0;
+      iss_ant_r   <= '0;
+    end else if (beat_valid_r && beat_r.first) begin
+      iss_pilot_r <= '0;
+      iss_ant_r   <= '0;
+    end else if (iss_valid) begin
+      iss_ant_r <= iss_ant_r + STREAM_W'(1);
+      if (iss_ant_r == STREAM_W'(NUM_ANT - 1)) iss_pilot_r <= iss_pilot_r + CNT_W'(1);
+    end
+  end
+
+  // select the tone, the channel and the signs of the term
+  assign iss_m = cap_m_r[iss_pilot_r[PILOT_IDX_W-1:0]];
+  assign iss_y = cap_y_r[iss_pilot_r[PILOT_IDX_W-1:0]][iss_ant_r];
+
+  always_comb begin
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      iss_neg[s] = PSI_NEG[iss_m][s] ^ sym_r.pol_neg;
+      if (sym_r.kind == SYM_HDR) begin
+        iss_h[s] = (s == 0) ? ltf_h_r[iss_m][iss_ant_r] : '0;
+      end else begin
+        iss_h[s] = (s <= int'(sym_r.nss_m1)) ? mtf_h_r[iss_m][s][iss_ant_r] : '0;
+      end
+    end
+  end
+
+  oui_trk_corr u_corr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(iss_valid),
+      .i_first(iss_first),
+      .i_last (iss_last),
+      .i_y    (iss_y),
+      .i_h    (iss_h),
+      .i_neg  (iss_neg),
+      .o_valid(acc_valid),
+      .o_re   (acc_re),
+      .o_im   (acc_im)
+  );
+
+  // hold the symbol fields for the result
+  always_ff @(posedge i_clk) begin
+    if (iss_valid && iss_last) begin
+      pass_tag_r  <= sym_r.tag;
+      pass_kind_r <= sym_r.kind;
+      pass_idx_r  <= sym_r.idx;
+    end
+  end
+
+  oui_trk_angle u_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(acc_valid),
+      .i_re   (acc_re),
+      .i_im   (acc_im),
+      .o_valid(angle_valid),
+      .o_angle(angle)
+  );
+
+  // deliver the correction
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) corr_valid_r <= 1'b0;
+    else corr_valid_r <= angle_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (angle_valid) begin
+      corr_r.tag   <= pass_tag_r;
+      corr_r.kind  <= pass_kind_r;
+      corr_r.idx   <= pass_idx_r;
+      corr_r.phase <= angle;
+      corr_r.slope <= '0;
+    end
+  end
+
+  assign o_corr_valid = corr_valid_r;
+  assign o_corr       = corr_r;
+
+  // loops, trim and slip are not built yet
+  assign o_trim_valid = 1'b0;
+  assign o_trim_freq  = '0;
+  assign o_trim_idx   = '0;
+  assign o_slip_valid = 1'b0;
+  assign o_slip       = '0;
+
+  // exponents scale every term alike and leave the angle unchanged
+  logic unused_inputs;
+  assign unused_inputs = ^{i_cfg, i_pil.expo, beat_r.expo};
+
+`ifndef SYNTHESIS
+  // pilot count of a tracked symbol
+  a_pilot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_valid_r && beat_r.last && track_r |-> (cap_cnt_r == num_pilots));
+
+  // the previous pass is complete before a new symbol opens
+  a_pass_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_valid_r && beat_r.first |-> !iss_valid);
+
+  // the channel copy belongs to the symbol
+  a_copy_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iss_valid && iss_first |->
+      (sym_r.tag == ((sym_r.kind == SYM_HDR) ? ltf_tag_r : mtf_tag_r)));
+
+  // pilot index in range
+  a_pil_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pil_valid |-> (int'(i_pil.pilot) < MAX_PILOTS));
+`endif
+
+endmodule

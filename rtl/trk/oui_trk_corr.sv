@@ -1,0 +1,185 @@
+// Pilot correlation
+
+module oui_trk_corr
+  import oui_pkg::*;
+  import oui_trk_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_valid,
+    input  logic                          i_first,
+    input  logic                          i_last,
+    input  tone_t                         i_y,
+    input  h_t          [MAX_STREAMS-1:0] i_h,
+    input  logic        [MAX_STREAMS-1:0] i_neg,
+    output logic                          o_valid,
+    output logic signed [      ACC_W-1:0] o_re,
+    output logic signed [      ACC_W-1:0] o_im
+);
+
+  localparam int PAIRS = MAX_STREAMS / 2;
+  localparam int CMUL_LAT = 2;
+
+  logic                          sel_valid_r;
+  logic                          sel_first_r;
+  logic                          sel_last_r;
+  tone_t                         sel_y_r;
+  h_t          [MAX_STREAMS-1:0] sel_h_r;
+  logic        [MAX_STREAMS-1:0] sel_neg_r;
+
+  logic                          pair_valid_r;
+  logic                          pair_first_r;
+  logic                          pair_last_r;
+  tone_t                         pair_y_r;
+  logic signed [     PAIR_W-1:0] pair_re_r    [PAIRS];
+  logic signed [     PAIR_W-1:0] pair_im_r    [PAIRS];
+  logic                          pair_neg_r;
+
+  logic                          exp_valid_r;
+  logic                          exp_first_r;
+  logic                          exp_last_r;
+  tone_t                         exp_y_r;
+  logic signed [        X_W-1:0] exp_re_r;
+  logic signed [        X_W-1:0] exp_im_r;
+  logic                          exp_neg_r;
+
+  logic        [   CMUL_LAT-1:0] mul_first_r;
+  logic        [   CMUL_LAT-1:0] mul_last_r;
+  logic        [   CMUL_LAT-1:0] mul_neg_r;
+  logic                          mul_valid;
+  logic signed [     PROD_W-1:0] mul_re;
+  logic signed [     PROD_W-1:0] mul_im;
+
+  logic                          done_r;
+  logic                          open_r;
+  logic signed [      ACC_W-1:0] acc_re_r;
+  logic signed [      ACC_W-1:0] acc_im_r;
+  logic signed [      ACC_W-1:0] acc_re_base;
+  logic signed [      ACC_W-1:0] acc_im_base;
+
+  // advance the valid pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_valid_r  <= 1'b0;
+      pair_valid_r <= 1'b0;
+      exp_valid_r  <= 1'b0;
+      done_r       <= 1'b0;
+    end else begin
+      sel_valid_r  <= i_valid;
+      pair_valid_r <= sel_valid_r;
+      exp_valid_r  <= pair_valid_r;
+      done_r       <= mul_valid && mul_last_r[CMUL_LAT-1];
+    end
+  end
+
+  // register the selected pilot
+  always_ff @(posedge i_clk) begin
+    sel_first_r <= i_first;
+    sel_last_r  <= i_last;
+    sel_y_r     <= i_y;
+    sel_h_r     <= i_h;
+    sel_neg_r   <= i_neg;
+  end
+
+  // add the streams in pairs, sign relative to the first of each pair
+  always_ff @(posedge i_clk) begin
+    pair_first_r <= sel_first_r;
+    pair_last_r  <= sel_last_r;
+    pair_y_r     <= sel_y_r;
+    pair_neg_r   <= sel_neg_r[0];
+    for (int p = 0; p < PAIRS; p++) begin
+      if (sel_neg_r[2*p] ^ sel_neg_r[2*p+1]) begin
+        pair_re_r[p] <= PAIR_W'(sel_h_r[2*p].re) - PAIR_W'(sel_h_r[2*p+1].re);
+        pair_im_r[p] <= PAIR_W'(sel_h_r[2*p].im) - PAIR_W'(sel_h_r[2*p+1].im);
+      end else begin
+        pair_re_r[p] <= PAIR_W'(sel_h_r[2*p].re) + PAIR_W'(sel_h_r[2*p+1].re);
+        pair_im_r[p] <= PAIR_W'(sel_h_r[2*p].im) + PAIR_W'(sel_h_r[2*p+1].im);
+      end
+    end
+  end
+
+  // combine the pairs into the expected pilot, up to the sign of stream 0
+  always_ff @(posedge i_clk) begin
+    exp_first_r <= pair_first_r;
+    exp_last_r  <= pair_last_r;
+    exp_y_r     <= pair_y_r;
+    exp_neg_r   <= pair_neg_r;
+  end
+
+  if (PAIRS == 1) begin : g_one_pair
+    always_ff @(posedge i_clk) begin
+      exp_re_r <= X_W'(pair_re_r[0]);
+      exp_im_r <= X_W'(pair_im_r[0]);
+    end
+  end else begin : g_two_pairs
+    logic pair_flip_r;
+
+    always_ff @(posedge i_clk) begin
+      pair_flip_r <= sel_neg_r[0] ^ sel_neg_r[2];
+      if (pair_flip_r) begin
+        exp_re_r <= X_W'(pair_re_r[0]) - X_W'(pair_re_r[1]);
+        exp_im_r <= X_W'(pair_im_r[0]) - X_W'(pair_im_r[1]);
+      end else begin
+        exp_re_r <= X_W'(pair_re_r[0]) + X_W'(pair_re_r[1]);
+        exp_im_r <= X_W'(pair_im_r[0]) + X_W'(pair_im_r[1]);
+      end
+    end
+  end
+
+  // multiply the received pilot by the conjugate of the expected one
+  oui_cmul #(
+      .A_W(Y_W),
+      .B_W(X_W)
+  ) u_cmul (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (exp_valid_r),
+      .i_a_re  (exp_y_r.re),
+      .i_a_im  (exp_y_r.im),
+      .i_b_re  (exp_re_r),
+      .i_b_im  (exp_im_r),
+      .i_conj_b(1'b1),
+      .o_valid (mul_valid),
+      .o_p_re  (mul_re),
+      .o_p_im  (mul_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    mul_first_r <= {mul_first_r[CMUL_LAT-2:0], exp_first_r};
+    mul_last_r  <= {mul_last_r[CMUL_LAT-2:0], exp_last_r};
+    mul_neg_r   <= {mul_neg_r[CMUL_LAT-2:0], exp_neg_r};
+  end
+
+  // accumulate, restarting at the first term of a symbol
+  assign acc_re_base = mul_first_r[CMUL_LAT-1] ? '0 : acc_re_r;
+  assign acc_im_base = mul_first_r[CMUL_LAT-1] ? '0 : acc_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (mul_valid) begin
+      if (mul_neg_r[CMUL_LAT-1]) begin
+        acc_re_r <= acc_re_base - ACC_W'(mul_re);
+        acc_im_r <= acc_im_base - ACC_W'(mul_im);
+      end else begin
+        acc_re_r <= acc_re_base + ACC_W'(mul_re);
+        acc_im_r <= acc_im_base + ACC_W'(mul_im);
+      end
+    end
+  end
+
+  assign o_valid = done_r;
+  assign o_re    = acc_re_r;
+  assign o_im    = acc_im_r;
+
+`ifndef SYNTHESIS
+  // a symbol opens with its first term and closes with its last
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else if (mul_valid) open_r <= !mul_last_r[CMUL_LAT-1];
+  end
+
+  a_term_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mul_valid |-> (mul_first_r[CMUL_LAT-1] == !open_r));
+`endif
+
+endmodule
