@@ -1,4 +1,5 @@
 rtl/lib/oui_ram_1r1w.sv
+rtl/lib/oui_ram_tile.sv
 rtl/lib/oui_cmul.sv
 rtl/lib/oui_cordic.sv
 rtl/lib/oui_sincos.sv
