@@ -1,0 +1,43 @@
+# Top-level testbench build and regression
+
+TB_BUILDS     := default min
+TB_TOP        := oui_tb_top
+TB_THREADS    ?= 1
+TB_JOBS       ?= $(JOBS)
+TB_TIMEOUT    ?= 900
+
+TB_SV := dv/tb/oui_sys_if.sv dv/tb/oui_smp_if.sv dv/tb/oui_llr_if.sv dv/tb/oui_hdr_if.sv \
+         dv/tb/oui_apb_if.sv dv/tb/oui_probe_if.sv dv/tb/oui_dpi_pkg.sv dv/tb/oui_tb_pkg.sv \
+         dv/tests/oui_tests_pkg.sv dv/tb/oui_tb_top.sv
+TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) dv/dv.mk
+
+# the model and its DPI layer come as one C library from dv/model/model.mk
+TB_MODEL_LIB  := $(MODEL_BUILD)/liboui_model_dpi.a
+
+# random initial state needs unique X assignment in the build
+TB_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+             --threads $(TB_THREADS) -Wno-fatal -Wno-lint -Wno-style \
+             --top-module $(TB_TOP) +incdir+dv/tb +incdir+dv/tests \
+             -CFLAGS "-O2" -LDFLAGS "-lm"
+
+.PHONY: tb-default tb-min test test-top
+
+tb-default: $(BUILD)/tb-default/oui_tb
+tb-min: $(BUILD)/tb-min/oui_tb
+
+$(BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(shell cat rtl/*/*.f rtl/oui_rx.f 2>/dev/null | grep '\.sv$$')
+	@mkdir -p $(BUILD)/tb-$*
+	@echo "== tb-$*: build"
+	$(VERILATOR) $(TB_VFLAGS) -j $(JOBS) -f $(FLIST_$*) $(TB_SV) $(abspath $(TB_MODEL_LIB)) \
+	  -Mdir $(BUILD)/tb-$* -o oui_tb > $(BUILD)/tb-$*/build.log 2>&1 \
+	  || { rm -f $@; tail -40 $(BUILD)/tb-$*/build.log; echo "FAIL tb-$*: build"; exit 1; }
+	@echo "== tb-$*: built $(BUILD)/tb-$*/oui_tb"
+
+# unit tests first, then the top-level list on both builds
+test: $(UNIT_TESTS) test-top
+
+test-top:
+	@rc=0; $(MAKE) --no-print-directory -j2 $(addprefix tb-,$(TB_BUILDS)) || rc=1; \
+	python3 dv/tests/run_tests.py --list dv/tests/tests.txt --known dv/tests/known_issues.txt \
+	  --build $(BUILD) --jobs $(TB_JOBS) --timeout $(TB_TIMEOUT) || rc=1; \
+	exit $$rc

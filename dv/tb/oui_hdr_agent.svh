@@ -1,0 +1,351 @@
+// Header-return agent acting as the external decoder
+
+typedef class oui_model;
+
+class oui_hdr_agent;
+
+  localparam int DEADLINE_SMP = MTF_START + MTF_LEN - 1;
+
+  typedef struct {
+    int     tag;
+    int     ok;
+    int     nss;
+    int     modu;
+    int     len;
+    bit     stray;
+    bit     at_deadline;
+    bit     on_strobe;
+    int     offset;
+    longint at;
+  } ret_s;
+
+  virtual oui_hdr_if          vif;
+  virtual oui_probe_if        probe;
+  oui_tb_cfg                  cfg;
+  oui_model                   model;
+  oui_timeline                timeline;
+
+  // return timing, per header in order, then the defaults
+  hdr_timing_e                plan_timing       [ $];
+  int                         plan_delay        [ $];
+  bit                         plan_bad          [ $];
+  bit                         plan_may_fail     [ $];
+  bit                         decoded_may_fail  [ $];
+  hdr_timing_e                default_timing          = HDR_AFTER;
+  int                         default_delay           = 40;
+
+  // soft combining of the header being received
+  int                         cur_tag                 = -1;
+  int                         cur_bits                = 0;
+  int                         combined          [32];
+  int                         hdr_beats         [ 2];
+
+  // per tag state
+  longint                     deadline_smp[int];
+  longint                     deadline[int];
+  longint                     last_beat[int];
+  bit                         answered[int];
+  bit                         ended[int];
+  ret_s                       ret_q             [ $];
+  longint                     gain_deadline     [ $];
+  longint                     gain_release_by         = -1;
+
+  // results
+  int                         n_decoded               = 0;
+  int                         n_crc_fail              = 0;
+  int                         n_on_time               = 0;
+  int                         n_late                  = 0;
+  int                         n_discard               = 0;
+  int                         n_timeout               = 0;
+  int                         n_lost                  = 0;
+  int                         n_outcome         [ 4];
+  longint                     min_budget              = -1;
+  bit                  [31:0] decoded_info      [ $];
+
+  function new(virtual oui_hdr_if vif, virtual oui_probe_if probe, oui_tb_cfg cfg,
+               oui_timeline timeline);
+    this.vif = vif;
+    this.probe = probe;
+    this.cfg = cfg;
+    this.timeline = timeline;
+    vif.valid = 1'b0;
+  endfunction
+
+  function void flush();
+    n_discard = 0;
+    cur_tag   = -1;
+    cur_bits  = 0;
+    deadline_smp.delete();
+    deadline.delete();
+    last_beat.delete();
+    answered.delete();
+    ended.delete();
+    ret_q.delete();
+    gain_deadline.delete();
+    gain_release_by = -1;
+  endfunction
+
+  // the model issued a symbol; header symbol 1 fixes the deadline
+  function void add_symbol(int tag, int hdr, int idx, int last_win);
+    if (!hdr) return;
+    if (idx == 0) begin
+      deadline_smp.delete(tag);
+      deadline.delete(tag);
+      answered.delete(tag);
+      ended.delete(tag);
+      last_beat.delete(tag);
+    end
+    if (idx == 1)
+      deadline_smp[tag] = timeline.full_index(
+          last_win + WIN_BACKOFF + DEADLINE_SMP - (HDR_START + 2 * HDR_LEN - 1)
+      );
+  endfunction
+
+  // a return that nothing awaits, with random fields
+  function void stray_return(longint at);
+    ret_s ret;
+    ret.tag = $urandom_range(15);
+    ret.ok = 1;
+    ret.nss = 1;
+    ret.modu = 0;
+    ret.len = 1;
+    ret.stray = 1;
+    ret.on_strobe = 0;
+    ret.at_deadline = 0;
+    ret.offset = 0;
+    ret.at = at;
+    ret_q.push_back(ret);
+  endfunction
+
+  function void packet_end(int tag);
+    ended[tag] = 1;
+  endfunction
+
+  // header LLRs seen on the stream
+  function void put_actual(llr_beat_s beat);
+    int key;
+    int sym;
+    int j;
+    logic signed [LLR_W-1:0] llr;
+    key = beat_key(beat.user);
+    if (!key_hdr(key)) return;
+    sym = key_sym(key);
+    if (sym == 0 && cur_bits == 0 || sym == 0 && key_tag(key) != cur_tag) begin
+      cur_tag = key_tag(key);
+      cur_bits = 0;
+      hdr_beats[0] = 0;
+      hdr_beats[1] = 0;
+      foreach (combined[i]) combined[i] = 0;
+    end
+    if (key_tag(key) != cur_tag || sym > 1) begin
+      oui_log::error($sformatf("header agent: unexpected header beat %0s", key_name(key)));
+      return;
+    end
+
+    // combine the repetitions after descrambling
+    j   = cur_bits;
+    llr = beat.data[LLR_W-1:0];
+    combined[j%32] += pn_bit(j) ? -int'(llr) : int'(llr);
+    cur_bits++;
+    hdr_beats[sym]++;
+    if (beat.last && sym == 1) begin
+      last_beat[cur_tag] = beat.cycle;
+      decode(beat.cycle);
+    end
+  endfunction
+
+  function bit [7:0] crc8(bit [23:0] bits);
+    bit [7:0] crc;
+    crc = 8'd0;
+    for (int i = 0; i < 24; i++) begin
+      bit feedback;
+      feedback = crc[7] ^ bits[i];
+      crc = {crc[6:0], 1'b0};
+      if (feedback) crc ^= 8'h07;
+    end
+    return crc;
+  endfunction
+
+  function void decode(longint now);
+    bit [31:0] info;
+    ret_s ret;
+    hdr_timing_e timing;
+    int delay;
+    bit may_fail;
+
+    foreach (combined[i]) info[i] = combined[i] > 0;
+    ret.tag  = cur_tag;
+    ret.ok   = (info[31:24] == crc8(info[23:0]));
+    ret.nss  = int'(info[1:0]) + 1;
+    ret.modu = int'(info[3:2]);
+    ret.len  = int'(info[15:4]);
+    n_decoded++;
+    if (!ret.ok) n_crc_fail++;
+    decoded_info.push_back(info);
+    oui_log::info($sformatf(
+                  "header tag %0d decoded from %0d+%0d LLRs: info %08h ok %0d nss %0d mod %0d len %0d",
+                  cur_tag,
+                  hdr_beats[0],
+                  hdr_beats[1],
+                  info,
+                  ret.ok,
+                  ret.nss,
+                  ret.modu,
+                  ret.len
+                  ));
+
+    // pick the return time
+    may_fail = 0;
+    timing = default_timing;
+    delay = default_delay;
+    if (plan_timing.size() > 0) begin
+      timing = plan_timing.pop_front();
+      delay  = plan_delay.pop_front();
+      if (plan_bad.pop_front()) ret.ok = 0;
+      may_fail = plan_may_fail.pop_front();
+    end
+    decoded_may_fail.push_back(may_fail);
+    if (!ret.ok && may_fail) n_lost++;
+    ret.stray = 0;
+    ret.at_deadline = (timing == HDR_DEADLINE || timing == HDR_LATE);
+    ret.offset = (timing == HDR_LATE) ? 1 : 0;
+    ret.on_strobe = (timing == HDR_STROBE);
+    ret.at = ret.at_deadline ? -1 : now + ((delay < 1) ? 1 : delay);
+    if (timing != HDR_NEVER) ret_q.push_back(ret);
+    cur_tag  = -1;
+    cur_bits = 0;
+  endfunction
+
+  function void tick(longint now);
+    longint next;
+    next = now + 1;
+    vif.valid = 1'b0;
+    vif.tag = 4'($urandom());
+    vif.ok = 1'($urandom());
+    vif.nss = 3'($urandom());
+    vif.modu = 2'($urandom());
+    vif.len = 12'($urandom());
+
+    // resolve deadlines once the strobe of packet sample 735 is known
+    foreach (deadline_smp[tag]) begin
+      if (!deadline.exists(tag)) begin
+        longint strobe;
+        strobe = timeline.cycle_of(deadline_smp[tag]);
+        if (strobe >= 0) begin
+          deadline[tag] = strobe + HDR_DEADLINE_CYCLES;
+          if (last_beat.exists(tag) && cfg.bp == BP_NONE) begin
+            longint budget;
+            budget = deadline[tag] - last_beat[tag];
+            if (min_budget < 0 || budget < min_budget) min_budget = budget;
+          end
+        end
+      end
+    end
+
+    // place returns that wait for the deadline
+    foreach (ret_q[i]) begin
+      if (ret_q[i].at_deadline && ret_q[i].at < 0 && deadline.exists(ret_q[i].tag))
+        ret_q[i].at = deadline[ret_q[i].tag] + ret_q[i].offset;
+    end
+
+    // drive the return due in the next cycle
+    for (int i = 0; i < ret_q.size(); i++) begin
+      ret_s ret;
+      bit   on_time;
+      bit   with_strobe;
+      ret = ret_q[i];
+      if (ret.at < 0) continue;
+      if (ret.at < next && !ret.on_strobe) begin
+        oui_log::error($sformatf(
+                       "header agent: return for tag %0d missed its cycle %0d", ret.tag, ret.at));
+        ret_q.delete(i);
+        i--;
+        continue;
+      end
+
+      // a return on a strobe waits from its earliest cycle for the next strobe
+      with_strobe = timeline.count() > 0 && timeline.cycle_of(timeline.count() - 1) == next;
+      if (ret.at > next || ret.at < next && !ret.on_strobe) continue;
+      if (ret.on_strobe && !with_strobe) continue;
+      vif.valid = 1'b1;
+      vif.tag = 4'(ret.tag);
+      vif.ok = 1'(ret.ok);
+      vif.nss = 3'(ret.nss);
+      vif.modu = 2'(ret.modu);
+      vif.len = 12'(ret.len);
+      on_time = !ret.stray && (!deadline.exists(ret.tag) || next <= deadline[ret.tag]);
+      if (on_time && !answered.exists(ret.tag) && !ended.exists(ret.tag)) begin
+        answered[ret.tag] = 1;
+        n_on_time++;
+        model.post_hdr(next, ret.tag, ret.ok, ret.nss, ret.modu, ret.len, with_strobe);
+        if (!ret.ok) gain_deadline.push_back(next);
+      end else begin
+        n_late++;
+        n_discard++;
+      end
+      oui_log::info($sformatf(
+                    "header return tag %0d at cycle %0d (strobe %0d), deadline %0d: %0s",
+                    ret.tag,
+                    next,
+                    with_strobe,
+                    deadline.exists(
+                        ret.tag
+                    ) ? deadline[ret.tag] : -1,
+                    on_time ? "on time" : "late"
+                    ));
+      ret_q.delete(i);
+      break;
+    end
+
+    // tell the model of a deadline that passes unanswered
+    foreach (deadline[tag]) begin
+      if (deadline[tag] == next && !answered.exists(tag) && !ended.exists(tag)) begin
+        answered[tag] = 1;
+        n_timeout++;
+        model.post_timeout(next);
+        gain_deadline.push_back(next);
+        oui_log::info($sformatf(
+                      "header deadline of tag %0d passes unanswered at cycle %0d", tag, next));
+      end
+    end
+
+    // the abort releases gain lock in sample time, so allow until one period after the next set
+    if (gain_deadline.size() > 0 && gain_release_by < 0 && timeline.count() > 0) begin
+      longint newest;
+      newest = timeline.cycle_of(timeline.count() - 1);
+      if (newest > gain_deadline[0]) gain_release_by = newest + SMP_PERIOD;
+    end
+    if (gain_release_by >= 0 && now >= gain_release_by) begin
+      if (probe.gain_lock)
+        oui_log::error($sformatf(
+                       "seed %0d: o_gain_lock still high at cycle %0d after the packet ended at %0d",
+                       cfg.seed,
+                       now,
+                       gain_deadline[0]
+                       ));
+      void'(gain_deadline.pop_front());
+      gain_release_by = -1;
+    end
+  endfunction
+
+  function void record_outcome(int outcome);
+    if (outcome >= 0 && outcome < 4) n_outcome[outcome]++;
+  endfunction
+
+  function void report();
+    oui_log::info($sformatf(
+                  "header agent: %0d decoded (%0d failed CRC), %0d on time, %0d late, %0d timeouts, outcomes accept %0d invalid %0d unsupported %0d discard %0d",
+                  n_decoded,
+                  n_crc_fail,
+                  n_on_time,
+                  n_late,
+                  n_timeout,
+                  n_outcome[0],
+                  n_outcome[1],
+                  n_outcome[2],
+                  n_outcome[3]
+                  ));
+    if (min_budget >= 0) oui_log::info($sformatf("decoder budget: %0d cycles", min_budget));
+  endfunction
+
+endclass

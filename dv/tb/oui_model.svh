@@ -1,0 +1,208 @@
+// Reference receiver run in lockstep with the DUT
+
+class oui_model;
+
+  typedef enum int {
+    OP_RESET   = 0,
+    OP_CFG     = 1,
+    OP_HDR     = 2,
+    OP_PUSH    = 3,
+    OP_TIMEOUT = 4
+  } op_e;
+
+  typedef struct {
+    longint    cycle;
+    op_e       op;
+    int        arg[11];
+    bit [95:0] smp;
+  } event_s;
+
+  oui_tb_cfg          cfg;
+  oui_scoreboard      sb;
+  oui_latency_monitor lat;
+  oui_hdr_agent       hdr;
+  oui_checkpoint      chk         [rec_kind_e];
+
+  event_s             event_q     [         $];
+
+  // record kinds that no check reads, which the model stops keeping
+  int                 unused_kinds[         $]  = '{5, 17, 18, 19, 25, 26, 27, 28};
+  int                 n_pushed                  = 0;
+  int                 n_beats                   = 0;
+  int                 n_pkt_end   [         6];
+
+  function new(oui_tb_cfg cfg, oui_scoreboard sb, oui_latency_monitor lat, oui_hdr_agent hdr);
+    this.cfg = cfg;
+    this.sb  = sb;
+    this.lat = lat;
+    this.hdr = hdr;
+  endfunction
+
+  // keep events in cycle order, and in op order within a cycle
+  function void post(event_s ev);
+    int at;
+    at = event_q.size();
+    while (at > 0 && (event_q[at-1].cycle > ev.cycle ||
+                      event_q[at-1].cycle == ev.cycle && event_q[at-1].op > ev.op))
+    at--;
+    event_q.insert(at, ev);
+  endfunction
+
+  function void post_reset(longint cycle);
+    event_s ev;
+    ev.cycle = cycle;
+    ev.op = OP_RESET;
+    post(ev);
+  endfunction
+
+  function void post_cfg(longint cycle, int value[11]);
+    event_s ev;
+    ev.cycle = cycle;
+    ev.op = OP_CFG;
+    ev.arg = value;
+    post(ev);
+  endfunction
+
+  function void post_hdr(longint cycle, int tag, int ok, int nss, int modu, int len,
+                         bit with_strobe);
+    event_s ev;
+    ev.cycle = cycle;
+    ev.op = OP_HDR;
+    ev.arg[0] = tag;
+    ev.arg[1] = ok;
+    ev.arg[2] = nss;
+    ev.arg[3] = modu;
+    ev.arg[4] = len;
+    ev.arg[5] = with_strobe;
+    post(ev);
+  endfunction
+
+  function void post_push(longint cycle, bit [95:0] smp);
+    event_s ev;
+    ev.cycle = cycle;
+    ev.op = OP_PUSH;
+    ev.smp = smp;
+    post(ev);
+  endfunction
+
+  function void post_timeout(longint cycle);
+    event_s ev;
+    ev.cycle = cycle;
+    ev.op = OP_TIMEOUT;
+    post(ev);
+  endfunction
+
+  // apply every event up to this cycle, then collect what the model produced
+  function void tick(longint now);
+    while (event_q.size() > 0 && event_q[0].cycle <= now) begin
+      event_s ev;
+      ev = event_q.pop_front();
+      apply(ev);
+      collect();
+    end
+  endfunction
+
+  function void apply(event_s ev);
+    case (ev.op)
+      OP_RESET: begin
+        oui_dpi_rx_reset(MAX_STREAMS, int'(BW40_EN));
+        foreach (unused_kinds[i]) oui_dpi_rx_keep(unused_kinds[i], 0);
+        sb.flush();
+        lat.flush();
+        hdr.flush();
+        foreach (chk[kind]) chk[kind].flush();
+        oui_log::debug($sformatf("model: reset at cycle %0d", ev.cycle));
+      end
+      OP_CFG: begin
+        oui_dpi_rx_cfg(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4], ev.arg[5], ev.arg[6],
+                       ev.arg[7], ev.arg[8], ev.arg[9], ev.arg[10]);
+      end
+      OP_HDR: begin
+        int outcome;
+        // a transfer in the cycle of a strobe precedes that set's descriptors, not its search
+        if (ev.arg[5] != 0)
+          outcome = oui_dpi_rx_hdr_strobe(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4]);
+        else outcome = oui_dpi_rx_hdr(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4]);
+        hdr.record_outcome(outcome);
+        oui_log::info($sformatf("model: header tag %0d outcome %0d", ev.arg[0], outcome));
+      end
+      OP_PUSH: begin
+        oui_dpi_rx_push(ev.smp);
+        n_pushed++;
+      end
+      default: begin
+        oui_dpi_rx_hdr_timeout();
+      end
+    endcase
+  endfunction
+
+  function oui_rec pop_rec(rec_kind_e kind);
+    oui_rec rec;
+    int smp;
+    int n;
+    if (oui_dpi_rx_rec(int'(kind), smp, n) == 0) return null;
+    rec = new;
+    rec.smp = smp;
+    for (int j = 0; j < n; j++) rec.v.push_back(oui_dpi_rx_rec_val(j));
+    return rec;
+  endfunction
+
+  function void collect();
+    bit [35:0] data;
+    bit [25:0] user;
+    bit last;
+    oui_rec rec;
+
+    // expected beats
+    while (oui_dpi_rx_beat(
+        data, user, last
+    ) != 0) begin
+      llr_beat_s beat;
+      beat.data  = data;
+      beat.user  = user;
+      beat.last  = last;
+      beat.cycle = -1;
+      n_beats++;
+      sb.put_expected(beat);
+    end
+
+    // symbols issued, for latency and the header deadline
+    for (rec = pop_rec(REC_SYM); rec != null; rec = pop_rec(REC_SYM)) begin
+      if (rec.v.size() < 4) begin
+        oui_log::error("model: SYM record with fewer than four values");
+        continue;
+      end
+      lat.add_symbol(rec.v[0], rec.v[1], rec.v[2], rec.v[3]);
+      hdr.add_symbol(rec.v[0], rec.v[1], rec.v[2], rec.v[3]);
+    end
+
+    // packet ends
+    for (rec = pop_rec(REC_PKT); rec != null; rec = pop_rec(REC_PKT)) begin
+      if (rec.v.size() < 2) begin
+        oui_log::error("model: PKT record with fewer than two values");
+        continue;
+      end
+      hdr.packet_end(rec.v[0]);
+      if (rec.v[1] >= 0 && rec.v[1] < 6) n_pkt_end[rec.v[1]]++;
+      oui_log::info($sformatf(
+                    "model: packet tag %0d ends at set %0d, cause %0d", rec.v[0], rec.smp, rec.v[1]
+                    ));
+    end
+
+    // records matched against internal nets, sync events also logged
+    foreach (chk[kind])
+    for (rec = pop_rec(kind); rec != null; rec = pop_rec(kind)) begin
+      if (kind inside {REC_DET, REC_TIM, REC_FAIL} && rec.v.size() >= 6)
+        oui_log::info($sformatf(
+                      "model: %0s at set %0d (p0 %0d, value %0d)",
+                      kind == REC_DET ? "detection" : kind == REC_TIM ? "fine timing" :
+                                  "false alarm",
+                      rec.smp,
+                      rec.v[0],
+                      rec.v[5]
+                      ));
+      chk[kind].put_ref(rec);
+    end
+  endfunction
+
+endclass

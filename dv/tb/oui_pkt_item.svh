@@ -1,0 +1,98 @@
+// Packet transaction
+
+class oui_pkt_item;
+
+  // channel codes of the scenario
+  localparam int CHAN_IDENTITY = 0;
+  localparam int CHAN_FLAT_RAYLEIGH = 1;
+  localparam int CHAN_MULTIPATH = 2;
+  localparam int CHAN_SAME_COLS = 3;
+  localparam int CHAN_UNITARY = 4;
+
+  rand bit          bw40;
+  rand bit          gi_short;
+  rand int unsigned nss;
+  rand int unsigned modu;
+  rand int unsigned len;
+  rand int unsigned chan;
+  rand int          snr_x100;
+  rand int          level_x100;
+  rand int          cfo_hz;
+  rand int          sfo_ppm_x100;
+  rand int unsigned gap;
+  int               cfo_ltf_hz    = 0;
+  int unsigned      chan_seed;
+  int unsigned      data_seed;
+
+  // header return plan
+  hdr_timing_e      hdr_timing    = HDR_AFTER;
+  int               hdr_delay     = 40;
+  bit               hdr_bad       = 0;
+  bit               hdr_may_fail  = 0;
+  int               overlap       = 0;
+
+  // index in the scenario
+  int               index         = -1;
+  int               p0            = -1;
+
+  constraint c_build {
+    nss inside {[1 : MAX_STREAMS]};
+    !BW40_EN -> !bw40;
+    modu inside {[0 : 3]};
+  }
+
+  constraint c_size {
+    len inside {[1 : 6]};
+    gap inside {[300 : 1200]};
+  }
+
+  constraint c_channel {
+    chan inside {CHAN_IDENTITY, CHAN_FLAT_RAYLEIGH, CHAN_MULTIPATH, CHAN_UNITARY};
+    snr_x100 inside {[2000 : 4000]};
+    level_x100 inside {[-2400 : -1200]};
+    cfo_hz inside {[-290000 : 290000]};
+    sfo_ppm_x100 inside {[-5000 : 5000]};
+  }
+
+  function void post_randomize();
+    chan_seed = $urandom();
+    data_seed = $urandom();
+  endfunction
+
+  // set a plain packet without the solver
+  function void set(bit bw40_in, bit gi_short_in, int nss_in, int modu_in, int len_in);
+    bw40 = bw40_in;
+    gi_short = gi_short_in;
+    nss = nss_in;
+    modu = modu_in;
+    len = len_in;
+    chan = CHAN_UNITARY;
+    snr_x100 = 3500;
+    level_x100 = -1800;
+    cfo_hz = 0;
+    sfo_ppm_x100 = 0;
+    gap = 600;
+    chan_seed = $urandom();
+    data_seed = $urandom();
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "pkt %0d: %0s MHz %0s GI nss %0d mod %0d len %0d chan %0d snr %0.2f dB level %0.2f dBFS cfo %0d Hz (+%0d at LTF) sfo %0.2f ppm gap %0d",
+        index,
+        bw40 ? "40" : "20",
+        gi_short ? "0.4us" : "0.8us",
+        nss,
+        modu,
+        len,
+        chan,
+        real'(snr_x100) / 100.0,
+        real'(level_x100) / 100.0,
+        cfo_hz,
+        cfo_ltf_hz,
+        real'(sfo_ppm_x100) / 100.0,
+        gap
+    );
+  endfunction
+
+endclass

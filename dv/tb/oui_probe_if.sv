@@ -1,0 +1,175 @@
+// Internal nets of oui_rx watched by the checkpoint monitors
+
+interface oui_probe_if
+  import oui_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  // sync events
+  logic                        det_valid;
+  logic                        tim_valid;
+  logic                        fine_valid;
+  logic signed [  ANGLE_W-1:0] fine_angle;
+  logic                        fail_valid;
+  logic                        restart_valid;
+  sync_info_t                  info;
+  logic                        nco_load;
+  logic signed [    NCO_W-1:0] nco_freq;
+
+  // tone stream, tracking and noise
+  logic                        tone_valid;
+  tone_beat_t                  tone;
+  logic                        corr_valid;
+  trk_corr_t                   corr;
+  logic                        trim_valid;
+  logic signed [    NCO_W-1:0] trim_freq;
+  logic        [SMP_IDX_W-1:0] trim_idx;
+  logic                        slip_valid;
+  logic signed [          1:0] slip;
+  logic                        sigma2_valid;
+  logic        [         31:0] sigma2;
+
+  // derotated samples, descriptors and training events
+  logic                        rot_valid;
+  smp_set_t                    rot_data;
+  logic        [SMP_IDX_W-1:0] rot_idx;
+  logic                        desc_valid;
+  logic                        desc_ready;
+  sym_desc_t                   desc;
+  logic                        flush_valid;
+  sym_desc_t                   flush_desc;
+  logic                        train_valid;
+  train_done_t                 train;
+  logic                        h_pass_valid;
+  train_done_t                 h_pass;
+  logic                        h_pass_mtf;
+  logic        [    EXP_W-1:0] h_pass_expo;
+  logic                        pil_valid;
+  pilot_h_t                    pil;
+  logic                        tb_sym_valid;
+  sym_desc_t                   tb_sym_desc;
+  logic        [    EXP_W-1:0] tb_sym_expo;
+  logic                        tb_release;
+
+  // tone buffer drops and gain lock
+  logic                        tb_drop;
+  logic                        gain_lock;
+
+  // record events at the clock edge with the o_info they leave
+  typedef struct packed {
+    logic [4:0]  kind;
+    logic [31:0] p0;
+    logic [31:0] power;
+    logic [31:0] coarse;
+    logic [31:0] fine;
+    logic [31:0] angle;
+  } event_t;
+
+  localparam logic [4:0] EV_DET = 5'd0;
+  localparam logic [4:0] EV_TIM = 5'd1;
+  localparam logic [4:0] EV_COARSE = 5'd2;
+  localparam logic [4:0] EV_FINE = 5'd3;
+  localparam logic [4:0] EV_FAIL = 5'd4;
+  localparam logic [4:0] EV_TRIM = 5'd11;
+  localparam logic [4:0] EV_SLIP = 5'd12;
+  localparam logic [4:0] EV_SIGMA2 = 5'd15;
+  localparam logic [4:0] EV_GAIN = 5'd20;
+  localparam logic [4:0] EV_RESTART = 5'd24;
+  localparam logic [4:0] EV_DROP = 5'd30;
+
+  typedef struct packed {
+    logic [SMP_IDX_W-1:0] idx;
+    smp_set_t             data;
+  } rot_t;
+
+  typedef struct packed {
+    train_done_t      pass;
+    logic             mtf;
+    logic [EXP_W-1:0] expo;
+  } h_pass_t;
+
+  typedef struct packed {
+    sym_desc_t        desc;
+    logic [EXP_W-1:0] expo;
+  } tb_sym_t;
+
+  rot_t        rot_q      [$];
+  sym_desc_t   desc_q     [$];
+  sym_desc_t   flush_q    [$];
+  train_done_t train_q    [$];
+  h_pass_t     h_pass_q   [$];
+  pilot_h_t    pil_q      [$];
+  tb_sym_t     tb_sym_q   [$];
+  event_t      event_q    [$];
+  tone_beat_t  tone_q     [$];
+  trk_corr_t   corr_q     [$];
+  logic        coarse_due;
+  logic        gain_prev;
+
+  function automatic event_t sync_event(logic [4:0] kind, logic signed [NCO_W-1:0] coarse);
+    return '{kind, 32'(info.p0), info.power, 32'(coarse), 32'(info.fine_freq), 32'(fine_angle)};
+  endfunction
+
+  function automatic event_t value_event(logic [4:0] kind, logic [31:0] a, logic [31:0] b);
+    return '{kind, a, b, 32'd0, 32'd0, 32'd0};
+  endfunction
+
+  // slips requested by the tracker and not yet carried by a descriptor, counted per packet
+  int slip_open;
+
+  always @(posedge clk) begin
+    if (!rst_n || det_valid) slip_open <= 0;
+    else
+      slip_open <= slip_open + int'(slip_valid) - int'(desc_valid && desc_ready && desc.slip != 0);
+  end
+
+  a_one_slip_open :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_open <= 1)
+  else $error("more than one window slip outstanding");
+
+  // a tone buffer symbol is held until released, so record it once
+  logic tb_sym_new;
+
+  always @(posedge clk) begin
+    if (!rst_n) tb_sym_new <= 1'b1;
+    else if (tb_sym_valid && tb_sym_new) tb_sym_new <= 1'b0;
+    else if (tb_release) tb_sym_new <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    gain_prev <= gain_lock;
+    if (!rst_n) begin
+      coarse_due <= 1'b0;
+    end else begin
+      if (gain_lock !== gain_prev) event_q.push_back(value_event(EV_GAIN, 32'(gain_lock), 32'd0));
+      if (det_valid) begin
+        event_q.push_back(sync_event(EV_DET, info.coarse_freq));
+        coarse_due <= 1'b1;
+      end
+      if (nco_load && coarse_due) begin
+        event_q.push_back(sync_event(EV_COARSE, nco_freq));
+        coarse_due <= 1'b0;
+      end
+      if (tim_valid) event_q.push_back(sync_event(EV_TIM, info.coarse_freq));
+      if (fine_valid) event_q.push_back(sync_event(EV_FINE, info.coarse_freq));
+      if (fail_valid) event_q.push_back(sync_event(EV_FAIL, info.coarse_freq));
+      if (restart_valid) event_q.push_back(sync_event(EV_RESTART, info.coarse_freq));
+      if (trim_valid) event_q.push_back(value_event(EV_TRIM, 32'(trim_freq), 32'(trim_idx)));
+      if (slip_valid) event_q.push_back(value_event(EV_SLIP, 32'(slip), 32'd0));
+      if (sigma2_valid) event_q.push_back(value_event(EV_SIGMA2, sigma2, 32'd0));
+      if (tb_drop) event_q.push_back(value_event(EV_DROP, 32'd0, 32'd0));
+      if (tone_valid) tone_q.push_back(tone);
+      if (rot_valid) rot_q.push_back('{rot_idx, rot_data});
+      if (desc_valid && desc_ready) desc_q.push_back(desc);
+      if (flush_valid) flush_q.push_back(flush_desc);
+      if (train_valid) train_q.push_back(train);
+      if (h_pass_valid) h_pass_q.push_back('{h_pass, h_pass_mtf, h_pass_expo});
+      if (pil_valid) pil_q.push_back(pil);
+      if (tb_sym_valid && tb_sym_new) tb_sym_q.push_back('{tb_sym_desc, tb_sym_expo});
+      if (corr_valid) corr_q.push_back(corr);
+    end
+  end
+
+endinterface

@@ -1,0 +1,36 @@
+// Strobe cycle of every accepted sample set since reset
+
+class oui_timeline;
+
+  longint strobe[$];
+
+  function void clear();
+    strobe.delete();
+  endfunction
+
+  function void add(longint cycle);
+    strobe.push_back(cycle);
+  endfunction
+
+  function longint count();
+    return strobe.size();
+  endfunction
+
+  // widen a 16-bit set index to the nearest full index
+  function longint full_index(int idx16);
+    longint n;
+    longint k;
+    n = strobe.size();
+    k = (n & ~longint'(16'hffff)) | longint'(idx16 & 16'hffff);
+    if (k > n + 32768) k -= 65536;
+    else if (k < n - 32768) k += 65536;
+    return k;
+  endfunction
+
+  // cycle of the strobe of full index k, -1 while it has not happened
+  function longint cycle_of(longint k);
+    if (k < 0 || k >= strobe.size()) return -1;
+    return strobe[k];
+  endfunction
+
+endclass

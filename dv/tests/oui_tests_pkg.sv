@@ -1,0 +1,710 @@
+// Top-level tests
+
+package oui_tests_pkg;
+
+  import oui_pkg::*;
+  import oui_dpi_pkg::*;
+  import oui_tb_pkg::*;
+
+  localparam bit BW_MAX = BW40_EN;
+
+  // shared helpers
+  function automatic oui_pkt_item make_pkt(bit bw40, bit gi_short, int nss, int modu, int len);
+    oui_pkt_item pkt;
+    pkt = new;
+    pkt.set(bw40 && BW40_EN, gi_short, (nss > MAX_STREAMS) ? MAX_STREAMS : nss, modu, len);
+    return pkt;
+  endfunction
+
+  function automatic bit arg_bw40(oui_env env);
+    return env.cfg.arg_int("bw", BW40_EN ? 40 : 20) == 40 && BW40_EN;
+  endfunction
+
+  function automatic bit arg_gi_short(oui_env env);
+    return env.cfg.arg_int("gi_short", 1) != 0;
+  endfunction
+
+  // wait until the header agent has decoded n headers
+  task automatic wait_headers(oui_env env, int n);
+    while (env.hdr.n_decoded < n && !env.wd.fired) env.wait_cycles(1);
+  endtask
+
+  // read a register and compare masked bits
+  task automatic expect_reg(oui_env env, bit [11:0] addr, bit [31:0] mask, bit [31:0] value,
+                            string what);
+    bit [31:0] data;
+    env.read_reg(addr, data);
+    if ((data & mask) != (value & mask))
+      oui_log::error($sformatf(
+                     "%0s: register %03h reads %08h, expected %08h under mask %08h",
+                     what,
+                     addr,
+                     data,
+                     value,
+                     mask
+                     ));
+    else oui_log::info($sformatf("%0s: register %03h reads %08h as expected", what, addr, data));
+  endtask
+
+  // one small packet
+  class oui_test_smoke extends oui_test;
+    function new();
+      super.new("smoke");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      env.add_packet(make_pkt(0, 1, 1, MOD_QPSK, 2));
+    endfunction
+  endclass
+
+  // one stream, BPSK to 64-QAM, at the bandwidth and GI given on the command line
+  class oui_test_one_stream extends oui_test;
+    function new();
+      super.new("one_stream");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      for (int m = 0; m < 4; m++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(arg_bw40(env), arg_gi_short(env), 1, m, 3);
+        pkt.chan = oui_pkt_item::CHAN_IDENTITY;
+        pkt.cfo_hz = 20000 * (m + 1);
+        env.add_packet(pkt);
+      end
+    endfunction
+  endclass
+
+  // LLRs spread over the six-bit range by a small scale and a moderate SNR
+  class oui_test_llr_range extends oui_test;
+    function new();
+      super.new("llr_range");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      for (int i = 0; i < 3; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(arg_bw40(env), i != 1, 1, (i == 0) ? MOD_QAM16 : MOD_QAM64, 3);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.snr_x100 = 2000;
+        pkt.cfo_hz = $urandom_range(200000) - 100000;
+        pkt.gap = 1000;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task body(oui_env env);
+      env.write_field(oui_regs::F_LLR_SCALE, env.cfg.arg_int("llr_scale", 2));
+    endtask
+
+    virtual task check(oui_env env);
+      if (env.sb.n_llr_mid < env.sb.n_llr_sat)
+        oui_log::error($sformatf(
+                       "LLRs mostly saturated (%0d inside the range, %0d saturated)",
+                       env.sb.n_llr_mid,
+                       env.sb.n_llr_sat
+                       ));
+    endtask
+  endclass
+
+  // MRC through multipath with CFO and noise
+  class oui_test_mrc extends oui_test;
+    function new();
+      super.new("mrc");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      for (int i = 0; i < 3; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(arg_bw40(env), i != 1, 1, (i == 0) ? MOD_QAM16 : MOD_QAM64, 3);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.snr_x100 = 2500;
+        pkt.cfo_hz = $urandom_range(400000) - 200000;
+        pkt.sfo_ppm_x100 = $urandom_range(4000) - 2000;
+        env.add_packet(pkt);
+      end
+    endfunction
+  endclass
+
+  // several streams through multipath with CFO, SFO and noise
+  class oui_test_mimo extends oui_test;
+    function new();
+      super.new("mimo");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      int nss;
+      nss = env.cfg.arg_int("nss", MAX_STREAMS);
+      for (int i = 0; i < 2; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(arg_bw40(env), arg_gi_short(env), nss, MOD_QAM64, 4);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.snr_x100 = 3000;
+        pkt.cfo_hz = $urandom_range(500000) - 250000;
+        pkt.sfo_ppm_x100 = $urandom_range(4000) - 2000;
+        env.add_packet(pkt);
+      end
+    endfunction
+  endclass
+
+  // every symbol's latency against the limit, TREADY held high
+  class oui_test_latency extends oui_test;
+    function new();
+      super.new("latency");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item pkt;
+      env.cfg.bp = BP_NONE;
+      env.cfg.check_latency = 1;
+      pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 12);
+      pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+      pkt.cfo_hz = 150000;
+      env.add_packet(pkt);
+      pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM64, 6);
+      env.add_packet(pkt);
+    endfunction
+  endclass
+
+  // random backpressure that stays within the buffer loses nothing
+  class oui_test_bp_buffer extends oui_test;
+    function new();
+      super.new("bp_buffer");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item pkt;
+      env.cfg.bp = BP_BUFFER;
+      env.cfg.check_latency = 0;
+      pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 12);
+      pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+      env.add_packet(pkt);
+      pkt = make_pkt(BW_MAX, 0, 2, MOD_QAM16, 6);
+      env.add_packet(pkt);
+    endfunction
+  endclass
+
+  // heavy backpressure drops whole symbols only
+  class oui_test_bp_heavy extends oui_test;
+    function new();
+      super.new("bp_heavy");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item pkt;
+      env.cfg.bp = BP_HEAVY;
+      env.cfg.allow_drop = 1;
+      env.cfg.expect_drop = 1;
+      env.cfg.check_latency = 0;
+      env.cfg.drain_cycles = 30000;
+      pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 16);
+      env.add_packet(pkt);
+    endfunction
+  endclass
+
+  // header returned on the last allowed cycle is accepted
+  class oui_test_hdr_deadline extends oui_test;
+    function new();
+      super.new("hdr_deadline");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      int nss_list[$];
+      nss_list = '{1, 2, 4};
+      foreach (nss_list[i]) begin
+        oui_pkt_item pkt;
+        if (nss_list[i] > MAX_STREAMS) continue;
+        pkt = make_pkt(BW_MAX, i != 0, nss_list[i], MOD_QAM16, 3);
+        pkt.hdr_timing = HDR_DEADLINE;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task check(oui_env env);
+      if (env.hdr.n_outcome[0] != env.pkts.size())
+        oui_log::error($sformatf(
+                       "%0d of %0d headers accepted on the deadline cycle",
+                       env.hdr.n_outcome[0],
+                       env.pkts.size()
+                       ));
+    endtask
+  endclass
+
+  // header returned one cycle late: timeout abort, gain lock released, search re-armed
+  class oui_test_hdr_late extends oui_test;
+    function new();
+      super.new("hdr_late");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item pkt;
+      pkt = make_pkt(BW_MAX, 1, 2 < MAX_STREAMS ? 2 : MAX_STREAMS, MOD_QAM16, 4);
+      pkt.hdr_timing = HDR_LATE;
+      env.add_packet(pkt);
+      pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM64, 3);
+      pkt.gap = 800;
+      env.add_packet(pkt);
+    endfunction
+
+    virtual task body(oui_env env);
+      while (env.hdr.n_timeout == 0 && !env.wd.fired) env.wait_cycles(1);
+      env.wait_cycles(50);
+      expect_reg(env, oui_regs::LAST_PKT, 32'h170, 32'h150, "header timeout in LAST_PKT");
+      expect_reg(env, oui_regs::IRQ_STATUS, 32'h12, 32'h12, "ABORT and HDR_DISCARD in IRQ_STATUS");
+    endtask
+
+    virtual task check(oui_env env);
+      if (env.hdr.n_timeout != 1 || env.hdr.n_late != 1)
+        oui_log::error($sformatf(
+                       "expected one timeout and one late return, saw %0d and %0d",
+                       env.hdr.n_timeout,
+                       env.hdr.n_late
+                       ));
+      if (env.model.n_pkt_end[PKT_HDR_TIMEOUT] != 1 || env.model.n_pkt_end[PKT_OK] != 1)
+        oui_log::error($sformatf(
+                       "model packet ends: %0d timeouts, %0d completed",
+                       env.model.n_pkt_end[PKT_HDR_TIMEOUT],
+                       env.model.n_pkt_end[PKT_OK]
+                       ));
+      if (env.sb.n_hdr_blocks != 4 || env.sb.n_blocks != 4 + 3)
+        oui_log::error(
+            $sformatf(
+            "blocks: %0d header, %0d in all, expected 4 and 7", env.sb.n_hdr_blocks, env.sb.n_blocks
+            ));
+    endtask
+  endclass
+
+  // header outcomes in the cycle of a sample strobe: an invalid header, then an accepted one
+  class oui_test_hdr_strobe extends oui_test;
+    function new();
+      super.new("hdr_strobe");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      for (int i = 0; i < 3; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 3);
+        pkt.hdr_timing = (i < 2) ? HDR_STROBE : HDR_AFTER;
+        pkt.hdr_bad = (i == 0);
+        pkt.gap = 800;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task check(oui_env env);
+      if (env.model.n_pkt_end[PKT_HDR_INVALID] != 1)
+        oui_log::error($sformatf(
+                       "model packet ends: %0d header invalid, expected 1",
+                       env.model.n_pkt_end[PKT_HDR_INVALID]
+                       ));
+    endtask
+  endclass
+
+  // AGC model on, packets hot enough that the first STF samples clip until the gain steps
+  class oui_test_clip_agc extends oui_test;
+    function new();
+      super.new("clip_agc");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_dpi_scn_agc(1, -1500);
+      for (int i = 0; i < 4; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(i % 2 == 0 && BW_MAX, 1, (i < 2) ? 1 : 2, MOD_QAM16, 3);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.level_x100 = (i % 2 == 0) ? -1000 : 0;
+        pkt.snr_x100 = 3000;
+        pkt.gap = 1000;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task check(oui_env env);
+      if (env.drv.n_clipped == 0) oui_log::error("no clipped sample set was played");
+    endtask
+  endclass
+
+  // long packets at the SFO limit, so that the window slips several times
+  class oui_test_sfo_slip extends oui_test;
+    function new();
+      super.new("sfo_slip");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      int len;
+      len = env.cfg.arg_int("len", 160);
+      for (int i = 0; i < 2; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, len);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.snr_x100 = 3000;
+        pkt.sfo_ppm_x100 = (i == 0) ? 5000 : -5000;
+        pkt.cfo_hz = (i == 0) ? 295000 : -295000;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task check(oui_env env);
+      if (env.chk[REC_SLIP].n_match < 2)
+        oui_log::error(
+            $sformatf(
+            "only %0d slips matched, the test needs at least two", env.chk[REC_SLIP].n_match));
+    endtask
+  endclass
+
+  // first packet after reset, then one 20 dB weaker, then one 20 dB stronger
+  class oui_test_snr_step extends oui_test;
+    function new();
+      super.new("snr_step");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      int snr[3];
+      snr = '{3500, 1500, 3500};
+      foreach (snr[i]) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(BW_MAX, 1, 1 + i % MAX_STREAMS, MOD_QPSK, 2);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.snr_x100 = snr[i];
+        pkt.gap = (i == 0) ? 300 : 700;
+        env.add_packet(pkt);
+      end
+    endfunction
+  endclass
+
+  // residual CFO near the fine-estimate range, and CFO near the short-training limit
+  class oui_test_cfo_edge extends oui_test;
+    function new();
+      super.new("cfo_edge");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      int step;
+      step = env.cfg.arg_int("cfo_ltf", 140000);
+      for (int i = 0; i < 5; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt((i == 2 || i == 3) ? 0 : BW_MAX, 1, MAX_STREAMS, MOD_QAM16, 3);
+        pkt.snr_x100 = 3000;
+        case (i)
+          0: pkt.cfo_ltf_hz = step;
+          1: pkt.cfo_ltf_hz = -step;
+          2: pkt.cfo_ltf_hz = 80000;
+          3: pkt.cfo_ltf_hz = -80000;
+          default: pkt.cfo_hz = (env.cfg.seed % 2 == 1) ? -580000 : 580000;
+        endcase
+
+        // a 20 MHz header does not survive a residual of 0.45 tone spacing on the LTF
+        pkt.hdr_may_fail = (i < 2) && !pkt.bw40 && step > 80000;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task check(oui_env env);
+      if (env.model.n_pkt_end[PKT_HDR_INVALID] != env.hdr.n_lost)
+        oui_log::error($sformatf(
+                       "%0d packets ended as header invalid, %0d headers failed CRC",
+                       env.model.n_pkt_end[PKT_HDR_INVALID],
+                       env.hdr.n_lost
+                       ));
+    endtask
+  endclass
+
+  // rank-deficient channels, every transmit antenna seen through antenna 0's channel
+  class oui_test_same_cols extends oui_test;
+    function new();
+      super.new("same_cols");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      for (int i = 0; i < 2; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, (i == 0) ? MOD_QAM16 : MOD_QAM64, 3);
+        pkt.chan = oui_pkt_item::CHAN_SAME_COLS;
+        pkt.snr_x100 = 3000;
+        env.add_packet(pkt);
+      end
+    endfunction
+  endclass
+
+  // a packet 20 dB stronger arrives during the preamble or the data of a weaker one
+  class oui_test_restart extends oui_test;
+    function new();
+      super.new("restart");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item pkt;
+      env.cfg.expect_complete = 1;
+      oui_dpi_scn_agc(1, -1500);
+      pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 6);
+      pkt.level_x100 = -3000;
+      env.add_packet(pkt);
+      pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 3);
+      pkt.level_x100 = -1000;
+      pkt.overlap = env.cfg.arg_int("overlap", 100);
+      env.add_packet(pkt);
+    endfunction
+
+    virtual task check(oui_env env);
+      if (env.model.n_pkt_end[PKT_PREEMPTED] != 1)
+        oui_log::error($sformatf(
+                       "%0d packets pre-empted, expected 1", env.model.n_pkt_end[PKT_PREEMPTED]));
+      if (env.chk[REC_RESTART].n_match != 1)
+        oui_log::error($sformatf(
+                       "%0d restart events matched, expected 1", env.chk[REC_RESTART].n_match));
+    endtask
+  endclass
+
+  // back-to-back packets 16 us apart, configuration changed during each packet
+  class oui_test_back_to_back extends oui_test;
+    bit bw[3];
+    bit gi[3];
+    bit smooth[3];
+
+    function new();
+      super.new("back_to_back");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      env.cfg.auto_cfg = 0;
+      bw = '{BW_MAX, 0, BW_MAX};
+      gi = '{0, 1, 0};
+      smooth = '{0, 1, 1};
+      foreach (bw[i]) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(bw[i], gi[i], 2, MOD_QAM16, 4);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.gap = (i == 0) ? 600 : 640;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    function bit [31:0] ctrl(int i);
+      return {28'd0, smooth[i], gi[i], bw[i], 1'b1};
+    endfunction
+
+    virtual task body(oui_env env);
+      oui_apb_op op;
+      op = env.apb.write(oui_regs::CTRL, ctrl(0));
+      for (int i = 1; i < 3; i++) begin
+        wait_headers(env, i);
+        env.wait_cycles(200);
+        op = env.apb.write(oui_regs::CTRL, ctrl(i));
+        oui_log::info($sformatf("CTRL %0h written during packet %0d", ctrl(i), i - 1));
+      end
+    endtask
+  endclass
+
+  // registers written while searching apply to the next packet
+  class oui_test_cfg_search extends oui_test;
+    function new();
+      super.new("cfg_search");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      for (int i = 0; i < 3; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM16, 3);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.gap = 1500;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task body(oui_env env);
+      // while searching before the first packet
+      env.write_field(oui_regs::F_LLR_SCALE, 20);
+      env.write_field(oui_regs::F_SIGMA2_FLOOR, 64);
+      env.write_field(oui_regs::F_SMOOTH, 1);
+
+      // during the first packet, for the second
+      wait_headers(env, 1);
+      env.write_field(oui_regs::F_LLR_SCALE, 48);
+      env.write_field(oui_regs::F_SMOOTH, 0);
+
+      // during the gap after the second packet, for the third
+      wait_headers(env, 2);
+      while (env.probe.gain_lock && !env.wd.fired) env.wait_cycles(1);
+      env.wait_cycles(500);
+      env.write_field(oui_regs::F_LLR_SCALE, 32);
+      env.write_field(oui_regs::F_SIGMA2_FLOOR, 4);
+    endtask
+  endclass
+
+  // reset in mid-packet, then a sample, an APB read and a header return in the first cycle
+  class oui_test_reset_mid extends oui_test;
+    function new();
+      super.new("reset_mid");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item pkt;
+      env.cfg.allow_drop = 0;
+      env.cfg.expect_complete = 1;
+      pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 8);
+      env.add_packet(pkt);
+      pkt = make_pkt(BW_MAX, 0, 1, MOD_QAM16, 3);
+      pkt.gap = 1500;
+      env.add_packet(pkt);
+    endfunction
+
+    virtual task body(oui_env env);
+      bit [31:0] ctrl_reset;
+      while (env.sb.n_blocks < 3 && !env.wd.fired) env.wait_cycles(1);
+      env.wait_cycles(200);
+      oui_log::info("asserting reset in mid-packet, after the first data block");
+      env.reset_pulse(20, 1);
+      while (env.touch_read == null || !env.touch_read.done) env.wait_cycles(1);
+      ctrl_reset = {28'd0, 1'b0, 1'b1, 1'(BW40_EN), 1'b1};
+      if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
+        oui_log::error($sformatf(
+                       "APB read of CTRL in the first cycle after reset: %08h, expected %08h",
+                       env.touch_read.rdata,
+                       ctrl_reset
+                       ));
+      if (env.timeline.cycle_of(0) != env.reset_end_cycle + 1)
+        oui_log::error("sample in the first cycle after reset was not taken");
+      if (env.touch_read.done_cycle != env.reset_end_cycle + 1)
+        oui_log::error($sformatf(
+                       "APB read after reset completed at cycle %0d, expected %0d",
+                       env.touch_read.done_cycle,
+                       env.reset_end_cycle + 1
+                       ));
+    endtask
+  endclass
+
+  // constrained-random packets, strobe spacing and backpressure
+  class oui_test_random extends oui_test;
+    function new();
+      super.new("random");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      int n;
+      n = env.cfg.arg_int("npkt", 4);
+      if (env.cfg.strobe_extra_max == 0) env.cfg.strobe_extra_max = 6;
+      env.cfg.bp = ($urandom_range(1) == 0) ? BP_LIGHT : BP_BUFFER;
+      env.cfg.check_latency = 0;
+
+      // random channels and offsets may lose a packet in acquisition, which the model decides
+      env.cfg.expect_complete = -2;
+      for (int i = 0; i < n; i++) begin
+        oui_pkt_item pkt;
+        pkt = new;
+        if (pkt.randomize() == 0) oui_log::error("packet randomize failed");
+        env.add_packet(pkt);
+      end
+    endfunction
+  endclass
+
+  function automatic oui_test create(string name);
+    oui_test_smoke smoke;
+    oui_test_one_stream one_stream;
+    oui_test_mrc mrc;
+    oui_test_mimo mimo;
+    oui_test_latency latency;
+    oui_test_bp_buffer bp_buffer;
+    oui_test_bp_heavy bp_heavy;
+    oui_test_hdr_deadline hdr_deadline;
+    oui_test_hdr_late hdr_late;
+    oui_test_same_cols same_cols;
+    oui_test_restart restart;
+    oui_test_sfo_slip sfo_slip;
+    oui_test_clip_agc clip_agc;
+    oui_test_llr_range llr_range;
+    oui_test_hdr_strobe hdr_strobe;
+    oui_test_snr_step snr_step;
+    oui_test_cfo_edge cfo_edge;
+    oui_test_back_to_back back_to_back;
+    oui_test_cfg_search cfg_search;
+    oui_test_reset_mid reset_mid;
+    oui_test_random random_test;
+    case (name)
+      "smoke": begin
+        smoke = new;
+        return smoke;
+      end
+      "one_stream": begin
+        one_stream = new;
+        return one_stream;
+      end
+      "mrc": begin
+        mrc = new;
+        return mrc;
+      end
+      "mimo": begin
+        mimo = new;
+        return mimo;
+      end
+      "latency": begin
+        latency = new;
+        return latency;
+      end
+      "bp_buffer": begin
+        bp_buffer = new;
+        return bp_buffer;
+      end
+      "bp_heavy": begin
+        bp_heavy = new;
+        return bp_heavy;
+      end
+      "hdr_deadline": begin
+        hdr_deadline = new;
+        return hdr_deadline;
+      end
+      "hdr_strobe": begin
+        hdr_strobe = new;
+        return hdr_strobe;
+      end
+      "llr_range": begin
+        llr_range = new;
+        return llr_range;
+      end
+      "clip_agc": begin
+        clip_agc = new;
+        return clip_agc;
+      end
+      "sfo_slip": begin
+        sfo_slip = new;
+        return sfo_slip;
+      end
+      "restart": begin
+        restart = new;
+        return restart;
+      end
+      "same_cols": begin
+        same_cols = new;
+        return same_cols;
+      end
+      "hdr_late": begin
+        hdr_late = new;
+        return hdr_late;
+      end
+      "snr_step": begin
+        snr_step = new;
+        return snr_step;
+      end
+      "cfo_edge": begin
+        cfo_edge = new;
+        return cfo_edge;
+      end
+      "back_to_back": begin
+        back_to_back = new;
+        return back_to_back;
+      end
+      "cfg_search": begin
+        cfg_search = new;
+        return cfg_search;
+      end
+      "reset_mid": begin
+        reset_mid = new;
+        return reset_mid;
+      end
+      "random": begin
+        random_test = new;
+        return random_test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
