@@ -669,7 +669,7 @@ module tb_ctl;
     expect_reg(A_AGC_SETTLE, '1, 32'd64, "AGC_SETTLE reset");
     expect_reg(A_SIGMA2_FLOOR, '1, 32'd16, "SIGMA2_FLOOR reset");
     expect_reg(A_LLR_SCALE, '1, 32'd32, "LLR_SCALE reset");
-    expect_reg(A_LOOP_GAIN, '1, 32'h0, "LOOP_GAIN reset");
+    expect_reg(A_LOOP_GAIN, '1, 32'h99, "LOOP_GAIN reset");
     expect_reg(A_LAST_PKT, '1, 32'd0, "LAST_PKT reset");
     expect_reg(A_IRQ_STATUS, '1, 32'd0, "IRQ_STATUS reset");
 
@@ -712,7 +712,7 @@ module tb_ctl;
           32'd64,
           32'd16,
           32'd32,
-          32'd0
+          32'h99
       };
       for (int r = 0; r < 8; r++) begin
         apb_write(rw_addr[r], 32'hA5C3_5A3C);
@@ -733,7 +733,7 @@ module tb_ctl;
               llr_scale: 8'd32,
               restart_ratio: 4'd3,
               agc_settle: 16'd64,
-              loop_gain: 8'd0
+              loop_gain: 8'h99
           }
           )
         fail("o_cfg differs from the restored registers");

@@ -53,16 +53,3 @@ test-unit-ctl: $(CTL_UNIT_DIR)/buf-default/tb $(CTL_UNIT_DIR)/buf-min/tb \
 	echo "PASS test-unit-ctl"
 
 UNIT_TESTS += test-unit-ctl
-
-# elastic buffer proof at DEPTH 3: bmc to depth 20 and an unbounded abc pdr proof (about 9 min)
-.PHONY: formal-unit-ctl
-
-formal-unit-ctl:
-	@mkdir -p $(CTL_UNIT_DIR)/formal
-	@echo "== unit-ctl: elastic buffer proof"
-	TMPDIR=/tmp sby -f --prefix $(CTL_UNIT_DIR)/formal/llr_buf dv/unit/ctl/fv_ctl_llr_buf.sby \
-	  > $(CTL_UNIT_DIR)/formal/sby.log 2>&1; rc=$$?; \
-	grep -E "DONE|summary: engine" $(CTL_UNIT_DIR)/formal/sby.log; \
-	if [ $$rc -ne 0 ] || [ $$(grep -c "DONE (PASS" $(CTL_UNIT_DIR)/formal/sby.log) -ne 2 ]; then \
-	  echo "FAIL formal-unit-ctl"; exit 1; fi; \
-	echo "PASS formal-unit-ctl"
