@@ -174,6 +174,7 @@ package oui_pkg;
   typedef struct packed {
     q_t [MAX_STREAMS-1:0][NUM_ANT-1:0]      q;
     logic [MAX_STREAMS-1:0][R_W-1:0]        r_diag;
+    logic [MAX_STREAMS-1:0][R_W-1:0]        r_gain;
     r_t [NUM_R_OFF-1:0]                     r_off;
     logic [MAX_STREAMS-1:0][STREAM_W-1:0]   order;
     logic [MAX_STREAMS-1:0][SNR_W-1:0]      snr;

@@ -83,6 +83,7 @@ module oui_sqrd
   logic        [      RS_X_W-1:0] sigma_x_r;
   logic        [       EXP_W-1:0] sigma_expo_r;
   logic                           inv_ready_r;
+  logic                           bank_freed_r;
   logic        [      RS_Y_W-1:0] inv_m_r;
   logic        [     INV_E_W-1:0] inv_e_r;
   logic        [     SIGMA_W-1:0] sigma_r;
@@ -240,7 +241,17 @@ module oui_sqrd
 
   // pass sequencing
   assign used = req_bw40_r ? (USED_IDX_W + 1)'(USED_40) : (USED_IDX_W + 1)'(USED_20);
-  assign begin_pass = (state_r == PASS_WAIT) && !i_bank_busy[req_bank_r] && inv_ready_r;
+  // A busy bank at the request belongs to an older packet. Once it has been free for one cycle,
+  // a later busy bit is this packet's own symbol waiting for the pass, so it must not hold it off.
+  assign begin_pass = (state_r == PASS_WAIT) && (!i_bank_busy[req_bank_r] || bank_freed_r) &&
+                      inv_ready_r;
+
+  // note the bank has drained since the request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bank_freed_r <= 1'b0;
+    else if (i_pass_valid) bank_freed_r <= 1'b0;
+    else if (state_r == PASS_WAIT && !i_bank_busy[req_bank_r]) bank_freed_r <= 1'b1;
+  end
   assign issue      = (state_r == PASS_READ) && (gap_r == '0) && (i_ready_cnt > count_r) &&
                       (!mgs_r || (grid_r == '0));
   assign complete   = mgs_r ? st_layer_valid[MS-1] && st_layer_meta[MS-1].last
@@ -450,6 +461,7 @@ module oui_sqrd
         if (l == 0) begin
           wr_layer[l].q      = res_q;
           wr_layer[l].r_diag = res_r;
+          wr_layer[l].r_gain = res_r;
           wr_layer[l].snr    = res_snr;
         end
       end
@@ -505,9 +517,10 @@ module oui_sqrd
   a_one_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_valid |-> (state_r == PASS_IDLE));
 
-  // a pass never begins on a busy bank
+  // never begin on a bank an older packet still uses
   a_bank_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) begin_pass |-> !i_bank_busy[req_bank_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      begin_pass |-> !i_bank_busy[req_bank_r] || bank_freed_r);
 
   // reads are spaced for the smoothing reads of oui_chest
   a_read_gap :

@@ -30,7 +30,6 @@ package oui_sqrd_pkg;
   localparam int P_W = 44;
   localparam int RV_W = 23;
   localparam int G_W = 18;
-  localparam int STEP_LAT = 38;
   localparam int SLOT_W = STREAM_W;
 
   typedef struct packed {
@@ -76,6 +75,7 @@ package oui_sqrd_pkg;
   typedef struct packed {
     q_t [NUM_ANT-1:0]     q;
     logic [R_W-1:0]       r_diag;
+    logic [R_W-1:0]       r_gain;
     logic [SNR_W-1:0]     snr;
     logic [STREAM_W-1:0]  order;
     r_t [MAX_STREAMS-1:0] r_col;

@@ -49,6 +49,7 @@ module oui_sqrd_step
   localparam int TAP_C1 = 31;
   localparam int TAP_SIDE = 32;
   localparam int C_W = P_W;
+  localparam int FJ_W = 24;
   localparam int CY_W = C_W + RS_Y_W;
   localparam int GP_W = V_W + RS_Y_W + 1;
   localparam int UPD_W = RV_W + G_W + 1;
@@ -62,106 +63,110 @@ module oui_sqrd_step
   typedef p_t [MS-1:0][1:0] p_word_t;
 
   // input register and accumulation
-  logic                                       a_valid_r;
-  logic        [ROW_IDX_W-1:0]                a_idx_r;
-  row_t                                       a_row_r;
-  logic        [   SLOT_W-1:0]                a_pivot_r;
-  logic        [   SLOT_W-1:0]                pivot_hold_r;
-  logic        [   SLOT_W-1:0]                a_pivot;
-  logic        [       MS-1:0]                done_hold_r;
-  logic                                       active_hold_r;
-  logic        [       MS-1:0]                a_done;
-  logic                                       a_active;
-  side_t                                      side_in_r;
-  logic        [ROW_IDX_W-1:0]                acc_idx_r      [1:2];
-  logic        [   SLOT_W-1:0]                acc_pivot_r    [1:2];
-  logic        [       MS-1:0]                acc_dmask_r    [1:2];
-  logic                                       acc_active_r   [1:2];
-  logic        [   SLOT_W-1:0]                tone_pivot_r;
-  logic        [       MS-1:0]                tone_done_r;
-  logic                                       tone_active_r;
-  logic        [       MS-1:0]                cm_valid;
-  logic signed [     CM_W-1:0]                cm_re          [ MS];
-  logic signed [     CM_W-1:0]                cm_im          [ MS];
-  p_word_t                                    acc_r;
-  logic                                       acc_done_r;
-  logic        [    NRM_W-1:0]                nf_r;
-  logic                                       rs_req_r;
-  step_pay_t                                  pay_r;
+  logic                                         a_valid_r;
+  logic        [  ROW_IDX_W-1:0]                a_idx_r;
+  row_t                                         a_row_r;
+  logic        [     SLOT_W-1:0]                a_pivot_r;
+  logic        [     SLOT_W-1:0]                pivot_hold_r;
+  logic        [     SLOT_W-1:0]                a_pivot;
+  logic        [         MS-1:0]                done_hold_r;
+  logic                                         active_hold_r;
+  logic        [         MS-1:0]                a_done;
+  logic                                         a_active;
+  side_t                                        side_in_r;
+  logic        [  ROW_IDX_W-1:0]                acc_idx_r      [1:2];
+  logic        [     SLOT_W-1:0]                acc_pivot_r    [1:2];
+  logic        [         MS-1:0]                acc_dmask_r    [1:2];
+  logic                                         acc_active_r   [1:2];
+  logic        [     SLOT_W-1:0]                tone_pivot_r;
+  logic        [         MS-1:0]                tone_done_r;
+  logic                                         tone_active_r;
+  logic        [         MS-1:0]                cm_valid;
+  logic signed [       CM_W-1:0]                cm_re          [ MS];
+  logic signed [       CM_W-1:0]                cm_im          [ MS];
+  p_word_t                                      acc_r;
+  logic                                         acc_done_r;
+  logic        [      NRM_W-1:0]                nf_r;
+  logic                                         rs_req_r;
+  step_pay_t                                    pay_r;
 
   // buffers
-  logic        [   BUF_AW-1:0]                cnt_r;
-  logic        [  SIDE_AW-1:0]                side_cnt_r;
-  logic        [    ROW_W-1:0]                buf_data;
-  logic        [   SIDE_W-1:0]                side_data;
-  row_t                                       c0_row_r;
-  side_t                                      side_r;
-  logic        [      DLY-1:0]                dly_v_r;
-  logic        [      DLY-1:0][ROW_IDX_W-1:0] dly_idx_r;
-  logic                                       c_first;
-  logic                                       side_first;
-  logic        [       MS-1:0]                keep_out_r;
-  logic        [       MS-1:0]                keep;
+  logic        [     BUF_AW-1:0]                cnt_r;
+  logic        [    SIDE_AW-1:0]                side_cnt_r;
+  logic        [      ROW_W-1:0]                buf_data;
+  logic        [     SIDE_W-1:0]                side_data;
+  row_t                                         c0_row_r;
+  side_t                                        side_r;
+  logic        [        DLY-1:0]                dly_v_r;
+  logic        [        DLY-1:0][ROW_IDX_W-1:0] dly_idx_r;
+  logic                                         c_first;
+  logic                                         side_first;
+  logic        [         MS-1:0]                keep_out_r;
+  logic        [         MS-1:0]                keep;
 
   // per-tone results
-  logic        [   SLOT_W-1:0]                b_pivot_r      [1:3];
-  logic        [       MS-1:0]                b_done_r       [1:3];
-  logic                                       b_active_r     [1:3];
-  logic        [   RS_Y_W-1:0]                b_y_r          [1:2];
-  logic        [   RS_J_W-1:0]                b_j_r          [1:2];
-  logic signed [      C_W-1:0]                c_r            [ MS] [2];
-  logic        [     MY_W-1:0]                my_r;
-  logic signed [     CY_W-1:0]                cy_r           [ MS] [2];
-  logic        [      R_W-1:0]                r_diag_r;
-  rv_row_t                                    rv_r;
-  logic        [   SNRP_W-1:0]                snrp_r;
-  logic        [    SNR_W-1:0]                snr_r;
-  logic        [       MS-1:0][       SQ_W:0] rsq_r;
-  logic        [       MS-1:0][    NRM_W-1:0] norm_dd_r;
-  logic                                       dd_first_r;
-  logic        [          1:0][   SLOT_W-1:0] half_r;
-  logic        [          1:0]                half_done_r;
-  logic        [       MS-1:0]                done_next;
-  logic        [   SLOT_W-1:0]                next_pivot;
-  logic        [       MY_W:0]                r_round;
-  logic        [     SNRP_W:0]                snr_round;
+  logic        [     SLOT_W-1:0]                b_pivot_r      [1:3];
+  logic        [         MS-1:0]                b_done_r       [1:3];
+  logic                                         b_active_r     [1:3];
+  logic        [     RS_Y_W-1:0]                b_y_r          [1:2];
+  logic        [     RS_J_W-1:0]                b_j_r          [1:2];
+  logic signed [        C_W-1:0]                c_r            [ MS] [2];
+  logic        [       MY_W-1:0]                my_r;
+  logic signed [       CY_W-1:0]                cy_r           [ MS] [2];
+  logic        [        R_W-1:0]                r_diag_r;
+  logic        [       FJ_W-1:0]                fj_r;
+  logic        [FJ_W+RS_Y_W-1:0]                fy_r;
+  logic        [       FJ_W-1:0]                s2r_r;
+  logic        [        R_W-1:0]                gain_r;
+  rv_row_t                                      rv_r;
+  logic        [     SNRP_W-1:0]                snrp_r;
+  logic        [      SNR_W-1:0]                snr_r;
+  logic        [         MS-1:0][       SQ_W:0] rsq_r;
+  logic        [         MS-1:0][    NRM_W-1:0] norm_dd_r;
+  logic                                         dd_first_r;
+  logic        [            1:0][   SLOT_W-1:0] half_r;
+  logic        [            1:0]                half_done_r;
+  logic        [         MS-1:0]                done_next;
+  logic        [     SLOT_W-1:0]                next_pivot;
+  logic        [         MY_W:0]                r_round;
+  logic        [       SNRP_W:0]                snr_round;
 
   // row update
-  logic        [   SLOT_W-1:0]                c_pivot_r;
-  logic        [       MS-1:0]                c_keep_r;
-  logic        [   RS_Y_W-1:0]                c_y_r;
-  logic        [   RS_J_W-1:0]                c_j_r;
-  rv_row_t                                    c_rv_r;
-  logic                                       c1_valid_r;
-  logic        [ROW_IDX_W-1:0]                c1_idx_r;
-  row_t                                       c1_row_r;
-  logic signed [     GP_W-1:0]                gp_r           [  2];
-  logic                                       c2_valid_r;
-  logic        [ROW_IDX_W-1:0]                c2_idx_r;
-  row_t                                       c2_row_r;
-  logic signed [      G_W-1:0]                g_r            [  2];
-  row_t                                       c3_row_r;
-  row_t                                       c4_row_r;
-  logic        [ROW_IDX_W-1:0]                c3_idx_r;
-  logic        [ROW_IDX_W-1:0]                c4_idx_r;
-  logic        [       MS-1:0]                upd_valid;
-  logic signed [    UPD_W-1:0]                upd_re         [ MS];
-  logic signed [    UPD_W-1:0]                upd_im         [ MS];
-  logic                                       c5_valid_r;
-  logic        [ROW_IDX_W-1:0]                c5_idx_r;
-  row_t                                       c5_row_r;
-  logic signed [   UPD_W-16:0]                t_r            [ MS] [2];
-  logic                                       out_valid_r;
-  logic        [ROW_IDX_W-1:0]                out_idx_r;
-  row_t                                       out_row_r;
-  side_t                                      out_side_r;
+  logic        [     SLOT_W-1:0]                c_pivot_r;
+  logic        [         MS-1:0]                c_keep_r;
+  logic        [     RS_Y_W-1:0]                c_y_r;
+  logic        [     RS_J_W-1:0]                c_j_r;
+  rv_row_t                                      c_rv_r;
+  logic                                         c1_valid_r;
+  logic        [  ROW_IDX_W-1:0]                c1_idx_r;
+  row_t                                         c1_row_r;
+  logic signed [       GP_W-1:0]                gp_r           [  2];
+  logic                                         c2_valid_r;
+  logic        [  ROW_IDX_W-1:0]                c2_idx_r;
+  row_t                                         c2_row_r;
+  logic signed [        G_W-1:0]                g_r            [  2];
+  row_t                                         c3_row_r;
+  row_t                                         c4_row_r;
+  logic        [  ROW_IDX_W-1:0]                c3_idx_r;
+  logic        [  ROW_IDX_W-1:0]                c4_idx_r;
+  logic        [         MS-1:0]                upd_valid;
+  logic signed [      UPD_W-1:0]                upd_re         [ MS];
+  logic signed [      UPD_W-1:0]                upd_im         [ MS];
+  logic                                         c5_valid_r;
+  logic        [  ROW_IDX_W-1:0]                c5_idx_r;
+  row_t                                         c5_row_r;
+  logic signed [     UPD_W-16:0]                t_r            [ MS] [2];
+  logic                                         out_valid_r;
+  logic        [  ROW_IDX_W-1:0]                out_idx_r;
+  row_t                                         out_row_r;
+  side_t                                        out_side_r;
 
   // layer
-  q_t          [  NUM_ANT-1:0]                q_col_r;
-  logic                                       layer_valid_r;
-  logic                                       upd_valid_d1_r;
-  layer_t                                     layer_r;
-  meta_t                                      layer_meta_r;
+  q_t          [    NUM_ANT-1:0]                q_col_r;
+  logic                                         layer_valid_r;
+  logic                                         upd_valid_d1_r;
+  layer_t                                       layer_r;
+  meta_t                                        layer_meta_r;
 
   // pivot of the tone, taken with its first row
   assign a_pivot  = (a_idx_r == '0) ? a_pivot_r : pivot_hold_r;
@@ -332,10 +337,11 @@ module oui_sqrd_step
     if (i_rs_valid) begin
       for (int s = 0; s < MS; s++) begin
         for (int c = 0; c < 2; c++) begin
-          c_r[s][c] <= C_W'(round_shift_p(i_rs_pay.p[s][c], i_rs_j));
+          c_r[s][c] <= round_shift_p(i_rs_pay.p[s][c], i_rs_j);
         end
       end
       my_r          <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
+      fj_r          <= FJ_W'(round_shift_u(i_floor_v, i_rs_j));
       b_y_r[1]      <= i_rs_y;
       b_j_r[1]      <= i_rs_j;
       b_pivot_r[1]  <= i_rs_pay.pivot;
@@ -349,8 +355,12 @@ module oui_sqrd_step
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MS; s++) begin
-      for (int c = 0; c < 2; c++) cy_r[s][c] <= CY_W'(c_r[s][c]) * $signed(CY_W'(b_y_r[1]));
+      for (int c = 0; c < 2; c++) begin
+        cy_r[s][c] <= $signed({{(CY_W - C_W) {c_r[s][c][C_W-1]}}, c_r[s][c]}) *
+            $signed({{(CY_W - RS_Y_W) {1'b0}}, b_y_r[1]});
+      end
     end
+    fy_r <= (FJ_W + RS_Y_W)'(fj_r) * (FJ_W + RS_Y_W)'(b_y_r[1]);
     if (r_round == '0) r_diag_r <= R_W'(1);
     else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r_diag_r <= {R_W{1'b1}};
     else r_diag_r <= R_W'(r_round);
@@ -371,6 +381,7 @@ module oui_sqrd_step
       end
     end
     snrp_r        <= SNRP_W'(r_diag_r) * SNRP_W'(i_inv_m);
+    s2r_r         <= FJ_W'((fy_r + (FJ_W + RS_Y_W)'(1 << 16)) >> 17);
     b_pivot_r[3]  <= b_pivot_r[2];
     b_done_r[3]   <= b_done_r[2];
     b_active_r[3] <= b_active_r[2];
@@ -383,7 +394,8 @@ module oui_sqrd_step
       rsq_r[s] <= (SQ_W + 1)'(SQ_W'(rv_r[s].re * rv_r[s].re)) +
                   (SQ_W + 1)'(SQ_W'(rv_r[s].im * rv_r[s].im));
     end
-    snr_r <= (snr_round > (SNRP_W + 1)'({SNR_W{1'b1}})) ? {SNR_W{1'b1}} : SNR_W'(snr_round);
+    snr_r  <= (snr_round > (SNRP_W + 1)'({SNR_W{1'b1}})) ? {SNR_W{1'b1}} : SNR_W'(snr_round);
+    gain_r <= (FJ_W'(r_diag_r) > s2r_r) ? R_W'(FJ_W'(r_diag_r) - s2r_r) : '0;
   end
 
   // downdate with the norms that travelled with the tone
@@ -576,6 +588,7 @@ module oui_sqrd_step
       if (b_active_r[3]) begin
         layer_r.q      <= q_col_r;
         layer_r.r_diag <= r_diag_r;
+        layer_r.r_gain <= gain_r;
         layer_r.snr    <= snr_r;
         layer_r.order  <= b_pivot_r[3];
         for (int l = 0; l < STEP; l++) begin
@@ -595,6 +608,12 @@ module oui_sqrd_step
   assign o_layer_valid = layer_valid_r;
   assign o_layer_meta  = layer_meta_r;
   assign o_layer       = layer_r;
+
+  // house rounding of the floor by the square root exponent
+  function automatic logic [NRM_W-1:0] round_shift_u(logic [NRM_W-1:0] x, logic [RS_J_W-1:0] d);
+    if (d == '0) return x;
+    return NRM_W'(((NRM_W + 1)'(x) + ((NRM_W + 1)'(1) << (d - 1'b1))) >> d);
+  endfunction
 
   // house rounding of P by the square root exponent
   function automatic logic signed [P_W-1:0] round_shift_p(logic signed [P_W-1:0] x,

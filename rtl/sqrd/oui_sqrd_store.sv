@@ -82,6 +82,7 @@ module oui_sqrd_store
     for (int l = 0; l < MAX_STREAMS; l++) begin
       o_rd_data.q[l]      = layer_r[l].q;
       o_rd_data.r_diag[l] = layer_r[l].r_diag;
+      o_rd_data.r_gain[l] = layer_r[l].r_gain;
       o_rd_data.order[l]  = layer_r[l].order;
       o_rd_data.snr[l]    = layer_r[l].snr;
     end

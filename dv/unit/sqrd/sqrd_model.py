@@ -76,6 +76,7 @@ def mgs(h, nss, ms, sigma, x, inv_m, d):
     done = [s >= nss for s in range(ms)]
     layers = []
     rvs = []
+    qfull = np.zeros((8, nss), complex)
     for k in range(nss):
         p = min((s for s in range(ms) if not done[s]), key=lambda s: (norm[s], s))
         acc = []
@@ -86,6 +87,7 @@ def mgs(h, nss, ms, sigma, x, inv_m, d):
         y, j, m = rsqrt(max(acc[p][0], floor_v, 1))
         r_diag = max(1, min((1 << 18) - 1, (m * y + (1 << (30 - j))) >> (31 - j)))
         snr = min(65535, (r_diag * inv_m + (1 << 16)) >> 17)
+        r_gain = max(0, r_diag - rs(rs(floor_v, j) * y, 17))
         rv = [(0, 0)] * ms
         for s in range(ms):
             if not done[s] and s != p:
@@ -96,6 +98,7 @@ def mgs(h, nss, ms, sigma, x, inv_m, d):
         q = []
         for r in range(8):
             g = (sat(rs(2 * rows[r][p][0] * y, j), 18), sat(rs(2 * rows[r][p][1] * y, j), 18))
+            qfull[r, k] = complex(*g) / 65536.0
             if r < 4:
                 q.append((sat(rs(g[0], 2), 16), sat(rs(g[1], 2), 16)))
             new = []
@@ -108,11 +111,11 @@ def mgs(h, nss, ms, sigma, x, inv_m, d):
                 new.append((sat(rows[r][s][0] - rs(pre, 16), 20), sat(rows[r][s][1] - rs(pim, 16), 20)))
             rows[r] = new
         r_col = [(sat(rs(rvs[l][p][0], 2), 18), sat(rs(rvs[l][p][1], 2), 18)) for l in range(k)]
-        layers.append(dict(q=q, r_diag=r_diag, snr=snr, order=p, r_col=r_col))
+        layers.append(dict(q=q, r_diag=r_diag, r_gain=r_gain, snr=snr, order=p, r_col=r_col))
         rvs.append(rv)
     for k in range(nss, ms):
-        layers.append(dict(q=[(0, 0)] * 4, r_diag=0, snr=0, order=k, r_col=[]))
-    return layers, sigma_v
+        layers.append(dict(q=[(0, 0)] * 4, r_diag=0, r_gain=0, snr=0, order=k, r_col=[]))
+    return layers, sigma_v, qfull
 
 
 def check_float(h, nss, layers, sigma_v):
@@ -149,7 +152,7 @@ def check_float(h, nss, layers, sigma_v):
             got = complex(*layers[k]["r_col"][l])
             if abs(got - r[l, k]) > 2 + 2 ** -9 * scale:
                 raise SystemExit(f"sqrd_model: r({l},{k}) {got} against {r[l, k]}")
-    return worst, weak
+    return worst, weak, scale / min(r[k, k].real for k in range(nss))
 
 
 def main():
@@ -171,6 +174,7 @@ def main():
     out = [f"C {sigma2} {floor} {sexpo} {hexpo} {nss - 1} {bw40} {smooth} {snr_shift}"]
     worst = 0.0
     weak_tones = 0
+    worst_ortho = 0.0
     for u in range(used):
         kind = rng.random()
         level = rng.choice([8, 11, 13, 14])
@@ -182,8 +186,17 @@ def main():
             h[0] = [(0, 0)] * 4
         elif kind < 0.2:
             h = [[(-32768, 32767)] * 4 for _ in range(ms)]
-        layers, sigma_v = mgs(h, nss, ms, sigma, x, inv_m, d)
-        tone_worst, weak = check_float(h, nss, layers, sigma_v)
+        layers, sigma_v, qfull = mgs(h, nss, ms, sigma, x, inv_m, d)
+        tone_worst, weak, cond = check_float(h, nss, layers, sigma_v)
+        # Q of the augmented matrix, including its sigma rows, loses orthogonality in
+        # proportion to the spread of the layers, so the bound is 2^-9 times that spread
+        ortho = np.max(np.abs(qfull.conj().T @ qfull - np.eye(nss)))
+        if not weak:
+            worst_ortho = max(worst_ortho, ortho / cond)
+            if ortho > 2 ** -9 * cond:
+                raise SystemExit(f"sqrd_model: tone {u} |Q^H Q - I| = {ortho:.2e}")
+        if sorted(lay["order"] for lay in layers) != list(range(ms)):
+            raise SystemExit(f"sqrd_model: tone {u} order is not a permutation")
         worst = max(worst, tone_worst)
         weak_tones += weak
         out.append("H %d %s" % (u, " ".join(f"{v[0]} {v[1]}" for col in h for v in col)))
@@ -193,6 +206,7 @@ def main():
                 r_off.append(layers[j]["r_col"][i] if j < nss else (0, 0))
         fields = [v for lay in layers for qv in lay["q"] for v in qv]
         fields += [lay["r_diag"] for lay in layers]
+        fields += [lay["r_gain"] for lay in layers]
         fields += [v for pair in r_off for v in pair]
         fields += [lay["order"] for lay in layers]
         fields += [lay["snr"] for lay in layers]
@@ -200,7 +214,8 @@ def main():
     with open(sys.argv[2], "w") as handle:
         handle.write("\n".join(out) + "\n")
     print(f"sqrd_model: {used} tones written ({weak_tones} nearly rank deficient), worst r_diag "
-          f"error against double {worst:.2e} of the largest column norm")
+          f"error against double {worst:.2e} of the largest column norm, worst |Q^H Q - I| "
+          f"{worst_ortho:.2e} of the layer spread")
 
 
 if __name__ == "__main__":

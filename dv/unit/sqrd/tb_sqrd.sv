@@ -10,7 +10,7 @@ module tb_sqrd;
 
   localparam int H_RD_LAT = oui_chest_pkg::H_RD_LAT;
   localparam real Q_SCALE = 16384.0;
-  localparam int SORTED_FIELDS = MAX_STREAMS * (2 * NUM_ANT + 3) + 2 * NUM_R_OFF;
+  localparam int SORTED_FIELDS = MAX_STREAMS * (2 * NUM_ANT + 4) + 2 * NUM_R_OFF;
 
   logic                         clk;
   logic                         rst_n;
@@ -319,8 +319,9 @@ module tb_sqrd;
 
     // R real positive, other layers empty
     if (w.r_diag[0] == '0) fail($sformatf("tone %0d r_diag is zero", u));
+    if (w.r_gain[0] != w.r_diag[0]) fail($sformatf("tone %0d r_gain differs from r_diag", u));
     for (int l = 1; l < MAX_STREAMS; l++) begin
-      if (w.r_diag[l] != '0 || w.snr[l] != '0)
+      if (w.r_diag[l] != '0 || w.r_gain[l] != '0 || w.snr[l] != '0)
         fail($sformatf("tone %0d layer %0d not empty", u, l));
       for (int a = 0; a < NUM_ANT; a++)
       if (w.q[l][a] != '0) fail($sformatf("tone %0d q[%0d] not zero", u, l));
@@ -393,6 +394,7 @@ module tb_sqrd;
       end
     end
     for (int l = 0; l < MAX_STREAMS; l++) got[n++] = int'(w.r_diag[l]);
+    for (int l = 0; l < MAX_STREAMS; l++) got[n++] = int'(w.r_gain[l]);
     for (int k = 0; k < NUM_R_OFF; k++) begin
       got[n++] = int'(w.r_off[k].re);
       got[n++] = int'(w.r_off[k].im);
