@@ -16,10 +16,11 @@ For one stream the QR store holds ``q = h/||h||`` and ``r = ||h||``, so the row 
 implementation of a 4x4 MIMO-OFDM 802.11n 600 Mbps transceiver* (section III.D, MIMO
 Decoder), where MRC and the SQRD-MMSE SIC decoder share the same hardware.
 
-Successive interference cancellation for two to four streams is not built yet. A data symbol
-with ``Nss > 1`` is read and emitted with the beat structure below, but every LLR of it is zero
-and its error energy is zero. The SIC stages will sit between the rotation and the LLR stage,
-one stage per layer, and will not change anything stated here for one stream.
+For two to four streams the rows are detected by successive interference cancellation (SIC)
+on the MMSE sorted QR decomposition of ``oui_sqrd``. The strongest layer is detected first,
+its decision is cancelled from the layers below, and each layer is sliced with the
+bias-removed gain of the MMSE decomposition. SIC sits between the rotation and the LLR stage,
+one physical stage per layer, and changes nothing for one stream.
 
 Ports
 -----
@@ -148,7 +149,8 @@ After the start the detector reads the data tones ``d = 0, 1, ...`` in ascending
 with signed tone number ``k`` and used tone index ``u`` (``doc/interface.rst``) it reads bin
 ``k mod 128`` of the tone buffer and word ``u`` of QR bank ``desc.qr_bank``, both in the same
 cycle. A tone takes ``Nss`` cycles, one per row of ``Q1^H y``, so one tone enters every
-cycle for one stream and every ``Nss`` cycles otherwise.
+cycle for one stream and every ``Nss`` cycles otherwise. The rows of a tone are formed in
+layer order from ``l = Nss-1`` down to 0, which is the detection order.
 
 Credit
 ~~~~~~
@@ -219,6 +221,45 @@ for ``theta``, and
 
 which is ``zA exp(-j theta)``. ``|v|`` stays below ``2^20``, so ``v`` is exact in 21 bits.
 
+Interference cancellation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Layer ``l`` of the MMSE decomposition is ``v[l] = g[l] x[order[l]] + sum over j > l of
+r(l, j) x[order[j]]`` plus the residue of the layers below and noise, where
+``g[l] = r_ll - sigma^2 / r_ll`` is the bias-removed gain. The layers are detected from
+``l = Nss-1`` down to 0. For one stream there is nothing to cancel and ``v~[0] = v[0]``.
+
+The gain of layer ``l`` in H-word units is ``rg = r_diag[0]`` for one stream and
+``rg = r_gain[l]`` from the QR word for ``Nss > 1``. It sets the half spacing of the layer:
+
+.. code-block:: text
+
+   d[l] = (rg Aq + 2^14) >> 15
+
+with ``Aq`` from the table under LLRs. The decision of a layer is the nearest level per axis.
+For an axis value ``x`` of ``v~[l]`` with ``a = |x|`` the level magnitude ``n`` is 1 for BPSK
+and QPSK, 1 if ``a <= 2d`` else 3 for 16-QAM, and 1, 3, 5 or 7 for 64-QAM as ``a <= 2d``,
+``<= 4d``, ``<= 6d`` or above. The level is ``lev = -n`` if ``x < 0`` and ``+n`` otherwise,
+and the Q level of BPSK is 0. Write ``lev[j]`` for the complex level of layer ``j``.
+
+The entries of ``R`` above the diagonal are scaled to level units once per tone and pair,
+
+.. code-block:: text
+
+   e(l, j).re = (r_off(l, j).re Aq + 2^14) >> 15
+   e(l, j).im = (r_off(l, j).im Aq + 2^14) >> 15
+
+and layer ``l`` is cancelled with the decisions of every layer above it,
+
+.. code-block:: text
+
+   t     = sum over j = l+1 .. Nss-1 of e(l, j) lev[j]          (complex, exact)
+   v~[l] = sat_21(v[l] - t)                                     (re and im)
+
+The decision of layer ``l`` is taken from ``v~[l]`` and ``d[l]``. The LLRs and the error
+energy of stream ``order[l]`` are computed from ``v~[l]``, ``d[l]`` and ``snr[l]`` as stated
+for one stream below, with ``v~[l]`` in place of ``v``.
+
 LLRs
 ~~~~
 
@@ -228,7 +269,9 @@ so a positive LLR means the bit is more likely one. With the Gray mapping of
 ``doc/interface.rst`` it separates into I and Q, and each axis is a piecewise-linear function
 of the axis value and of the half spacing ``d`` of the scaled constellation. No divider is
 needed, because ``v`` is compared with multiples of ``d`` and the weight ``r / sigma^2`` comes
-from the QR store.
+from the QR store. For a layer of the SIC the distances are taken to ``g[l] x``, and the
+residue has the variance ``sigma^2 g[l] / r_ll`` of the unbiased MMSE output, so the weight is
+still ``r_ll / sigma^2``.
 
 The level scale ``A`` of the modulation is held as ``Aq = round(2^15 A)``:
 
@@ -256,14 +299,14 @@ The level scale ``A`` of the modulation is held as ``Aq = round(2^15 A)``:
      - 5056
      - 3
 
-With ``r = r_diag[l]``, ``w = snr[l]`` from the QR word,
+With ``d = d[l]`` from Interference cancellation (unsigned, below ``2^18``) and the weight
+``w = snr[l]`` from the QR word,
 
 .. code-block:: text
 
-   d = (r Aq + 2^14) >> 15        unsigned, below 2^18
    c = (w Aq + 2^14) >> 15        unsigned 16-bit
 
-For each axis value ``x`` (``v.re``, and ``v.im`` except for BPSK) let ``neg = (x < 0)`` and
+For each axis value ``x`` (``v~.re``, and ``v~.im`` except for BPSK) let ``neg = (x < 0)`` and
 ``a = |x|``. The axis function ``g`` of each bit is
 
 .. list-table::
@@ -372,7 +415,8 @@ A tone of a stream gives one beat. LLR ``i`` of the beat is in bits ``6i+5:6i`` 
    * - ``user.tone``
      - The signed tone number ``k`` of the data tone
    * - ``user.stream``
-     - 0 to ``Nss - 1``. The beats of a tone leave in stream order
+     - 0 to ``Nss - 1``. The beats of a tone leave in stream order, and the beat of stream
+       ``s`` carries the LLRs of the layer ``l`` with ``order[l] = s``
    * - ``last``
      - Set on the beat of the last stream of the last data tone of the symbol
    * - ``data``
@@ -381,8 +425,8 @@ A tone of a stream gives one beat. LLR ``i`` of the beat is in bits ``6i+5:6i`` 
 Error energy
 ------------
 
-For every data tone of a one-stream symbol, header symbols included, the detector measures
-the error of ``v`` against the nearest constellation point. With ``a``, ``d`` as above, the level of an axis is
+For every data tone, header symbols included, the detector measures the error of ``v`` (or
+``v~[l]``) against the nearest constellation point. With ``a``, ``d`` as above, the level of an axis is
 ``n = 1`` for BPSK and QPSK, ``n = 1`` if ``a <= 2d`` else 3 for 16-QAM, and ``n = 1, 3, 5,
 7`` for 64-QAM as ``a <= 2d``, ``<= 4d``, ``<= 6d`` or above. For BPSK the Q axis has
 ``n = 0``. Then, per axis,
@@ -393,11 +437,12 @@ the error of ``v`` against the nearest constellation point. With ``a``, ``d`` as
    e' = sat_16((e + 8) >> 4)
    E  = e'.re^2 + e'.im^2
 
-``E`` is summed exactly over the data tones of the symbol. Every symbol the detector starts,
-header or data, gives exactly one ``o_err_valid`` pulse, in the cycle of its last beat.
-``o_err_energy[0]`` then holds the sum clamped to ``2^32 - 1`` and the other entries are
-zero. The unit is the square of 16 LSBs of the H word at the bank's exponent. A symbol with ``Nss > 1`` reports zero for every
-stream until SIC is built.
+``E`` is summed exactly over the data tones of the symbol, per stream. For ``Nss > 1`` the
+error of stream ``order[l]`` is measured on ``v~[l]`` against its decision with ``d[l]``.
+Every symbol the detector starts, header or data, gives exactly one ``o_err_valid`` pulse, in
+the cycle of its last beat. ``o_err_energy[s]`` then holds the sum of stream ``s`` clamped to
+``2^32 - 1``, and the entries from ``Nss`` up are zero. The unit is the square of 16 LSBs of
+the H word at the bank's exponent.
 
 Timing
 ------
@@ -414,11 +459,12 @@ The figures below are for the RTL as built and are not part of the bit-exact beh
    * - Reads of data tone ``d`` (one stream, credit available)
      - ``t + 2 + d``
    * - Beat of that tone on ``o_llr_valid``
-     - 23 cycles after its reads
+     - 40 cycles after its reads
    * - ``o_tb_release``
      - 1 cycle after the reads of the last data tone
    * - Last beat of a symbol with ``D`` data tones and ``Nss`` streams, credit available
-     - ``t + 2 + Nss D + 22``, which is ``t + 132`` for one stream at 40 MHz
+     - about ``t + Nss (D + 1) + 41``, which is ``t + 150`` for one stream and ``t + 477`` for
+       four streams at 40 MHz
 
 Reset
 -----
@@ -454,3 +500,7 @@ Assertions
      - No pilot tone is read
    * - ``a_rot_range``
      - The rotated row fits in 21 bits
+   * - ``a_sic_step``
+     - The cancellation stages run in step with the row control
+   * - ``a_emit_free``
+     - A tone closes only once the beats of the previous tone have been sent

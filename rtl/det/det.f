@@ -5,6 +5,7 @@ rtl/det/oui_det_row.sv
 rtl/det/oui_det_phase.sv
 rtl/det/oui_det_rotate.sv
 rtl/det/oui_det_levels.sv
+rtl/det/oui_det_sic.sv
 rtl/det/oui_det_axis.sv
 rtl/det/oui_det_weight.sv
 rtl/det/oui_det_error.sv

@@ -51,6 +51,18 @@ module oui_det
   logic        [     D_W-1:0] level;
   logic        [     C_W-1:0] weight;
   logic        [     D_W-1:0] level_at_v;
+  det_coefs_t                 coefs;
+  logic        [STREAM_W-1:0] stream;
+  logic        [STREAM_W-1:0] stream_at_g;
+  logic        [STREAM_W-1:0] stream_at_llr;
+  logic                       sic_valid     [MAX_STREAMS+1];
+  logic        [STREAM_W-1:0] sic_row       [MAX_STREAMS+1];
+  logic signed [     V_W-1:0] sic_re        [MAX_STREAMS+1];
+  logic signed [     V_W-1:0] sic_im        [MAX_STREAMS+1];
+  logic        [     D_W-1:0] sic_d         [MAX_STREAMS+1];
+  det_coefs_t                 sic_coefs     [MAX_STREAMS+1];
+  logic signed [     V_W-1:0] vc_re;
+  logic signed [     V_W-1:0] vc_im;
   det_levels_t                levels;
   det_levels_t                levels_late;
   logic        [     C_W-1:0] weight_at_g;
@@ -108,18 +120,22 @@ module oui_det
 
   // form the row
   oui_det_row u_row (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(valid_pipe_r[RD_LAT-1]),
-      .i_row  (meta_pipe_r[RD_LAT-1].row),
-      .i_modu (sym.modu),
-      .i_tone (i_tb_rd_data),
-      .i_qr   (i_qr_rd_data),
-      .o_valid(z_valid),
-      .o_z_re (z_re),
-      .o_z_im (z_im),
-      .o_d    (level),
-      .o_c    (weight)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (valid_pipe_r[RD_LAT-1]),
+      .i_lead  (meta_pipe_r[RD_LAT-1].lead),
+      .i_row   (meta_pipe_r[RD_LAT-1].row),
+      .i_nss_m1(sym.nss_m1),
+      .i_modu  (sym.modu),
+      .i_tone  (i_tb_rd_data),
+      .i_qr    (i_qr_rd_data),
+      .o_valid (z_valid),
+      .o_z_re  (z_re),
+      .o_z_im  (z_im),
+      .o_d     (level),
+      .o_c     (weight),
+      .o_coefs (coefs),
+      .o_stream(stream)
   );
 
   // look up the tracked phase of the tone
@@ -150,26 +166,68 @@ module oui_det
       .o_v_im     (v_im)
   );
 
+  // hold the level spacing and the coefficients until v is ready
   oui_det_pipe #(
-      .WIDTH(D_W),
+      .WIDTH(D_W + $bits(det_coefs_t)),
       .DEPTH(ROT_LAT)
   ) u_level_pipe (
       .i_clk (i_clk),
-      .i_data(level),
-      .o_data(level_at_v)
+      .i_data({level, coefs}),
+      .o_data({sic_d[0], sic_coefs[0]})
   );
 
   oui_det_pipe #(
-      .WIDTH(C_W),
-      .DEPTH(ROT_LAT + AXIS_LAT)
+      .WIDTH(C_W + STREAM_W),
+      .DEPTH(ROT_LAT + SIC_LAT + AXIS_LAT)
   ) u_weight_pipe (
       .i_clk (i_clk),
-      .i_data(weight),
-      .o_data(weight_at_g)
+      .i_data({weight, stream}),
+      .o_data({weight_at_g, stream_at_g})
   );
 
+  oui_det_pipe #(
+      .WIDTH(STREAM_W),
+      .DEPTH(WEIGHT_LAT)
+  ) u_stream_pipe (
+      .i_clk (i_clk),
+      .i_data(stream_at_g),
+      .o_data(stream_at_llr)
+  );
+
+  // cancel the layers, strongest first, one stage per layer
+  assign sic_valid[0] = v_valid;
+  assign sic_row[0]   = meta_pipe_r[V_AT-1].row;
+  assign sic_re[0]    = v_re;
+  assign sic_im[0]    = v_im;
+
+  for (genvar i = 0; i < MAX_STREAMS; i++) begin : g_sic
+    oui_det_sic u_sic (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_enable(i <= int'(sym.nss_m1)),
+        .i_layer (STREAM_W'(int'(sym.nss_m1) - i)),
+        .i_modu  (sym.modu),
+        .i_valid (sic_valid[i]),
+        .i_row   (sic_row[i]),
+        .i_v_re  (sic_re[i]),
+        .i_v_im  (sic_im[i]),
+        .i_d     (sic_d[i]),
+        .i_coefs (sic_coefs[i]),
+        .o_valid (sic_valid[i+1]),
+        .o_row   (sic_row[i+1]),
+        .o_v_re  (sic_re[i+1]),
+        .o_v_im  (sic_im[i+1]),
+        .o_d     (sic_d[i+1]),
+        .o_coefs (sic_coefs[i+1])
+    );
+  end
+
+  assign vc_re      = sic_re[MAX_STREAMS];
+  assign vc_im      = sic_im[MAX_STREAMS];
+  assign level_at_v = sic_d[MAX_STREAMS];
+
   // axis functions, Q carries no level for BPSK
-  assign bpsk = (sym.modu == MOD_BPSK);
+  assign bpsk       = (sym.modu == MOD_BPSK);
 
   oui_det_levels u_levels (
       .i_clk        (i_clk),
@@ -180,7 +238,7 @@ module oui_det
 
   oui_det_axis u_axis_re (
       .i_clk        (i_clk),
-      .i_x          (v_re),
+      .i_x          (vc_re),
       .i_levels     (levels),
       .i_levels_late(levels_late),
       .i_modu       (sym.modu),
@@ -192,7 +250,7 @@ module oui_det
 
   oui_det_axis u_axis_im (
       .i_clk        (i_clk),
-      .i_x          (v_im),
+      .i_x          (vc_im),
       .i_levels     (levels),
       .i_levels_late(levels_late),
       .i_modu       (sym.modu),
@@ -249,6 +307,7 @@ module oui_det
       .i_rst_n     (i_rst_n),
       .i_valid     (valid_pipe_r[LLR_AT-1]),
       .i_meta      (meta_pipe_r[LLR_AT-1]),
+      .i_stream    (stream_at_llr),
       .i_sym       (sym),
       .i_llr_re    (llr_re),
       .i_llr_im    (llr_im),
@@ -258,6 +317,10 @@ module oui_det
       .o_err_valid (o_err_valid),
       .o_err_energy(o_err_energy)
   );
+
+  // the last stage passes coefficients and rows that nothing reads
+  logic unused_sic;
+  assign unused_sic = ^{sic_coefs[MAX_STREAMS], sic_row[MAX_STREAMS]};
 
 `ifndef SYNTHESIS
   // datapath valids line up with the row control
@@ -269,6 +332,10 @@ module oui_det
 
   a_v_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) v_valid == valid_pipe_r[V_AT-1]);
+
+  a_sic_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sic_valid[MAX_STREAMS] == valid_pipe_r[VC_AT-1]);
 
   // a symbol starts only once the previous one has left the pipeline
   a_sym_drained :

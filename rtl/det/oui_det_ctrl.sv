@@ -195,8 +195,8 @@ module oui_det_ctrl
     end else begin
       if (start) used_r <= '0;
       else if (enter) used_r <= used_next;
-      if (enter) row_r <= (sym_r.nss_m1 == '0) ? '0 : STREAM_W'(1);
-      else if (row_r != '0) row_r <= (row_r == sym_r.nss_m1) ? '0 : row_r + STREAM_W'(1);
+      if (enter) row_r <= sym_r.nss_m1;
+      else if (row_r != '0) row_r <= row_r - STREAM_W'(1);
     end
   end
 
@@ -231,13 +231,15 @@ module oui_det_ctrl
     if (enter) begin
       rd_bin_r         <= BIN_W'(tone_calc);
       rd_tone_r        <= used_r;
-      row_meta_r.row   <= '0;
+      row_meta_r.row   <= sym_r.nss_m1;
       row_meta_r.tone  <= TONE_NUM_W'(tone_calc);
+      row_meta_r.lead  <= 1'b1;
       row_meta_r.first <= (used_r == '0);
       row_meta_r.last  <= last_tone && (sym_r.nss_m1 == '0);
     end else if (row_r != '0) begin
-      row_meta_r.row  <= row_r;
-      row_meta_r.last <= (state_r != ST_READ) && (row_r == sym_r.nss_m1);
+      row_meta_r.row  <= row_r - STREAM_W'(1);
+      row_meta_r.lead <= 1'b0;
+      row_meta_r.last <= (state_r != ST_READ) && (row_r == STREAM_W'(1));
     end
   end
 

@@ -8,6 +8,7 @@ module oui_det_out
     input  logic                                         i_rst_n,
     input  logic                                         i_valid,
     input  det_meta_t                                    i_meta,
+    input  logic        [   STREAM_W-1:0]                i_stream,
     input  det_sym_t                                     i_sym,
     input  logic signed [      LLR_W-1:0]                i_llr_re    [BITS_PER_AXIS],
     input  logic signed [      LLR_W-1:0]                i_llr_im    [BITS_PER_AXIS],
@@ -20,10 +21,25 @@ module oui_det_out
 
   localparam logic [ERR_ACC_W-1:0] ERR_OUT_MAX = ERR_ACC_W'({ERR_OUT_W{1'b1}});
 
+  typedef logic [LLR_DATA_W-1:0] beat_data_t;
+
   logic signed [      LLR_W-1:0]                slot         [LLR_PER_BEAT];
-  logic        [ LLR_DATA_W-1:0]                data;
-  logic                                         one_stream;
-  logic        [  ERR_ACC_W-1:0]                acc_r;
+  beat_data_t                                   data;
+
+  // two tones of beats, written by stream and read in stream order
+  beat_data_t                                   buf_data_r   [           2] [MAX_STREAMS];
+  logic signed [ TONE_NUM_W-1:0]                buf_tone_r   [           2];
+  logic                                         buf_last_r   [           2];
+  logic                                         wr_bank_r;
+  logic                                         emit_r;
+  logic                                         emit_bank_r;
+  logic        [   STREAM_W-1:0]                emit_slot_r;
+  logic                                         emit_end;
+  logic        [     SLOT_W-1:0]                slot_in;
+  logic        [     SLOT_W-1:0]                slot_out;
+
+  // error energy per stream
+  logic        [  ERR_ACC_W-1:0]                acc_r        [ MAX_STREAMS];
   logic        [  ERR_ACC_W-1:0]                acc_nxt;
 
   logic                                         llr_valid_r;
@@ -31,83 +47,122 @@ module oui_det_out
   logic                                         err_valid_r;
   logic        [MAX_STREAMS-1:0][ERR_OUT_W-1:0] err_energy_r;
 
-  // place the LLRs of the modulation, zero the rest
-  assign one_stream = (i_sym.nss_m1 == '0);
+  // the minimum build needs one bit of the stream index
+  assign slot_in  = SLOT_W'(i_stream);
+  assign slot_out = SLOT_W'(emit_slot_r);
 
+  // place the LLRs of the modulation, zero the rest
   always_comb begin
     for (int i = 0; i < LLR_PER_BEAT; i++) slot[i] = '0;
-    if (one_stream) begin
-      case (i_sym.modu)
-        MOD_BPSK: begin
-          slot[0] = i_llr_re[0];
+    case (i_sym.modu)
+      MOD_BPSK: begin
+        slot[0] = i_llr_re[0];
+      end
+      MOD_QPSK: begin
+        slot[0] = i_llr_re[0];
+        slot[1] = i_llr_im[0];
+      end
+      MOD_QAM16: begin
+        slot[0] = i_llr_re[0];
+        slot[1] = i_llr_re[1];
+        slot[2] = i_llr_im[0];
+        slot[3] = i_llr_im[1];
+      end
+      default: begin
+        for (int b = 0; b < BITS_PER_AXIS; b++) begin
+          slot[b]               = i_llr_re[b];
+          slot[b+BITS_PER_AXIS] = i_llr_im[b];
         end
-        MOD_QPSK: begin
-          slot[0] = i_llr_re[0];
-          slot[1] = i_llr_im[0];
-        end
-        MOD_QAM16: begin
-          slot[0] = i_llr_re[0];
-          slot[1] = i_llr_re[1];
-          slot[2] = i_llr_im[0];
-          slot[3] = i_llr_im[1];
-        end
-        default: begin
-          for (int b = 0; b < BITS_PER_AXIS; b++) begin
-            slot[b]               = i_llr_re[b];
-            slot[b+BITS_PER_AXIS] = i_llr_im[b];
-          end
-        end
-      endcase
-    end
+      end
+    endcase
     for (int i = 0; i < LLR_PER_BEAT; i++) data[LLR_W*i+:LLR_W] = slot[i];
   end
 
-  // form the beat
+  // write the rows of a tone by stream, the last row (layer 0) closes the tone
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) llr_valid_r <= 1'b0;
-    else llr_valid_r <= i_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      llr_r.user.tag    <= i_sym.tag;
-      llr_r.user.hdr    <= i_sym.hdr;
-      llr_r.user.sym    <= i_sym.idx;
-      llr_r.user.tone   <= i_meta.tone;
-      llr_r.user.stream <= i_meta.row;
-      llr_r.last        <= i_meta.last;
-      llr_r.data        <= data;
+    if (i_valid) buf_data_r[wr_bank_r][slot_in] <= data;
+    if (i_valid && (i_meta.row == '0)) begin
+      buf_tone_r[wr_bank_r] <= i_meta.tone;
+      buf_last_r[wr_bank_r] <= i_meta.last;
     end
   end
 
-  // accumulate the error energy of stream 0 over the symbol
-  assign acc_nxt = (i_meta.first ? '0 : acc_r) + ERR_ACC_W'(i_energy);
+  // emit a closed tone in stream order
+  assign emit_end = emit_r && (emit_slot_r == i_sym.nss_m1);
 
   always_ff @(posedge i_clk) begin
-    if (i_valid && one_stream) acc_r <= acc_nxt;
+    if (!i_rst_n) begin
+      wr_bank_r   <= 1'b0;
+      emit_r      <= 1'b0;
+      emit_bank_r <= 1'b0;
+      emit_slot_r <= '0;
+    end else begin
+      if (i_valid && (i_meta.row == '0)) begin
+        wr_bank_r   <= !wr_bank_r;
+        emit_r      <= 1'b1;
+        emit_bank_r <= wr_bank_r;
+        emit_slot_r <= '0;
+      end else if (emit_end) begin
+        emit_r <= 1'b0;
+      end else if (emit_r) begin
+        emit_slot_r <= emit_slot_r + STREAM_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) llr_valid_r <= 1'b0;
+    else llr_valid_r <= emit_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit_r) begin
+      llr_r.user.tag    <= i_sym.tag;
+      llr_r.user.hdr    <= i_sym.hdr;
+      llr_r.user.sym    <= i_sym.idx;
+      llr_r.user.tone   <= buf_tone_r[emit_bank_r];
+      llr_r.user.stream <= emit_slot_r;
+      llr_r.last        <= buf_last_r[emit_bank_r] && emit_end;
+      llr_r.data        <= buf_data_r[emit_bank_r][slot_out];
+    end
+  end
+
+  // accumulate the error energy of each stream over the symbol
+  assign acc_nxt = (i_meta.first ? '0 : acc_r[slot_in]) + ERR_ACC_W'(i_energy);
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) acc_r[slot_in] <= acc_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) err_valid_r <= 1'b0;
-    else err_valid_r <= i_valid && i_meta.last;
+    else err_valid_r <= emit_end && buf_last_r[emit_bank_r];
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid && i_meta.last) begin
-      err_energy_r <= '0;
-      if (one_stream) begin
-        err_energy_r[0] <= (acc_nxt > ERR_OUT_MAX) ? ERR_OUT_W'(ERR_OUT_MAX) : ERR_OUT_W'(acc_nxt);
+    if (emit_end && buf_last_r[emit_bank_r]) begin
+      for (int s = 0; s < MAX_STREAMS; s++) begin
+        if (s > int'(i_sym.nss_m1)) err_energy_r[s] <= '0;
+        else if (acc_r[s] > ERR_OUT_MAX) err_energy_r[s] <= ERR_OUT_W'(ERR_OUT_MAX);
+        else err_energy_r[s] <= ERR_OUT_W'(acc_r[s]);
       end
     end
   end
 
   logic unused_sym;
   assign unused_sym = ^{i_sym.bw40, i_sym.qr_bank, i_sym.llr_scale, i_sym.expo_diff,
-                        i_sym.weight_shift, i_sym.phase, i_sym.slope};
+                        i_sym.weight_shift, i_sym.phase, i_sym.slope, i_meta.lead, i_stream};
 
   assign o_llr_valid = llr_valid_r;
   assign o_llr = llr_r;
   assign o_err_valid = err_valid_r;
   assign o_err_energy = err_energy_r;
+
+`ifndef SYNTHESIS
+  // a tone closes only after the previous one has been sent
+  a_emit_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && (i_meta.row == '0) |-> !emit_r || emit_end);
+`endif
 
 endmodule

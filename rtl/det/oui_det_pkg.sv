@@ -52,17 +52,27 @@ package oui_det_pkg;
   localparam int CORR_PTR_W = 2;
   localparam int CORR_CNT_W = 3;
 
+  // stream slots of the output reorder
+  localparam int SLOT_W = (MAX_STREAMS > 2) ? 2 : 1;
+
   // pipeline latencies in cycles, counted from the read cycle
   localparam int RD_LAT = 2;
   localparam int ROW_LAT = 6;
   localparam int ROT_LAT = 5;
+  localparam int SIC_STAGE_LAT = 4;
+  localparam int SIC_LAT = MAX_STREAMS * SIC_STAGE_LAT;
   localparam int AXIS_LAT = 3;
   localparam int WEIGHT_LAT = 6;
   localparam int E_W = LEVEL_W + 1;
+  localparam int COEF_W = R_W;
+  localparam int COEF_PROD_W = R_W + AQ_W + 1;
+  localparam int TERM_W = COEF_W + 4;
+  localparam int CANCEL_W = V_W + 3;
   localparam int PHASE_LAT = 6;
   localparam int Z_AT = RD_LAT + ROW_LAT;
   localparam int V_AT = Z_AT + ROT_LAT;
-  localparam int G_AT = V_AT + AXIS_LAT;
+  localparam int VC_AT = V_AT + SIC_LAT;
+  localparam int G_AT = VC_AT + AXIS_LAT;
   localparam int LLR_AT = G_AT + WEIGHT_LAT;
   localparam int SC_AT = Z_AT + 2;
   localparam int PHASE_IN_AT = SC_AT - PHASE_LAT;
@@ -107,9 +117,23 @@ package oui_det_pkg;
   typedef struct packed {
     logic [STREAM_W-1:0]          row;
     logic signed [TONE_NUM_W-1:0] tone;
+    logic                         lead;
     logic                         first;
     logic                         last;
   } det_meta_t;
+
+  // cancellation coefficient A r(l, j) of a row for the layer j above it
+  typedef struct packed {
+    logic signed [COEF_W-1:0] re;
+    logic signed [COEF_W-1:0] im;
+  } det_coef_t;
+
+  typedef det_coef_t [MAX_STREAMS-1:0] det_coefs_t;
+
+  // r_off index of the pair (i, j), i < j
+  function automatic int pair_index(int i, int j);
+    return i * (2 * MAX_STREAMS - i - 1) / 2 + j - i - 1;
+  endfunction
 
   // symbol fields held from the start to the next start
   typedef struct packed {

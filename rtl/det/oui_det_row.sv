@@ -7,7 +7,9 @@ module oui_det_row
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_valid,
+    input  logic                       i_lead,
     input  logic        [STREAM_W-1:0] i_row,
+    input  logic        [   NSS_W-1:0] i_nss_m1,
     input  mod_e                       i_modu,
     input  tone_word_t                 i_tone,
     input  qr_word_t                   i_qr,
@@ -15,7 +17,9 @@ module oui_det_row
     output logic signed [     Z_W-1:0] o_z_re,
     output logic signed [     Z_W-1:0] o_z_im,
     output logic        [     D_W-1:0] o_d,
-    output logic        [     C_W-1:0] o_c
+    output logic        [     C_W-1:0] o_c,
+    output det_coefs_t                 o_coefs,
+    output logic        [STREAM_W-1:0] o_stream
 );
 
   localparam int LEVEL_PROD_W = R_W + AQ_W;
@@ -31,11 +35,11 @@ module oui_det_row
   logic        [     STREAM_W-1:0] row_r;
 
   // combining
-  logic                            prod_valid    [NUM_ANT];
-  logic signed [       CMUL_W-1:0] prod_re       [NUM_ANT];
-  logic signed [       CMUL_W-1:0] prod_im       [NUM_ANT];
-  logic signed [       PAIR_W-1:0] pair_re_r     [      2];
-  logic signed [       PAIR_W-1:0] pair_im_r     [      2];
+  logic                            prod_valid    [    NUM_ANT];
+  logic signed [       CMUL_W-1:0] prod_re       [    NUM_ANT];
+  logic signed [       CMUL_W-1:0] prod_im       [    NUM_ANT];
+  logic signed [       PAIR_W-1:0] pair_re_r     [          2];
+  logic signed [       PAIR_W-1:0] pair_im_r     [          2];
   logic signed [        SUM_W-1:0] sum_re_r;
   logic signed [        SUM_W-1:0] sum_im_r;
   logic signed [        SUM_W-1:0] round_re;
@@ -50,6 +54,15 @@ module oui_det_row
   logic        [          C_W-1:0] c_r;
   logic        [          D_W-1:0] d_out;
   logic        [          C_W-1:0] c_out;
+  logic        [          R_W-1:0] gain;
+  r_t          [  MAX_STREAMS-1:0] coef_src;
+  logic signed [  COEF_PROD_W-1:0] coef_prod_re_r[MAX_STREAMS];
+  logic signed [  COEF_PROD_W-1:0] coef_prod_im_r[MAX_STREAMS];
+  det_coefs_t                      coefs_r;
+  det_coefs_t                      coefs_out;
+  logic        [     STREAM_W-1:0] stream_r;
+  logic        [     STREAM_W-1:0] stream_rr;
+  logic        [     STREAM_W-1:0] stream_out;
 
   // advance the valid pipeline
   always_ff @(posedge i_clk) begin
@@ -59,7 +72,7 @@ module oui_det_row
 
   // register the words, loading them on the first row of a tone
   always_ff @(posedge i_clk) begin
-    if (i_valid && (i_row == '0)) begin
+    if (i_valid && i_lead) begin
       tone_r <= i_tone;
       qr_r   <= i_qr;
     end
@@ -112,36 +125,57 @@ module oui_det_row
     else z_im_r <= Z_W'(round_im);
   end
 
-  // scale r and the weight by the level scale of the modulation
+  // pick the gain of the layer, bias-removed when the decomposition is regularized
+  assign gain = (i_nss_m1 == '0) ? qr_r.r_diag[0] : qr_r.r_gain[row_r];
+
+  // pick the entries of R above the layer
+  always_comb begin
+    for (int j = 0; j < MAX_STREAMS; j++) begin
+      coef_src[j] = '0;
+      for (int i = 0; i < j; i++) begin
+        if ((int'(row_r) == i) && (j <= int'(i_nss_m1))) coef_src[j] = qr_r.r_off[pair_index(i, j)];
+      end
+    end
+  end
+
+  // scale the gain, the weight and the entries by the level scale of the modulation
   always_ff @(posedge i_clk) begin
-    level_prod_r  <= qr_r.r_diag[row_r] * level_scale(i_modu);
+    level_prod_r  <= gain * level_scale(i_modu);
     weight_prod_r <= qr_r.snr[row_r] * level_scale(i_modu);
+    stream_r      <= qr_r.order[row_r];
+    for (int j = 0; j < MAX_STREAMS; j++) begin
+      coef_prod_re_r[j] <= coef_src[j].re * $signed({1'b0, level_scale(i_modu)});
+      coef_prod_im_r[j] <= coef_src[j].im * $signed({1'b0, level_scale(i_modu)});
+    end
   end
 
   always_ff @(posedge i_clk) begin
     d_r <= D_W'((level_prod_r + LEVEL_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
     c_r <= C_W'((weight_prod_r + WEIGHT_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
+    for (int j = 0; j < MAX_STREAMS; j++) begin
+      coefs_r[j].re <= COEF_W'((coef_prod_re_r[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
+      coefs_r[j].im <= COEF_W'((coef_prod_im_r[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
+    end
+    stream_rr <= stream_r;
   end
 
   // hold d and c until z is ready
   oui_det_pipe #(
-      .WIDTH(D_W + C_W),
+      .WIDTH(D_W + C_W + $bits(det_coefs_t) + STREAM_W),
       .DEPTH(3)
   ) u_level_pipe (
       .i_clk (i_clk),
-      .i_data({d_r, c_r}),
-      .o_data({d_out, c_out})
+      .i_data({d_r, c_r, coefs_r, stream_rr}),
+      .o_data({d_out, c_out, coefs_out, stream_out})
   );
 
-  // off-diagonal R and the order serve the cancellation stages
-  logic unused_qr;
-  assign unused_qr = ^{qr_r.r_off, qr_r.order};
-
-  assign o_valid   = valid_r[5];
-  assign o_z_re    = z_re_r;
-  assign o_z_im    = z_im_r;
-  assign o_d       = d_out;
-  assign o_c       = c_out;
+  assign o_valid  = valid_r[5];
+  assign o_z_re   = z_re_r;
+  assign o_z_im   = z_im_r;
+  assign o_d      = d_out;
+  assign o_c      = c_out;
+  assign o_coefs  = coefs_out;
+  assign o_stream = stream_out;
 
 `ifndef SYNTHESIS
   // the four multipliers run in step

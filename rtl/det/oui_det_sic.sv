@@ -1,0 +1,191 @@
+// Interference cancellation stage of one layer
+
+module oui_det_sic
+  import oui_pkg::*;
+  import oui_det_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_enable,
+    input  logic        [STREAM_W-1:0] i_layer,
+    input  mod_e                       i_modu,
+    input  logic                       i_valid,
+    input  logic        [STREAM_W-1:0] i_row,
+    input  logic signed [     V_W-1:0] i_v_re,
+    input  logic signed [     V_W-1:0] i_v_im,
+    input  logic        [     D_W-1:0] i_d,
+    input  det_coefs_t                 i_coefs,
+    output logic                       o_valid,
+    output logic        [STREAM_W-1:0] o_row,
+    output logic signed [     V_W-1:0] o_v_re,
+    output logic signed [     V_W-1:0] o_v_im,
+    output logic        [     D_W-1:0] o_d,
+    output det_coefs_t                 o_coefs
+);
+
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic signed [3:0] lev_t;
+
+  localparam logic signed [CANCEL_W-1:0] V_MAX = CANCEL_W'((1 << (V_W - 1)) - 1);
+  localparam logic signed [CANCEL_W-1:0] V_MIN = -CANCEL_W'(1 << (V_W - 1));
+
+  logic        [SIC_STAGE_LAT-1:0] valid_r;
+
+  // stage 1, magnitudes of the own row and the coefficient of this layer
+  logic                            own_r;
+  logic        [     STREAM_W-1:0] row_1_r;
+  logic signed [          V_W-1:0] v_re_1_r;
+  logic signed [          V_W-1:0] v_im_1_r;
+  logic        [        MAG_W-1:0] mag_re_r;
+  logic        [        MAG_W-1:0] mag_im_r;
+  logic                            neg_re_r;
+  logic                            neg_im_r;
+  level_t                          d2_r;
+  level_t                          d4_r;
+  level_t                          d6_r;
+  det_coef_t                       coef_1_r;
+  logic        [          D_W-1:0] d_1_r;
+  det_coefs_t                      coefs_1_r;
+
+  // stage 2, decision of the own row and products for the other rows
+  lev_t                            lev_re_r;
+  lev_t                            lev_im_r;
+  lev_t                            lev_re_nxt;
+  lev_t                            lev_im_nxt;
+  logic        [     STREAM_W-1:0] row_2_r;
+  logic signed [          V_W-1:0] v_re_2_r;
+  logic signed [          V_W-1:0] v_im_2_r;
+  logic signed [       TERM_W-1:0] re_by_re_r;
+  logic signed [       TERM_W-1:0] im_by_im_r;
+  logic signed [       TERM_W-1:0] re_by_im_r;
+  logic signed [       TERM_W-1:0] im_by_re_r;
+  logic        [          D_W-1:0] d_2_r;
+  det_coefs_t                      coefs_2_r;
+
+  // stage 3, cancellation term
+  logic        [     STREAM_W-1:0] row_3_r;
+  logic signed [          V_W-1:0] v_re_3_r;
+  logic signed [          V_W-1:0] v_im_3_r;
+  logic signed [     CANCEL_W-1:0] term_re_r;
+  logic signed [     CANCEL_W-1:0] term_im_r;
+  logic        [          D_W-1:0] d_3_r;
+  det_coefs_t                      coefs_3_r;
+
+  // stage 4, cancelled row
+  logic signed [     CANCEL_W-1:0] diff_re;
+  logic signed [     CANCEL_W-1:0] diff_im;
+  logic        [     STREAM_W-1:0] row_4_r;
+  logic signed [          V_W-1:0] v_re_4_r;
+  logic signed [          V_W-1:0] v_im_4_r;
+  logic        [          D_W-1:0] d_4_r;
+  det_coefs_t                      coefs_4_r;
+
+  // level magnitude of one axis
+  function automatic lev_t level(mod_e modu, logic above2, logic above4, logic above6, logic neg);
+    logic [2:0] mag;
+    case (modu)
+      MOD_QAM16: mag = above2 ? 3'd3 : 3'd1;
+      MOD_QAM64: mag = above6 ? 3'd7 : above4 ? 3'd5 : above2 ? 3'd3 : 3'd1;
+      default:   mag = 3'd1;
+    endcase
+    return neg ? -lev_t'({1'b0, mag}) : lev_t'({1'b0, mag});
+  endfunction
+
+  // advance the valid pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[SIC_STAGE_LAT-2:0], i_valid};
+  end
+
+  // take the magnitudes and the breakpoints of the own row
+  always_ff @(posedge i_clk) begin
+    own_r     <= i_valid && i_enable && (i_row == i_layer);
+    row_1_r   <= i_row;
+    v_re_1_r  <= i_v_re;
+    v_im_1_r  <= i_v_im;
+    neg_re_r  <= (i_v_re < 0);
+    neg_im_r  <= (i_v_im < 0);
+    mag_re_r  <= (i_v_re < 0) ? MAG_W'(-i_v_re) : MAG_W'(i_v_re);
+    mag_im_r  <= (i_v_im < 0) ? MAG_W'(-i_v_im) : MAG_W'(i_v_im);
+    d2_r      <= level_t'(i_d) << 1;
+    d4_r      <= level_t'(i_d) << 2;
+    d6_r      <= (level_t'(i_d) << 2) + (level_t'(i_d) << 1);
+    coef_1_r  <= i_enable ? i_coefs[i_layer] : '0;
+    d_1_r     <= i_d;
+    coefs_1_r <= i_coefs;
+  end
+
+  // decide the own row and hold the decision for the rows below it
+  assign lev_re_nxt = level(
+      i_modu,
+      level_t'(mag_re_r) > d2_r,
+      level_t'(mag_re_r) > d4_r,
+      level_t'(mag_re_r) > d6_r,
+      neg_re_r
+  );
+  assign lev_im_nxt = (i_modu == MOD_BPSK) ? lev_t'(0) : level(
+      i_modu,
+      level_t'(mag_im_r) > d2_r,
+      level_t'(mag_im_r) > d4_r,
+      level_t'(mag_im_r) > d6_r,
+      neg_im_r
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lev_re_r <= '0;
+      lev_im_r <= '0;
+    end else if (own_r) begin
+      lev_re_r <= lev_re_nxt;
+      lev_im_r <= lev_im_nxt;
+    end
+  end
+
+  // multiply the coefficient by the decided levels
+  always_ff @(posedge i_clk) begin
+    re_by_re_r <= coef_1_r.re * lev_re_r;
+    im_by_im_r <= coef_1_r.im * lev_im_r;
+    re_by_im_r <= coef_1_r.re * lev_im_r;
+    im_by_re_r <= coef_1_r.im * lev_re_r;
+    row_2_r    <= row_1_r;
+    v_re_2_r   <= v_re_1_r;
+    v_im_2_r   <= v_im_1_r;
+    d_2_r      <= d_1_r;
+    coefs_2_r  <= coefs_1_r;
+  end
+
+  // form the complex cancellation term
+  always_ff @(posedge i_clk) begin
+    term_re_r <= CANCEL_W'(re_by_re_r) - CANCEL_W'(im_by_im_r);
+    term_im_r <= CANCEL_W'(re_by_im_r) + CANCEL_W'(im_by_re_r);
+    row_3_r   <= row_2_r;
+    v_re_3_r  <= v_re_2_r;
+    v_im_3_r  <= v_im_2_r;
+    d_3_r     <= d_2_r;
+    coefs_3_r <= coefs_2_r;
+  end
+
+  // cancel and saturate
+  assign diff_re = CANCEL_W'(v_re_3_r) - term_re_r;
+  assign diff_im = CANCEL_W'(v_im_3_r) - term_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (diff_re > V_MAX) v_re_4_r <= V_W'(V_MAX);
+    else if (diff_re < V_MIN) v_re_4_r <= V_W'(V_MIN);
+    else v_re_4_r <= V_W'(diff_re);
+    if (diff_im > V_MAX) v_im_4_r <= V_W'(V_MAX);
+    else if (diff_im < V_MIN) v_im_4_r <= V_W'(V_MIN);
+    else v_im_4_r <= V_W'(diff_im);
+    row_4_r   <= row_3_r;
+    d_4_r     <= d_3_r;
+    coefs_4_r <= coefs_3_r;
+  end
+
+  assign o_valid = valid_r[SIC_STAGE_LAT-1];
+  assign o_row   = row_4_r;
+  assign o_v_re  = v_re_4_r;
+  assign o_v_im  = v_im_4_r;
+  assign o_d     = d_4_r;
+  assign o_coefs = coefs_4_r;
+
+endmodule
