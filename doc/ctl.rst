@@ -61,8 +61,9 @@ detection, including detections that later end as false alarms. The context copi
 register fields: ``bw40``, ``gi_short``, ``smooth``, ``sigma2_floor`` and ``llr_scale``. Every
 descriptor of the packet carries the context, so a register write during a packet applies from
 the next detection. The detection threshold and plateau length are not copied. ``oui_sync``
-reads them live on ``o_cfg`` while it searches, and ``restart_ratio``, ``agc_settle``,
-``loop_gain`` and ``enable`` are also read live by their units.
+reads them live on ``o_cfg`` while it searches, and ``restart_ratio``, ``agc_settle`` and
+``enable`` are also read live by their units. ``oui_trk`` takes ``loop_gain`` at data symbol 0
+and holds it for the packet.
 
 At ``i_tim_valid`` the sequencer takes ``p0`` from ``i_sync_info``, enters the running state,
 starts to await the header and starts issuing descriptors.
@@ -99,8 +100,10 @@ of ``doc/interface.rst``:
      - ``572 + 160 N_LTF + j (G+128) + G`` plus the slips taken so far
      - Header accepted
 
-A descriptor is presented once the previous descriptor has been transferred, the sample at
-its issue sample (or a later one) has been accepted, and its condition holds. The issue sample
+A descriptor is presented once the previous descriptor has been transferred, the sample
+before its issue sample (or a later one) has been accepted, and its condition holds. It thus
+counts as issued at its issue sample, ahead of anything that ``oui_sync`` decides on that
+sample (see "Packet end and re-arm"). The issue sample
 of a data descriptor is taken from its window before the slip that the descriptor itself
 carries, so a carried slip of -1 leaves a lead of 7 samples and +1 a lead of 9. The issue
 sample of long symbol 0 has always passed at the fine-timing event, so that descriptor is
@@ -110,13 +113,13 @@ GI, the issue sample of data symbol 0 (packet sample 740) comes before the heade
 a header accepted late presents that descriptor up to about 3 samples after its window start.
 The FFT is then still flushing MTF symbol 0 and reads the window from its input FIFO.
 
-A descriptor is presented in the second cycle after ``i_in_valid`` of the sample before its
-issue sample, so it is out before anything that ``oui_sync`` reports with the ``i_in_valid`` of
-the issue sample itself. It is transferred in that cycle when ``i_desc_ready`` is high, which
-the FFT queue always is at that point of a packet. A descriptor held back for the header is
-presented in the third cycle after the header transfer. ``o_desc_valid`` then stays high and
-``o_desc`` stays stable until the transfer, except that an abort withdraws a descriptor that
-has not been transferred.
+In cycles, a descriptor is presented in the second cycle after ``i_in_valid`` of the sample
+before its issue sample, so it is out before anything that ``oui_sync`` reports with the
+``i_in_valid`` of the issue sample itself. It is transferred in that cycle when
+``i_desc_ready`` is high, which the FFT queue always is at that point of a packet. A descriptor
+held back for the header is presented in the third cycle after the header transfer.
+``o_desc_valid`` then stays high and ``o_desc`` stays stable until the transfer, except that an
+abort withdraws a descriptor that has not been transferred.
 
 .. list-table:: Descriptor fields
    :header-rows: 1
@@ -146,11 +149,13 @@ has not been transferred.
 Data windows follow each other by ``G + 128`` samples, ``G = 16`` when ``ctx.gi_short`` is set
 and 32 otherwise. A slip request on ``i_slip_valid`` is held and carried by the next data
 descriptor presented after it, which moves that window and every later one by ``i_slip``. A
-request that arrives before the first data descriptor waits for it. Only one request can be
-held. ``oui_trk`` never makes a second request while one is outstanding, and this is asserted.
-In normal timing the carrying symbol is the first one whose window has not started, because
-the tracking fit of symbol ``n`` completes about 56 samples after its end while the
-descriptor of symbol ``n+2`` is issued at least 140 samples after that end.
+request that arrives before the first data descriptor waits for it. A held request is dropped
+when the packet ends, and a request made while no packet is running is ignored, so a slip
+never reaches another packet. Only one request can be held. ``oui_trk`` never makes a second
+request while one is outstanding, and this is asserted. In normal timing the carrying symbol
+is the first one whose window has not started, because the tracking fit of symbol ``n``
+completes about 56 samples after its end while the descriptor of symbol ``n+2`` is issued at
+least 140 samples after that end.
 
 QR banks
 ~~~~~~~~
@@ -425,7 +430,7 @@ Unit testbenches
 ----------------
 
 Two self-checking testbenches in ``dv/unit/ctl/`` run under ``make test-unit-ctl`` with
-assertions on, and a formal harness runs under ``make formal-unit-ctl``. Their expected values come from the rules of this document and
+assertions on. Their expected values come from the rules of this document and
 ``doc/interface.rst``, computed in the testbench.
 
 .. list-table::
@@ -451,9 +456,4 @@ assertions on, and a formal harness runs under ``make formal-unit-ctl``. Their e
        read back, byte strobes, ``pslverr``, write-one-to-clear with a colliding event,
        captures, counters and their clear, the interrupt). It runs in both builds, and in the
        minimum build its three- and four-stream packets end as unsupported.
-   * - ``fv_ctl_llr_buf``
-     - SymbiYosys on the elastic buffer at ``DEPTH = 3`` with a detector that sends numbered
-       beats only with credit: every beat leaves once, in order and unchanged, TVALID and the
-       beat hold under backpressure, no write reaches a full RAM, the credit stays within the
-       depth, and ``LLR_PENDING`` is low only when every beat has left. It runs a BMC of depth
-       20 and an unbounded ``abc pdr`` proof, about 9 minutes together.
+

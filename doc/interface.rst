@@ -500,8 +500,9 @@ W1C (write one to clear) and WO (write only, reads zero).
      - ``LOOP_GAIN``
      - 7:0
      - RW
-     - 0
-     - Reserved for the tracking loop gains, live. It has no effect in this release
+     - 0x99
+     - Tracking loop gains, taken by ``oui_trk`` at data symbol 0 and held for the packet, so a
+       write applies from the next packet. Format in ``doc/trk.rst``
    * - 0x040
      - ``STATUS``
      - 0

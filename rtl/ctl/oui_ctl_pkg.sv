@@ -93,7 +93,7 @@ package oui_ctl_pkg;
   localparam logic [15:0] AGC_SETTLE_RESET = 16'd64;
   localparam logic [FLOOR_W-1:0] SIGMA2_FLOOR_RESET = FLOOR_W'(16);
   localparam logic [SCALE_W-1:0] LLR_SCALE_RESET = SCALE_W'(32);
-  localparam logic [7:0] LOOP_GAIN_RESET = 8'h00;
+  localparam logic [7:0] LOOP_GAIN_RESET = 8'h99;
 
   // interrupt bits
   localparam int IRQ_W = 7;
