@@ -1,18 +1,21 @@
 oui_trk
 =======
 
-``oui_trk`` measures the common phase error of every header and data symbol from its pilot
-tones and hands it to ``oui_det`` before the detector starts that symbol. It watches the tone
-stream of ``oui_fft``, keeps its own copy of the pilot-tone channel from ``oui_chest``, forms
-the pilot each antenna should have received, correlates the received pilots against it and
-takes the angle of the sum with the shared vectoring CORDIC. The idea follows the phase
-tracking block of *Design and ASIC implementation of a 4x4 MIMO-OFDM 802.11n 600 Mbps
-transceiver* (section II.B, System's Architecture), which tracks the phase from the FFT output and
-the estimated channel at the pilot subcarriers.
+``oui_trk`` measures the phase of every header and data symbol from its pilot tones and hands
+it to ``oui_det`` before the detector starts that symbol. It watches the tone stream of
+``oui_fft``, keeps its own copy of the pilot-tone channel from ``oui_chest``, correlates each
+received pilot against the pilot the channel predicts and takes the angle of each pilot with
+the shared vectoring CORDIC. A least-squares line through the pilot angles gives the common
+phase error and the phase slope across the tones that a sampling offset causes. The idea
+follows the phase tracking block of *Design and ASIC implementation of a 4x4 MIMO-OFDM
+802.11n 600 Mbps transceiver* (section II.B, System's Architecture), which tracks the phase
+from the FFT output and the estimated channel at the pilot subcarriers.
 
-The slope fit across the pilots, the second-order loops on phase and timing drift, the NCO
-trim and the window slip are not built yet. Their outputs are held inactive, as listed under
-Ports, and the rules they will follow are given at the end of this document.
+Over the data symbols of a packet two second-order loops follow the phase and the timing
+drift. They predict the phase and slope of the next symbol, so each fit only has to measure a
+small residual. The frequency part of the phase loop is handed to the NCO of ``oui_cfo`` as a
+trim, and when the timing drift passes half a sample the tracker asks ``oui_ctl`` to slip the
+FFT window by one sample.
 
 Ports
 -----
@@ -40,7 +43,7 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - Configuration (``loop_gain`` is reserved for the loops and not used yet)
+     - Configuration, of which only ``loop_gain`` is used
    * - ``o_corr_valid``, ``o_corr``
      - out
      - 1, ``trk_corr_t``
@@ -48,11 +51,11 @@ Ports
    * - ``o_trim_valid``, ``o_trim_freq``, ``o_trim_idx``
      - out
      - 1, 24, 16
-     - NCO trim to ``oui_cfo``. Not built yet, held at zero
+     - NCO trim to ``oui_cfo``, a signed change of the increment and its landing sample
    * - ``o_slip_valid``, ``o_slip``
      - out
      - 1, 2
-     - Window slip request to ``oui_ctl``. Not built yet, held at zero
+     - Window slip request to ``oui_ctl``, -1 or +1
 
 Every output is driven from a register.
 
@@ -134,44 +137,90 @@ The expected pilot on antenna ``a`` is an exact sum of up to four 16-bit values,
 with ``Nss = desc.nss_m1 + 1`` from the descriptor of the data symbol. Entries of columns
 ``s >= Nss`` take no part.
 
-Correlation
+Pilot correlation
+-----------------
+
+For each pilot ``m`` the tracker forms the exact complex integer
+
+.. code-block:: text
+
+   C[m] = sum over a = 0 .. 3 of y[m][a] conj(X[m][a])
+
+Each term is below ``2^33`` in magnitude per component, so ``C[m].re`` and ``C[m].im`` are
+held as 40-bit two's complement numbers without rounding or saturation.
+
+Pilot angle
 -----------
 
-The correlation of a symbol is the exact complex integer
+Each ``C[m]`` is normalized to the 24-bit input of the CORDIC by a shift that is common to its
+real and imaginary parts. For a 40-bit value ``v`` let ``rs(v)`` be the number of bits below
+bit 39 that equal bit 39 before the first bit that differs (``rs(0) = rs(-1) = 39``). Then
 
 .. code-block:: text
 
-   C = sum over m = 0 .. P-1, a = 0 .. 3 of y[m][a] conj(X[m][a])
-
-Each term is below ``2^33`` in magnitude per component and there are at most 24 terms, so
-``C.re`` and ``C.im`` are held as 40-bit two's complement numbers without rounding or
-saturation.
-
-Angle
------
-
-``C`` is normalized to the 24-bit input of the CORDIC by a shift that is common to its real
-and imaginary parts. For a 40-bit value ``v`` let ``rs(v)`` be the number of bits below bit 39
-that equal bit 39 before the first bit that differs (``rs(0) = rs(-1) = 39``). Then
-
-.. code-block:: text
-
-   sh   = min(rs(C.re), rs(C.im))
-   x.re = bits 39:16 of (C.re << sh), as a signed 24-bit number
-   x.im = bits 39:16 of (C.im << sh), as a signed 24-bit number
+   sh   = min(rs(C[m].re), rs(C[m].im))
+   x.re = bits 39:16 of (C[m].re << sh), as a signed 24-bit number
+   x.im = bits 39:16 of (C[m].im << sh), as a signed 24-bit number
 
 The shift is a plain 40-bit left shift and the 16 low bits are dropped without rounding. The
 angle does not depend on the scale, and dropping the bits keeps ``x`` inside 24 bits without a
 saturation. The normalized vector goes to ``oui_cordic`` with ``IN_W = 24``, ``ANGLE_W = 16``
 and ``ITER = 14``, whose vectoring arithmetic is given in ``doc/sync.rst`` ("Shared
-arithmetic"). Its angle ``phi`` is in units of ``2^-16`` turn, two's complement, so +90
-degrees is 16384. A symbol whose ``C`` is zero gets the angle the CORDIC gives for ``(0, 0)``.
+arithmetic"). Its angle ``phi[m]`` is in units of ``2^-16`` turn, two's complement, so +90
+degrees is 16384. A pilot whose ``C[m]`` is zero gets the angle the CORDIC gives for
+``(0, 0)``.
 
-``phi`` is the phase of the received pilots relative to the expected ones, so ``oui_det``
-rotates the symbol's data tones by ``-phi``.
+Fit
+---
+
+Every angle below is in ``2^-16`` turn, and ``wrap16(v)`` takes ``v`` modulo ``2^16`` as a
+signed 16-bit number. The symbol has a predicted phase ``Pp`` and a predicted slope ``Sp``,
+both signed 16-bit and both zero outside the loops (see Loops). The predicted phase of pilot
+``m`` at tone number ``k[m]`` (-53 to 53, from the pilot table) is removed from its angle:
+
+.. code-block:: text
+
+   r[m] = wrap16(phi[m] - wrap16(Pp + Sp k[m]))
+
+The residuals are fitted with a line ``r = A + B k`` by least squares. The pilot tones are
+placed symmetrically, so the sum of ``k[m]`` is zero and the fit needs only two constant
+weights per bandwidth:
+
+.. code-block:: text
+
+   SR = sum over m of r[m]          (19-bit signed, exact)
+   SK = sum over m of k[m] r[m]     (25-bit signed, exact)
+   A  = sat16((SR WA + 2^15) >> 16)
+   B  = sat16((SK WB + 2^23) >> 24)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bandwidth
+     - ``P``
+     - Sum of ``k^2``
+     - ``WA = round(2^16 / P)``
+     - ``WB = round(2^24 / sum k^2)``
+   * - 40 MHz
+     - 6
+     - 7110
+     - 10923
+     - 2360
+   * - 20 MHz
+     - 4
+     - 980
+     - 16384
+     - 17120
+
+``sat16`` clamps to -32768 to +32767. The shifts are arithmetic. ``A`` is the residual common
+phase error and ``B`` the residual phase step per tone. A delay of ``tau`` samples between
+the signal and the window gives a slope of ``-512 tau`` in these units, so half a sample is
+256.
 
 Correction
 ----------
+
+The correction of the symbol is the prediction plus the fit:
 
 .. list-table:: Fields of ``trk_corr_t``
    :header-rows: 1
@@ -186,39 +235,214 @@ Correction
    * - ``idx``
      - ``desc.idx`` of the symbol
    * - ``phase``
-     - ``phi``, the common phase error in ``2^-16`` turn
+     - ``wrap16(Pp + A)``, the common phase error in ``2^-16`` turn
    * - ``slope``
-     - Phase step per tone in ``2^-16`` turn, zero until the slope fit is built
+     - ``sat16(Sp + B)`` for a data symbol and 0 for a header symbol, the phase step per tone
+       in ``2^-16`` turn
+
+A header symbol gets no slope. It follows the long training so closely that its timing has
+drifted by a few hundredths of a sample at most, while a slope fitted on the pilots of one
+symbol, with no loop to average it, is noisy enough to cost header decodes at a large residual
+CFO. Its fit still gives ``A``.
+
+``oui_det`` rotates tone ``k`` of the symbol by ``-(phase + slope k)``, as given in
+``doc/det.rst`` ("Phase rotation").
 
 ``o_corr_valid`` is high for one cycle per header or data symbol on the tone stream, in symbol
-order, whether or not the tone buffer accepted the symbol. It comes 30 cycles after the beat
-of the symbol's last pilot. At the beat rate of one every four cycles that is before the last
-beat of the symbol, so the correction of a symbol is always out before its tone buffer entry
-is complete.
+order, whether or not the tone buffer accepted the symbol. It comes 38 cycles after the beat of
+the symbol's last pilot. At the beat rate of one every four cycles that is before the last
+beat of the symbol (the last pilot is beat 115 of 128 at 40 MHz and beat 112 at 20 MHz), so
+the correction of a symbol is always out before its tone buffer entry is complete.
+
+Loops
+-----
+
+The loops run over the data symbols of one packet. They start at every data symbol 0. A data
+symbol ``n+1`` is in the loops when the symbol before it on the tone stream (of any kind,
+dropped symbols included) is data symbol ``n`` of the same packet tag and was itself in the
+loops. Every other symbol stops them, so after a break they stay off until the next data
+symbol 0. A symbol outside the loops is fitted with ``Pp = Sp = 0`` and changes no loop
+state.
+
+Loop state
+~~~~~~~~~~
+
+The state is held in fine units: ``2^-24`` turn for phase, ``2^-24`` turn per tone for slope
+and ``2^-24`` turn per sample for frequency, the unit of the NCO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Name
+     - Width
+     - Value at data symbol 0
+     - Meaning
+   * - ``PH``
+     - 24, mod ``2^24``
+     - 0
+     - Predicted phase of the next symbol
+   * - ``SL``
+     - 24, signed
+     - 0
+     - Predicted slope of the next symbol
+   * - ``DR``
+     - 24, signed
+     - 0
+     - Slope drift per symbol, the timing-loop integrator
+   * - ``TP``
+     - 24, signed
+     - 0
+     - Trim sent at the first beat of the current symbol
+   * - ``Q``
+     - 2, signed
+     - 0
+     - Outstanding slip, -1, 0 or +1
+   * - gains
+     - 4 x 2
+     - ``loop_gain``
+     - Shifts ``kp``, ``ki``, ``kt``, ``kd`` taken from ``i_cfg.loop_gain``
+
+The gains are taken at the first beat of data symbol 0 and held for the packet, so a write to
+``LOOP_GAIN`` applies from the next packet. The predictions of a symbol in the loops are
+
+.. code-block:: text
+
+   Pp = wrap16((PH + 2^7) >> 8)
+   Sp = sat16((SL + 2^7) >> 8)
+
+which for data symbol 0 gives zero.
+
+Gains
+~~~~~
+
+``loop_gain`` is an 8-bit field of ``cfg_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 1:0
+     - ``kp``
+     - Phase proportional gain ``2^-(1 + kp)``
+   * - 3:2
+     - ``ki``
+     - Phase integral gain ``2^-(3 + ki)``
+   * - 5:4
+     - ``kt``
+     - Timing proportional gain ``2^-(1 + kt)``
+   * - 7:6
+     - ``kd``
+     - Timing integral gain ``2^-(3 + kd)``
+
+The reset value of ``LOOP_GAIN`` should be ``0x99``, which gives proportional gains of 1/4
+and integral gains of 1/32 on both loops. Each loop then has a damping of about 0.75 and a
+time constant of about 7 symbols. The timing loop carries the slope drift of a 50 ppm sampling
+offset (about 3.7 per symbol in ``2^-16`` turn per tone with the 0.4 us GI) without a standing
+error.
+
+Update at the fit
+~~~~~~~~~~~~~~~~~
+
+After the fit of data symbol ``n`` in the loops, with ``N = G + 128`` the symbol length in
+samples (``G = 16`` when ``desc.ctx.gi_short`` is set, 32 otherwise) and every shift
+arithmetic:
+
+.. code-block:: text
+
+   PH' = (PH + A 2^(7 - kp)) mod 2^24
+   T   = (A RN + 2^(10 + ki)) >> (11 + ki)     RN = 455 for G = 16, 410 for G = 32
+   DR' = sat24(DR + B 2^(5 - kd))
+   SL' = sat24(SL + B 2^(7 - kt) + DR')
+   SE  = SL' + 2^17 Q
+   c   = -1 if SE > 2^16, +1 if SE < -2^16, otherwise 0
+
+``RN = round(2^16 / N)``, so ``T`` is the integral part ``A 2^8 2^-(3 + ki)`` of the phase
+loop, spread over the ``N`` samples of a symbol as a change of the increment per sample.
+``sat24`` clamps to -2^23 to 2^23 - 1. ``SE`` is the predicted slope of symbol ``n+1`` with
+the outstanding slip counted, and ``c`` is the slip that brings it back inside half a sample
+(``2^16`` in fine units).
+
+Update at the next symbol
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the first beat of data symbol ``n+1`` of the same packet reaches the tracker, with
+``s = desc.slip`` of that beat and ``L = desc.last``:
+
+1. The outstanding slip is carried by this symbol, so ``s`` must equal ``Q``, and ``Q``
+   becomes 0.
+2. If ``L`` is low, the trim ``T`` is sent (even when it is zero) and ``TS = T``.
+   Otherwise nothing is sent and ``TS = 0``.
+3. If ``L`` is low and ``c`` is not zero, the slip ``c`` is requested and ``Q = c``.
+4. The phase and slope of symbol ``n+1`` are predicted:
+
+.. code-block:: text
+
+   PH = (PH' + ((2 (N + s) TS + (151 + 2 s) TP + 1) >> 1)) mod 2^24
+   SL = sat24(SL' + 2^17 s)
+   DR = DR'
+   TP = TS
+
+The last two terms of ``PH`` are the phase that the NCO has not yet taken out. A trim stands
+for frequency that the loop has measured, so until it lands the derotated samples keep
+turning by it. The trim sent at this symbol lands after the window of symbol ``n+1`` and
+counts for all ``N + s`` samples between the windows of ``n`` and ``n+1``. The previous trim
+lands ``140 + s`` samples after the first window sample of symbol ``n``, between the two
+windows, and counts on average for ``75.5 + s`` samples of the distance between the two
+windows taken sample by sample.
 
 Trim and slip
 -------------
 
-These outputs are not built yet and stay low. When the loops are added they will follow the
-rules of ``doc/interface.rst``:
+The trim and the slip decided from data symbol ``n`` are sent together at the first beat of
+data symbol ``n+1`` (steps 2 and 3 above), and only when ``n+1`` is not the last symbol of the
+packet. The trim is sent with
 
-* A frequency trim derived from symbol ``n`` takes effect at sample 8 of the guard interval of
-  symbol ``n+2`` and is included in the phase the loop predicts from that sample on.
-  ``o_trim_idx`` will name that sample.
-* A one-sample slip of the FFT window is carried by the descriptor of the first symbol whose
-  window has not yet started. At most one slip is outstanding. From the request until the
-  carrying symbol reaches the tracker, the fits of the symbols in between are made without the
-  slip, and the threshold test counts the outstanding slip, so no second request is made.
+.. code-block:: text
 
-The phase then becomes the residual after the predicted phase is removed, and ``slope`` the
-fitted phase step per tone.
+   o_trim_freq = T
+   o_trim_idx  = (desc.win + 140 + c') mod 2^16
+
+where ``desc.win`` is the window start of symbol ``n+1`` and ``c'`` the slip requested at the
+same beat (0 when none). That is sample 8 of the guard interval of symbol ``n+2``, so the trim
+derived from symbol ``n`` lands in symbol ``n+2`` as ``doc/cfo.rst`` ("NCO") requires. The
+first beat of a symbol is on the tone stream about 42 cycles after the port strobe of the last
+sample of its window (``doc/fft.rst``, Timing), and the trim and the slip request go out 3
+cycles after that beat. At the highest sample rate the trim is therefore about 8 samples ahead
+of its landing sample, and further ahead when samples are further apart. No trim is sent for
+the last symbol or for a symbol whose successor is the last, so no trim lands after a packet
+has completed.
+
+A slip request (``o_slip``) is held by ``oui_ctl`` and carried by the next data descriptor
+presented after it (``doc/ctl.rst``). Because the request leaves at the first beat of symbol
+``n+1``, after that symbol's descriptor and before the issue sample of symbol ``n+2``
+(``doc/ctl.rst``), the carrying symbol is always ``n+2``. The lead is small. With one sample
+every ten cycles the request comes 38 cycles before the descriptor of ``n+2`` is presented, so
+added latency in ``oui_cfo`` or ``oui_fft`` would break it. ``a_slip_carrier`` checks it in
+every simulation. From the request until symbol ``n+2`` reaches the tracker the slip is
+outstanding (``Q``). The fit of symbol ``n+1`` in between is made without it, because its
+window did not move, and the threshold test after that fit counts it through ``SE``. No second
+request can be made while one is outstanding, because a request is made only in step 3, after
+step 1 has cleared ``Q``. The carrying symbol adds ``2^17 s`` to its predicted slope (one
+sample is 512 in ``2^-16`` turn per tone) and ``s`` samples to the distance from the previous
+window in the phase prediction.
+
+A slip of -1 moves the window one sample earlier, which raises the slope by 512, and is
+requested when the predicted slope is above half a sample. A slip of +1 does the reverse.
+
+The tracker has no view of a pre-emption. A trim that is still pending when the restart clears
+the NCO is dropped (``doc/cfo.rst``). A trim sent after the clear lands at its sample, which
+comes before the search for the next packet can load a coarse increment, and that load then
+replaces the increment.
 
 Reset
 -----
 
-Reset clears the capture state, the pass in progress and the output strobes. The pilot channel
-copies are data and are not reset. A symbol whose tone stream is cut by reset gets no
-correction.
+Reset clears the capture state, the pass in progress, the loop state and the output strobes.
+The pilot channel copies are data and are not reset. A symbol whose tone stream is cut by
+reset gets no correction, and the loops restart at the next data symbol 0.
 
 Assertions
 ----------
@@ -233,8 +457,20 @@ Assertions
    * - ``a_pass_done``
      - The correlation of a symbol has finished before the first beat of the next symbol
    * - ``a_term_order``
-     - Each symbol's terms open with its first term and close with its last, with none outside
+     - Each pilot's terms open with its first term and close with its last, with none outside
    * - ``a_copy_tag``
      - The pilot channel copy used by a symbol carries the symbol's tag
    * - ``a_pil_index``
      - A pilot channel entry has a pilot index below ``MAX_PILOTS``
+   * - ``a_fit_before_next``
+     - The loop update of a symbol is complete before the first beat of the next symbol
+   * - ``a_pred_ready``
+     - The prediction of a symbol is in place before its first pilot residual
+   * - ``a_one_slip``
+     - No slip is requested while one is outstanding
+   * - ``a_slip_carrier``
+     - A data symbol that carries a slip carries exactly the outstanding one
+   * - ``a_slip_value``
+     - A slip request is -1 or +1
+   * - ``a_pilot_order``
+     - The fit of a symbol opens with its first pilot angle and closes with its last

@@ -30,56 +30,73 @@ module oui_trk
   localparam int N_W = SYM_IDX_W + 1;
 
   // input beat
-  logic                                           beat_valid_r;
-  tone_beat_t                                     beat_r;
+  logic                                            beat_valid_r;
+  tone_beat_t                                      beat_r;
 
   // symbol being captured
-  logic                                           track_r;
-  trk_sym_t                                       sym_r;
-  trk_sym_t                                       sym_nxt;
-  logic        [        N_W-1:0]                  pol_n;
-  logic        [     PN_IDX_W:0]                  pol_fold;
-  logic        [   PN_IDX_W-1:0]                  pol_idx;
-  logic        [      CNT_W-1:0]                  num_pilots;
+  logic                                            track_r;
+  trk_sym_t                                        sym_r;
+  trk_sym_t                                        sym_nxt;
+  logic         [        N_W-1:0]                  pol_n;
+  logic         [     PN_IDX_W:0]                  pol_fold;
+  logic         [   PN_IDX_W-1:0]                  pol_idx;
+  logic         [      CNT_W-1:0]                  num_pilots;
 
   // pilot match
-  pilot_bins_t                                    bin_list;
-  logic                                           pilot_hit;
-  logic        [PILOT_IDX_W-1:0]                  pilot_m;
+  pilot_bins_t                                     bin_list;
+  logic                                            pilot_hit;
+  logic         [PILOT_IDX_W-1:0]                  pilot_m;
 
   // captured pilots in arrival order
-  tone_word_t  [ MAX_PILOTS-1:0]                  cap_y_r;
-  logic        [ MAX_PILOTS-1:0][PILOT_IDX_W-1:0] cap_m_r;
-  logic        [      CNT_W-1:0]                  cap_cnt_r;
+  tone_word_t   [ MAX_PILOTS-1:0]                  cap_y_r;
+  logic         [ MAX_PILOTS-1:0][PILOT_IDX_W-1:0] cap_m_r;
+  logic         [      CNT_W-1:0]                  cap_cnt_r;
 
   // pilot channel copies
-  h_t          [ MAX_PILOTS-1:0][    NUM_ANT-1:0] ltf_h_r;
-  h_word_t     [ MAX_PILOTS-1:0]                  mtf_h_r;
-  logic        [      TAG_W-1:0]                  ltf_tag_r;
-  logic        [      TAG_W-1:0]                  mtf_tag_r;
+  h_t           [ MAX_PILOTS-1:0][    NUM_ANT-1:0] ltf_h_r;
+  h_word_t      [ MAX_PILOTS-1:0]                  mtf_h_r;
+  logic         [      TAG_W-1:0]                  ltf_tag_r;
+  logic         [      TAG_W-1:0]                  mtf_tag_r;
 
   // term issue
-  logic        [      CNT_W-1:0]                  iss_pilot_r;
-  logic        [   STREAM_W-1:0]                  iss_ant_r;
-  logic                                           iss_valid;
-  logic                                           iss_first;
-  logic                                           iss_last;
-  logic        [PILOT_IDX_W-1:0]                  iss_m;
-  tone_t                                          iss_y;
-  h_t          [MAX_STREAMS-1:0]                  iss_h;
-  logic        [MAX_STREAMS-1:0]                  iss_neg;
+  logic         [      CNT_W-1:0]                  iss_pilot_r;
+  logic         [   STREAM_W-1:0]                  iss_ant_r;
+  logic                                            iss_valid;
+  logic                                            iss_first;
+  logic                                            iss_last;
+  logic                                            iss_term_first;
+  logic                                            iss_term_last;
+  logic         [PILOT_IDX_W-1:0]                  iss_m;
+  tone_t                                           iss_y;
+  h_t           [MAX_STREAMS-1:0]                  iss_h;
+  logic         [MAX_STREAMS-1:0]                  iss_neg;
 
-  // results
-  logic        [      TAG_W-1:0]                  pass_tag_r;
-  sym_kind_e                                      pass_kind_r;
-  logic        [  SYM_IDX_W-1:0]                  pass_idx_r;
-  logic                                           acc_valid;
-  logic signed [      ACC_W-1:0]                  acc_re;
-  logic signed [      ACC_W-1:0]                  acc_im;
-  logic                                           angle_valid;
-  logic signed [    ANGLE_W-1:0]                  angle;
-  logic                                           corr_valid_r;
-  trk_corr_t                                      corr_r;
+  // pilot angles and fit
+  logic         [      TAG_W-1:0]                  pass_tag_r;
+  sym_kind_e                                       pass_kind_r;
+  logic         [  SYM_IDX_W-1:0]                  pass_idx_r;
+  logic                                            acc_valid;
+  logic signed  [      ACC_W-1:0]                  acc_re;
+  logic signed  [      ACC_W-1:0]                  acc_im;
+  logic                                            angle_valid;
+  logic signed  [    ANGLE_W-1:0]                  angle;
+  logic         [      CNT_W-1:0]                  angle_cnt_r;
+  logic                                            angle_first;
+  logic                                            angle_last;
+  logic signed  [        K_W-1:0]                  angle_tone;
+  pilot_tones_t                                    tone_list;
+  logic                                            fit_valid;
+  logic signed  [    ANGLE_W-1:0]                  fit_res_phase;
+  logic signed  [    ANGLE_W-1:0]                  fit_res_slope;
+  logic signed  [    ANGLE_W-1:0]                  fit_phase;
+  logic signed  [    ANGLE_W-1:0]                  fit_slope;
+
+  // loops
+  logic signed  [    ANGLE_W-1:0]                  pred_phase;
+  logic signed  [    ANGLE_W-1:0]                  pred_slope;
+  logic                                            pred_busy;
+  logic                                            corr_valid_r;
+  trk_corr_t                                       corr_r;
 
   // register the tone beat
   always_ff @(posedge i_clk) begin
@@ -168,9 +185,11 @@ module oui_trk
   end
 
   // issue one term per cycle, pilot by pilot in arrival order
-  assign iss_valid = (iss_pilot_r < cap_cnt_r);
-  assign iss_first = (iss_pilot_r == '0) && (iss_ant_r == '0);
-  assign iss_last  = (iss_pilot_r == num_pilots - CNT_W'(1)) && (iss_ant_r == STREAM_W'(NUM_ANT - 1));
+  assign iss_valid      = (iss_pilot_r < cap_cnt_r);
+  assign iss_first      = (iss_pilot_r == '0) && (iss_ant_r == '0);
+  assign iss_last       = (iss_pilot_r == num_pilots - CNT_W'(1)) && iss_term_last;
+  assign iss_term_first = (iss_ant_r == '0);
+  assign iss_term_last  = (iss_ant_r == STREAM_W'(NUM_ANT - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,8 +223,8 @@ module oui_trk
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(iss_valid),
-      .i_first(iss_first),
-      .i_last (iss_last),
+      .i_first(iss_term_first),
+      .i_last (iss_term_last),
       .i_y    (iss_y),
       .i_h    (iss_h),
       .i_neg  (iss_neg),
@@ -233,31 +252,73 @@ module oui_trk
       .o_angle(angle)
   );
 
-  // deliver the correction
+  // count the pilot angles of a symbol in arrival order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) angle_cnt_r <= '0;
+    else if (angle_valid && angle_last) angle_cnt_r <= '0;
+    else if (angle_valid) angle_cnt_r <= angle_cnt_r + CNT_W'(1);
+  end
+
+  assign angle_first = (angle_cnt_r == '0);
+  assign angle_last  = (angle_cnt_r == num_pilots - CNT_W'(1));
+  assign tone_list   = sym_r.bw40 ? PILOT_TONES_40 : PILOT_TONES_20;
+  assign angle_tone  = tone_list[cap_m_r[angle_cnt_r[PILOT_IDX_W-1:0]]];
+
+  oui_trk_fit u_fit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (angle_valid),
+      .i_first     (angle_first),
+      .i_last      (angle_last),
+      .i_angle     (angle),
+      .i_tone      (angle_tone),
+      .i_bw40      (sym_r.bw40),
+      .i_pred_phase(pred_phase),
+      .i_pred_slope(pred_slope),
+      .o_valid     (fit_valid),
+      .o_res_phase (fit_res_phase),
+      .o_res_slope (fit_res_slope),
+      .o_phase     (fit_phase),
+      .o_slope     (fit_slope)
+  );
+
+  oui_trk_loop u_loop (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_loop_gain (i_cfg.loop_gain),
+      .i_sym_valid (beat_valid_r && beat_r.first),
+      .i_sym_desc  (beat_r.desc),
+      .i_fit_valid (fit_valid),
+      .i_res_phase (fit_res_phase),
+      .i_res_slope (fit_res_slope),
+      .o_pred_phase(pred_phase),
+      .o_pred_slope(pred_slope),
+      .o_pred_busy (pred_busy),
+      .o_trim_valid(o_trim_valid),
+      .o_trim_freq (o_trim_freq),
+      .o_trim_idx  (o_trim_idx),
+      .o_slip_valid(o_slip_valid),
+      .o_slip      (o_slip)
+  );
+
+  // deliver the correction, without a slope on header symbols
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) corr_valid_r <= 1'b0;
-    else corr_valid_r <= angle_valid;
+    else corr_valid_r <= fit_valid;
   end
 
   always_ff @(posedge i_clk) begin
-    if (angle_valid) begin
+    if (fit_valid) begin
       corr_r.tag   <= pass_tag_r;
       corr_r.kind  <= pass_kind_r;
       corr_r.idx   <= pass_idx_r;
-      corr_r.phase <= angle;
-      corr_r.slope <= '0;
+      corr_r.phase <= fit_phase;
+      corr_r.slope <= (pass_kind_r == SYM_HDR) ? '0 : fit_slope;
     end
   end
 
   assign o_corr_valid = corr_valid_r;
   assign o_corr       = corr_r;
-
-  // loops, trim and slip are not built yet
-  assign o_trim_valid = 1'b0;
-  assign o_trim_freq  = '0;
-  assign o_trim_idx   = '0;
-  assign o_slip_valid = 1'b0;
-  assign o_slip       = '0;
 
   // exponents scale every term alike and leave the angle unchanged
   logic unused_inputs;
@@ -279,6 +340,10 @@ module oui_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       iss_valid && iss_first |->
       (sym_r.tag == ((sym_r.kind == SYM_HDR) ? ltf_tag_r : mtf_tag_r)));
+
+  // the prediction is in place before the pilots of its symbol
+  a_pred_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_valid |-> !pred_busy);
 
   // pilot index in range
   a_pil_index :

@@ -80,7 +80,7 @@ module oui_trk_angle
       .o_mag  (cordic_mag)
   );
 
-  // the magnitude is left for the loops
+  // the fit weighs every pilot alike, so the magnitude is not used
   logic unused_mag;
   assign unused_mag = ^cordic_mag;
 

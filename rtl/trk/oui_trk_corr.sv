@@ -150,7 +150,7 @@ module oui_trk_corr
     mul_neg_r   <= {mul_neg_r[CMUL_LAT-2:0], exp_neg_r};
   end
 
-  // accumulate, restarting at the first term of a symbol
+  // accumulate, restarting at the first term of a pilot
   assign acc_re_base = mul_first_r[CMUL_LAT-1] ? '0 : acc_re_r;
   assign acc_im_base = mul_first_r[CMUL_LAT-1] ? '0 : acc_im_r;
 
@@ -171,7 +171,7 @@ module oui_trk_corr
   assign o_im    = acc_im_r;
 
 `ifndef SYNTHESIS
-  // a symbol opens with its first term and closes with its last
+  // a pilot opens with its first term and closes with its last
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) open_r <= 1'b0;
     else if (mul_valid) open_r <= !mul_last_r[CMUL_LAT-1];

@@ -1,0 +1,226 @@
+// Pilot residual fit
+
+module oui_trk_fit
+  import oui_pkg::*;
+  import oui_trk_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // pilot angles of one symbol
+    input  logic                      i_valid,
+    input  logic                      i_first,
+    input  logic                      i_last,
+    input  logic signed [ANGLE_W-1:0] i_angle,
+    input  logic signed [    K_W-1:0] i_tone,
+    input  logic                      i_bw40,
+    // prediction of the symbol
+    input  logic signed [ANGLE_W-1:0] i_pred_phase,
+    input  logic signed [ANGLE_W-1:0] i_pred_slope,
+    // fit
+    output logic                      o_valid,
+    output logic signed [ANGLE_W-1:0] o_res_phase,
+    output logic signed [ANGLE_W-1:0] o_res_slope,
+    output logic signed [ANGLE_W-1:0] o_phase,
+    output logic signed [ANGLE_W-1:0] o_slope
+);
+
+  localparam int KR_W = ANGLE_W + K_W;
+  localparam int A_PROD_W = SR_W + WEIGHT_W + 1;
+  localparam int B_PROD_W = SK_W + WEIGHT_W + 1;
+  localparam int A_SHIFT = 16;
+  localparam int B_SHIFT = 24;
+  localparam int A_Q_W = A_PROD_W - A_SHIFT;
+  localparam int B_Q_W = B_PROD_W - B_SHIFT;
+  localparam int SUM_W = ANGLE_W + 1;
+  localparam int WIDE_W = 32;
+
+  // predicted tone phase
+  logic                       tilt_valid_r;
+  logic                       tilt_first_r;
+  logic                       tilt_last_r;
+  logic signed [ ANGLE_W-1:0] tilt_angle_r;
+  logic signed [     K_W-1:0] tilt_tone_r;
+  logic signed [ ANGLE_W-1:0] tilt_r;
+
+  logic                       pred_valid_r;
+  logic                       pred_first_r;
+  logic                       pred_last_r;
+  logic signed [ ANGLE_W-1:0] pred_angle_r;
+  logic signed [     K_W-1:0] pred_tone_r;
+  logic signed [ ANGLE_W-1:0] pred_r;
+
+  // residual and its moment
+  logic                       res_valid_r;
+  logic                       res_first_r;
+  logic                       res_last_r;
+  logic signed [     K_W-1:0] res_tone_r;
+  logic signed [ ANGLE_W-1:0] res_r;
+
+  logic                       mom_valid_r;
+  logic                       mom_first_r;
+  logic                       mom_last_r;
+  logic signed [ ANGLE_W-1:0] mom_res_r;
+  logic signed [    KR_W-1:0] mom_kr_r;
+
+  // sums over the pilots
+  logic                       sum_done_r;
+  logic signed [    SR_W-1:0] sum_r_r;
+  logic signed [    SK_W-1:0] sum_k_r;
+  logic signed [    SR_W-1:0] sum_r_base;
+  logic signed [    SK_W-1:0] sum_k_base;
+
+  // weights
+  logic                       wgt_valid_r;
+  logic signed [A_PROD_W-1:0] wgt_a_r;
+  logic signed [B_PROD_W-1:0] wgt_b_r;
+  logic        [WEIGHT_W-1:0] weight_a;
+  logic        [WEIGHT_W-1:0] weight_b;
+
+  // rounded fit
+  logic                       rnd_valid_r;
+  logic signed [A_PROD_W-1:0] rnd_a;
+  logic signed [B_PROD_W-1:0] rnd_b;
+  logic signed [   A_Q_W-1:0] quo_a;
+  logic signed [   B_Q_W-1:0] quo_b;
+  logic signed [ ANGLE_W-1:0] fit_a_r;
+  logic signed [ ANGLE_W-1:0] fit_b_r;
+
+  // correction
+  logic                       out_valid_r;
+  logic signed [ ANGLE_W-1:0] out_phase_r;
+  logic signed [ ANGLE_W-1:0] out_slope_r;
+  logic signed [   SUM_W-1:0] slope_sum;
+
+  // saturate to the angle width
+  function automatic logic signed [ANGLE_W-1:0] sat_angle(input logic signed [WIDE_W-1:0] v);
+    if (v > WIDE_W'(2 ** (ANGLE_W - 1) - 1)) return {1'b0, {(ANGLE_W - 1) {1'b1}}};
+    if (v < -WIDE_W'(2 ** (ANGLE_W - 1))) return {1'b1, {(ANGLE_W - 1) {1'b0}}};
+    return ANGLE_W'(v);
+  endfunction
+
+  // advance the valid pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tilt_valid_r <= 1'b0;
+      pred_valid_r <= 1'b0;
+      res_valid_r  <= 1'b0;
+      mom_valid_r  <= 1'b0;
+      sum_done_r   <= 1'b0;
+      wgt_valid_r  <= 1'b0;
+      rnd_valid_r  <= 1'b0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      tilt_valid_r <= i_valid;
+      pred_valid_r <= tilt_valid_r;
+      res_valid_r  <= pred_valid_r;
+      mom_valid_r  <= res_valid_r;
+      sum_done_r   <= mom_valid_r && mom_last_r;
+      wgt_valid_r  <= sum_done_r;
+      rnd_valid_r  <= wgt_valid_r;
+      out_valid_r  <= rnd_valid_r;
+    end
+  end
+
+  // tilt the predicted phase to the pilot tone
+  always_ff @(posedge i_clk) begin
+    tilt_first_r <= i_first;
+    tilt_last_r  <= i_last;
+    tilt_angle_r <= i_angle;
+    tilt_tone_r  <= i_tone;
+    tilt_r       <= ANGLE_W'(i_pred_slope * ANGLE_W'(i_tone));
+  end
+
+  always_ff @(posedge i_clk) begin
+    pred_first_r <= tilt_first_r;
+    pred_last_r  <= tilt_last_r;
+    pred_angle_r <= tilt_angle_r;
+    pred_tone_r  <= tilt_tone_r;
+    pred_r       <= i_pred_phase + tilt_r;
+  end
+
+  // remove the prediction, wrapping to a half turn
+  always_ff @(posedge i_clk) begin
+    res_first_r <= pred_first_r;
+    res_last_r  <= pred_last_r;
+    res_tone_r  <= pred_tone_r;
+    res_r       <= pred_angle_r - pred_r;
+  end
+
+  // weight the residual by its tone number
+  always_ff @(posedge i_clk) begin
+    mom_first_r <= res_first_r;
+    mom_last_r  <= res_last_r;
+    mom_res_r   <= res_r;
+    mom_kr_r    <= res_r * res_tone_r;
+  end
+
+  // sum over the pilots of the symbol
+  assign sum_r_base = mom_first_r ? '0 : sum_r_r;
+  assign sum_k_base = mom_first_r ? '0 : sum_k_r;
+
+  always_ff @(posedge i_clk) begin
+    if (mom_valid_r) begin
+      sum_r_r <= sum_r_base + SR_W'(mom_res_r);
+      sum_k_r <= sum_k_base + SK_W'(mom_kr_r);
+    end
+  end
+
+  // apply the least-squares weights
+  assign weight_a = i_bw40 ? WEIGHT_W'(WA_40) : WEIGHT_W'(WA_20);
+  assign weight_b = i_bw40 ? WEIGHT_W'(WB_40) : WEIGHT_W'(WB_20);
+
+  always_ff @(posedge i_clk) begin
+    if (sum_done_r) begin
+      wgt_a_r <= sum_r_r * $signed({1'b0, weight_a});
+      wgt_b_r <= sum_k_r * $signed({1'b0, weight_b});
+    end
+  end
+
+  // round and saturate the fit
+  assign rnd_a = wgt_a_r + A_PROD_W'(1 << (A_SHIFT - 1));
+  assign rnd_b = wgt_b_r + B_PROD_W'(1 << (B_SHIFT - 1));
+  assign quo_a = rnd_a[A_PROD_W-1:A_SHIFT];
+  assign quo_b = rnd_b[B_PROD_W-1:B_SHIFT];
+
+  always_ff @(posedge i_clk) begin
+    if (wgt_valid_r) begin
+      fit_a_r <= sat_angle(WIDE_W'(quo_a));
+      fit_b_r <= sat_angle(WIDE_W'(quo_b));
+    end
+  end
+
+  // add the prediction back
+  assign slope_sum = SUM_W'(i_pred_slope) + SUM_W'(fit_b_r);
+
+  always_ff @(posedge i_clk) begin
+    if (rnd_valid_r) begin
+      out_phase_r <= i_pred_phase + fit_a_r;
+      out_slope_r <= sat_angle(WIDE_W'(slope_sum));
+    end
+  end
+
+  // rounding bits below the quotients
+  logic unused_round;
+  assign unused_round = ^{rnd_a[A_SHIFT-1:0], rnd_b[B_SHIFT-1:0]};
+
+  assign o_valid      = out_valid_r;
+  assign o_res_phase  = fit_a_r;
+  assign o_res_slope  = fit_b_r;
+  assign o_phase      = out_phase_r;
+  assign o_slope      = out_slope_r;
+
+`ifndef SYNTHESIS
+  // a symbol opens with its first pilot
+  logic open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else if (mom_valid_r) open_r <= !mom_last_r;
+  end
+
+  a_pilot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mom_valid_r |-> (mom_first_r == !open_r));
+`endif
+
+endmodule
