@@ -54,7 +54,7 @@ void oui_cfg_default(oui_cfg_t *cfg) {
   cfg->agc_settle = 64;
   cfg->sigma2_floor = 16;
   cfg->llr_scale = 32;
-  cfg->loop_gain = 0x44;
+  cfg->loop_gain = 0x99;
 }
 
 void oui_pkt_default(oui_pkt_cfg_t *pkt) {

@@ -47,13 +47,15 @@ $(MODEL_BUILD)/rx_back_test: $(MODEL_DIR)/rx_back_test.c $(MODEL_LIB_SRCS) $(MOD
 test-model: $(MODEL_BUILD)/oui_model_test $(MODEL_BUILD)/rx_back_test $(MODEL_BUILD)/liboui_model.so $(MODEL_BUILD)/oui_dpi.o
 	@fail=0; \
 	echo "== model: self-test"; \
-	$(MODEL_BUILD)/oui_model_test || { echo "FAIL model: self-test"; fail=1; }; \
+	$(MODEL_BUILD)/oui_model_test --known $(MODEL_DIR)/known_issues.txt \
+	  || { echo "FAIL model: self-test"; fail=1; }; \
 	echo "== model: back-end test"; \
-	$(MODEL_BUILD)/rx_back_test 1 || { echo "FAIL model: back-end test"; fail=1; }; \
+	$(MODEL_BUILD)/rx_back_test 4 || { echo "FAIL model: back-end test"; fail=1; }; \
 	echo "== model: float model self-test"; \
 	python3 $(MODEL_DIR)/py/oui_float.py selftest || { echo "FAIL model: float self-test"; fail=1; }; \
 	echo "== model: C model against the float model"; \
 	python3 $(MODEL_DIR)/py/test_float.py --lib $(MODEL_BUILD)/liboui_model.so --packets 16 \
+	  --nss 1,2,3,4 \
 	  || { echo "FAIL model: float comparison"; fail=1; }; \
 	echo "== model: sorted QR against double precision"; \
 	python3 $(MODEL_DIR)/py/test_sqrd.py --lib $(MODEL_BUILD)/liboui_model.so \

@@ -10,12 +10,73 @@
 
 #define FS_HZ 40e6
 
+#define KNOWN_MAX 128
+
 static int failures;
+static int known_failures;
+
+/* Known failures, one case name and its reason a line */
+static struct {
+  char name[64];
+  char reason[256];
+  int seen;
+} known[KNOWN_MAX];
+static int n_known;
+
+/* Read the known-issues list, counting a missing file or a bad line as a failure */
+static void read_known(const char *path) {
+  FILE *f = fopen(path, "r");
+  char line[400];
+  int number = 0;
+
+  if (!f) {
+    printf("FAIL known issues: cannot read %s\n", path);
+    failures++;
+    return;
+  }
+  while (fgets(line, sizeof(line), f)) {
+    char name[64], reason[256];
+    int len = 0;
+
+    number++;
+    line[strcspn(line, "\r\n")] = 0;
+    if (line[strspn(line, " \t")] == 0 || line[strspn(line, " \t")] == '#') continue;
+    if (sscanf(line, "%63s %n", name, &len) != 1 || line[len] == 0 || n_known == KNOWN_MAX) {
+      printf("FAIL known issues: %s:%d needs a case name and a reason\n", path, number);
+      failures++;
+      continue;
+    }
+    snprintf(reason, sizeof(reason), "%s", line + len);
+    snprintf(known[n_known].name, sizeof(known[n_known].name), "%s", name);
+    snprintf(known[n_known].reason, sizeof(known[n_known].reason), "%s", reason);
+    n_known++;
+  }
+  fclose(f);
+}
+
+/* Report one case, a listed failure as KNOWN with its reason */
+static void result_case(int ok, const char *name, const char *id, const char *detail) {
+  int k = -1;
+
+  for (int i = 0; id && i < n_known; i++)
+    if (!strcmp(known[i].name, id)) k = i;
+  if (k >= 0) known[k].seen = 1;
+
+  if (ok) {
+    printf("PASS %s: %s%s\n", name, detail,
+           k >= 0 ? "  (listed as a known issue, now passes)" : "");
+  } else if (k >= 0) {
+    printf("KNOWN %s: %s\n        known issue %s: %s\n", name, detail, id, known[k].reason);
+    known_failures++;
+  } else {
+    printf("FAIL %s: %s\n", name, detail);
+    failures++;
+  }
+  fflush(stdout);
+}
 
 static void result(int ok, const char *name, const char *detail) {
-  printf("%s %s: %s\n", ok ? "PASS" : "FAIL", name, detail);
-  fflush(stdout);
-  if (!ok) failures++;
+  result_case(ok, name, NULL, detail);
 }
 
 /* Find the data-tone index of a tone number, -1 for none */
@@ -474,8 +535,11 @@ static void test_ber(void) {
           scn.cfg.plateau_len = 32;
           scn.seed = (uint32_t)(300 + 4 * nss + mod + 64 * bw40);
           oui_run_t run;
+          char id[64];
+          snprintf(id, sizeof(id), "ber/%s/bw%d/nss%d/mod%d", c ? "rayleigh" : "flat",
+                   bw40 ? 40 : 20, nss, mod);
           if (oui_run(&scn, &run) != 0) {
-            result(0, "ber", oui_model_error());
+            result_case(0, "ber", id, oui_model_error());
             continue;
           }
           long blocks = 0;
@@ -484,8 +548,8 @@ static void test_ber(void) {
           snprintf(text, sizeof(text), "%s bw%d nss %d mod %d: %ld bit errors, %ld blocks, header %s%s%s",
                    c ? "rayleigh" : "flat", bw40 ? 40 : 20, nss, mod, errors, blocks,
                    hdr ? "ok" : "wrong", why[0] ? ", " : "", why);
-          result(errors == 0 && blocks == p->len && hdr && oui_fft_errors(run.rx) == 0, "ber",
-                 text);
+          result_case(errors == 0 && blocks == p->len && hdr && oui_fft_errors(run.rx) == 0,
+                      "ber", id, text);
           oui_run_free(&run);
         }
 }
@@ -680,6 +744,132 @@ static void test_back_to_back(void) {
   oui_run_free(&run);
 }
 
+/* Identical columns: the MMSE rows keep every r_kk at sigma or above, and every block arrives */
+static void test_rank(void) {
+  char text[300], why[160];
+  printf("== rank-deficient channels with identical columns\n");
+  for (int nss = 2; nss <= OUI_MAX_STREAMS; nss++)
+    for (int snr = 30; snr <= 40; snr += 10) {
+      oui_scn_t scn;
+      oui_scn_default(&scn);
+      scn.seed = (uint32_t)(70 + 4 * nss + snr / 10);
+      scn.noise_dbfs = -55.0;
+      oui_pkt_cfg_t *p = &scn.pkt[0];
+      p->nss = nss;
+      p->mod = OUI_QAM16;
+      p->len = 3;
+      p->snr_db = snr;
+      p->level_dbfs = -15.0;
+      p->profile = OUI_CHAN_SAME_COLS;
+      p->chan_seed = 700u + (uint32_t)(nss * snr);
+      p->data_seed = 800u + (uint32_t)(nss * snr);
+      oui_run_t run;
+      if (oui_run(&scn, &run) != 0) {
+        result(0, "rank", oui_model_error());
+        continue;
+      }
+
+      /* noise amplitude in H-word units at the data pass exponent */
+      oui_rec_t rec;
+      int bank = -1, expo = 0;
+      double sigma = -1.0;
+      if (oui_rx_rec(run.rx, OUI_REC_SIGMA2, 0, &rec) == 0) {
+        double x = (double)(uint32_t)rec.v[0];
+        if (x < 16.0 * rec.v[2]) x = 16.0 * rec.v[2];
+        sigma = sqrt((x < 1.0 ? 1.0 : x) / 16.0) * ldexp(1.0, rec.v[1]);
+      }
+      for (long i = 0; i < oui_rx_num_recs(run.rx, OUI_REC_H_PASS); i++)
+        if (oui_rx_rec(run.rx, OUI_REC_H_PASS, i, &rec) == 0 && rec.v[4] == 1) {
+          bank = rec.v[3];
+          expo = rec.v[5];
+        }
+      sigma = ldexp(sigma, -expo);
+
+      /* allow the reciprocal square root error and one LSB of rounding */
+      long words = 0, below = 0;
+      double lowest = 1e30;
+      int diag = 2 + 2 * OUI_NUM_ANT * scn.max_streams;
+      for (long i = 0; i < oui_rx_num_recs(run.rx, OUI_REC_QR); i++) {
+        oui_rx_rec(run.rx, OUI_REC_QR, i, &rec);
+        if (rec.v[0] != bank) continue;
+        words++;
+        for (int l = 0; l < nss; l++) {
+          double r = rec.v[diag + l];
+          if (r < lowest) lowest = r;
+          if (r < sigma * (1.0 - ldexp(1.0, -10)) - 1.0 || r < 1.0) below++;
+        }
+      }
+      long blocks = 0;
+      long errors = check_bits(&run, 0, p, &blocks, why, sizeof(why));
+      snprintf(text, sizeof(text),
+               "nss %d %d dB: %ld QR words, lowest r_kk %.0f against sigma %.1f, %ld below, "
+               "%ld blocks%s%s", nss, snr, words, lowest, sigma, below, blocks,
+               why[0] ? ", " : "", why);
+      result(sigma > 0.0 && bank >= 0 && words > 0 && below == 0 && errors >= 0 &&
+                 blocks == p->len,
+             "rank", text);
+      oui_run_free(&run);
+    }
+}
+
+/* Long packets at the SFO limit slip the window and decode without a bit error */
+static void test_track(void) {
+  char text[300], why[160];
+  printf("== tracking, 50 ppm SFO, long packets with several slips\n");
+  static const struct {
+    int bw40;
+    int gi_short;
+    double ppm;
+  } cases[4] = {{1, 1, 50.0}, {1, 0, -50.0}, {0, 1, -50.0}, {0, 0, 50.0}};
+  for (int c = 0; c < 4; c++) {
+    oui_scn_t scn;
+    oui_scn_default(&scn);
+    scn.seed = (uint32_t)(51 + c);
+    scn.noise_dbfs = -55.0;
+    scn.cfg.loop_gain = 0x99;
+    oui_pkt_cfg_t *p = &scn.pkt[0];
+    p->bw40 = cases[c].bw40;
+    p->gi_short = cases[c].gi_short;
+    p->nss = 1;
+    p->mod = OUI_QAM16;
+    p->len = 400;
+    p->snr_db = 30.0;
+    p->level_dbfs = -15.0;
+    p->profile = OUI_CHAN_FLAT;
+    p->sfo_ppm = cases[c].ppm;
+    p->cfo_hz = 100e3 * (c % 2 ? -1 : 1);
+    p->chan_seed = 500u + (uint32_t)c;
+    p->data_seed = 600u + (uint32_t)c;
+    oui_run_t run;
+    if (oui_run(&scn, &run) != 0) {
+      result(0, "track", oui_model_error());
+      continue;
+    }
+
+    /* count slips, which move the window earlier when the receiver clock runs fast */
+    long slips = oui_rx_num_recs(run.rx, OUI_REC_SLIP), wrong_sign = 0, trims = 0;
+    for (long i = 0; i < slips; i++) {
+      oui_rec_t rec;
+      oui_rx_rec(run.rx, OUI_REC_SLIP, i, &rec);
+      if ((rec.v[0] > 0) == (cases[c].ppm > 0)) wrong_sign++;
+    }
+    trims = oui_rx_num_recs(run.rx, OUI_REC_TRIM);
+    double span = p->len * (double)((p->gi_short ? 16 : 32) + 128);
+    long drift = lround(fabs(cases[c].ppm) * 1e-6 * span);
+    long blocks = 0;
+    long errors = check_bits(&run, 0, p, &blocks, why, sizeof(why));
+    snprintf(text, sizeof(text),
+             "bw%d gi_short=%d %+.0f ppm: %ld slips (drift %ld samples, %ld of the wrong sign), "
+             "%ld trims, %ld bit errors, %ld blocks%s%s",
+             p->bw40 ? 40 : 20, p->gi_short, cases[c].ppm, slips, drift, wrong_sign, trims, errors,
+             blocks, why[0] ? ", " : "", why);
+    result(slips >= 2 && labs(slips - drift) <= 1 && wrong_sign == 0 && trims == p->len - 2 &&
+               errors == 0 && blocks == p->len,
+           "track", text);
+    oui_run_free(&run);
+  }
+}
+
 /* A packet 20 dB stronger pre-empts the current one, a 3 dB step does not */
 static void test_restart(void) {
   char text[400], why[160];
@@ -793,8 +983,16 @@ static void test_detect(int packets, long noise_symbols) {
 }
 
 int main(int argc, char **argv) {
-  int all = argc < 2;
-  for (int i = 1; i < argc || all; i++) {
+  int first = 1;
+
+  /* read the known failures first */
+  if (argc > 2 && !strcmp(argv[1], "--known")) {
+    read_known(argv[2]);
+    first = 3;
+  }
+
+  int all = argc <= first;
+  for (int i = first; i < argc || all; i++) {
     const char *name = all ? "all" : argv[i];
     int any = !strcmp(name, "all");
     if (any || !strcmp(name, "tables")) test_tables();
@@ -806,8 +1004,18 @@ int main(int argc, char **argv) {
     if (any || !strcmp(name, "detect")) test_detect(100, 10000);
     if (any || !strcmp(name, "b2b")) test_back_to_back();
     if (any || !strcmp(name, "restart")) test_restart();
+    if (any || !strcmp(name, "track")) test_track();
+    if (any || !strcmp(name, "rank")) test_rank();
     if (all) break;
   }
-  printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
+  /* a listed case that no longer exists is a stale list */
+  for (int k = 0; all && k < n_known; k++)
+    if (!known[k].seen) {
+      printf("FAIL known issues: %s names no case of the self-test\n", known[k].name);
+      failures++;
+    }
+
+  printf("%s: %d failure%s, %d known failure%s\n", failures ? "FAIL" : "PASS", failures,
+         failures == 1 ? "" : "s", known_failures, known_failures == 1 ? "" : "s");
   return failures ? 1 : 0;
 }

@@ -82,6 +82,7 @@ typedef struct {
 typedef struct {
   oui_cpx_t q[OUI_MAX_STREAMS][OUI_NUM_ANT];
   int32_t r_diag[OUI_MAX_STREAMS];
+  int32_t r_gain[OUI_MAX_STREAMS];
   oui_cpx_t r_off[RX_R_OFF];
   int32_t order[OUI_MAX_STREAMS];
   int32_t snr[OUI_MAX_STREAMS];

@@ -153,6 +153,47 @@ static void record_tone(oui_rx_t *rx, const oui_desc_t *desc, int d, int stream,
   oui_rec_add(rx, RX_REC_TONE, 8, v);
 }
 
+/* Nearest level of a complex value, BPSK with no Q level */
+static void decide(int mod, int64_t x_re, int64_t x_im, int64_t d, int64_t *lev_re,
+                   int64_t *lev_im) {
+  int64_t n_re = axis_level(mod, x_re < 0 ? -x_re : x_re, d);
+  int64_t n_im = mod == OUI_BPSK ? 0 : axis_level(mod, x_im < 0 ? -x_im : x_im, d);
+
+  *lev_re = x_re < 0 ? -n_re : n_re;
+  *lev_im = x_im < 0 ? -n_im : n_im;
+}
+
+/* LLRs and error energy of one layer from its cancelled row */
+static uint64_t layer_llr(const oui_desc_t *desc, int mod, int snr_shift, int64_t v_re,
+                          int64_t v_im, int64_t d, int64_t w, int llr[RX_LLR_PER_BEAT]) {
+  int64_t c = (w * level_scale[mod] + (1 << 14)) >> 15;
+  uint64_t energy = 0;
+  int n_out = 0;
+
+  for (int axis = 0; axis < (mod == OUI_BPSK ? 1 : 2); axis++) {
+    int64_t x = axis ? v_im : v_re;
+    int64_t a = x < 0 ? -x : x;
+    int64_t g[3];
+    int bits = axis_g(mod, a, d, g);
+
+    for (int b = 0; b < bits; b++) {
+      int m = llr_of(g[b], c, snr_shift, desc->ctx.llr_scale);
+      llr[n_out++] = b == 0 && x < 0 ? -m : m;
+    }
+  }
+
+  /* error energy against the nearest level */
+  for (int axis = 0; axis < 2; axis++) {
+    int64_t x = axis ? v_im : v_re;
+    int64_t a = x < 0 ? -x : x;
+    int64_t n = mod == OUI_BPSK && axis ? 0 : axis_level(mod, a, d);
+    int64_t e = oui_sat((a - n * d + 8) >> 4, 16);
+
+    energy += (uint64_t)(e * e);
+  }
+  return energy;
+}
+
 /* Detect one header or data symbol from the tone buffer */
 void oui_det_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
   struct oui_det_state *s = rx->det;
@@ -163,7 +204,7 @@ void oui_det_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
   int nss = hdr ? 1 : desc->nss_m1 + 1;
   int mod = hdr ? OUI_BPSK : desc->mod;
   rx_corr_t corr;
-  uint64_t energy = 0;
+  uint64_t energy[OUI_MAX_STREAMS] = {0};
   int32_t v[3 + OUI_MAX_STREAMS];
 
   if (desc->kind != OUI_SYM_HDR && desc->kind != OUI_SYM_DATA) return;
@@ -176,58 +217,56 @@ void oui_det_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
   if (!bank->ready || bank->tag != desc->ctx.tag || bank->mtf != !hdr) {
     rx_model_warn(rx, "symbol reached oui_det before its QR bank");
   }
+  if (!hdr && bank->nss_m1 != desc->nss_m1) rx_model_warn(rx, "QR bank stream count differs");
 
   for (int d = 0; d < plan->n_data; d++) {
     int u = plan->data_u[d];
     int k = plan->tone[u];
     const oui_cpx_t *y = sym->tone[plan->bin[u]];
     const rx_qr_word_t *word = &bank->word[u];
+    uint32_t theta = (uint32_t)(corr.phase + corr.slope * k) & 0xffff;
+    int llr[OUI_MAX_STREAMS][RX_LLR_PER_BEAT] = {{0}};
+    int64_t lev_re[OUI_MAX_STREAMS] = {0}, lev_im[OUI_MAX_STREAMS] = {0};
 
-    for (int st = 0; st < nss; st++) {
-      int llr[RX_LLR_PER_BEAT] = {0};
-      int last = d == plan->n_data - 1 && st == nss - 1;
+    /* detect the layers from the strongest down, cancelling the decisions above */
+    for (int l = nss - 1; l >= 0; l--) {
+      int stream = word->order[l];
+      int64_t rg = nss == 1 ? word->r_diag[0] : word->r_gain[l];
+      int64_t dd = (rg * level_scale[mod] + (1 << 14)) >> 15;
+      int64_t v_re, v_im, t_re = 0, t_im = 0;
 
-      if (nss == 1) {
-        int64_t v_re, v_im;
-        int64_t dd = ((int64_t)word->r_diag[0] * level_scale[mod] + (1 << 14)) >> 15;
-        int64_t c = ((int64_t)word->snr[0] * level_scale[mod] + (1 << 14)) >> 15;
-        uint32_t theta = (uint32_t)(corr.phase + corr.slope * k) & 0xffff;
-        int n_out = 0;
+      row(word, l, y, sym->expo - bank->h_expo, theta, &v_re, &v_im);
+      for (int j = l + 1; j < nss; j++) {
+        const oui_cpx_t *r = &word->r_off[l * (2 * rx->max_streams - l - 1) / 2 + j - l - 1];
+        int64_t e_re = ((int64_t)r->re * level_scale[mod] + (1 << 14)) >> 15;
+        int64_t e_im = ((int64_t)r->im * level_scale[mod] + (1 << 14)) >> 15;
 
-        row(word, 0, y, sym->expo - bank->h_expo, theta, &v_re, &v_im);
-        record_tone(rx, desc, d, st, v_re, v_im, word->r_diag[0]);
-
-        for (int axis = 0; axis < (mod == OUI_BPSK ? 1 : 2); axis++) {
-          int64_t x = axis ? v_im : v_re;
-          int64_t a = x < 0 ? -x : x;
-          int64_t g[3];
-          int bits = axis_g(mod, a, dd, g);
-
-          for (int b = 0; b < bits; b++) {
-            int m = llr_of(g[b], c, bank->snr_shift, desc->ctx.llr_scale);
-            llr[n_out++] = b == 0 && x < 0 ? -m : m;
-          }
-        }
-
-        /* error energy against the nearest level */
-        for (int axis = 0; axis < 2; axis++) {
-          int64_t x = axis ? v_im : v_re;
-          int64_t a = x < 0 ? -x : x;
-          int64_t n = mod == OUI_BPSK && axis ? 0 : axis_level(mod, a, dd);
-          int64_t e = oui_sat((a - n * dd + 8) >> 4, 16);
-
-          energy += (uint64_t)(e * e);
-        }
+        t_re += e_re * lev_re[j] - e_im * lev_im[j];
+        t_im += e_re * lev_im[j] + e_im * lev_re[j];
       }
-      rx_ctl_llr(rx, desc, k, st, llr, last);
+      v_re = oui_sat(v_re - t_re, 21);
+      v_im = oui_sat(v_im - t_im, 21);
+      decide(mod, v_re, v_im, dd, &lev_re[l], &lev_im[l]);
+
+      if (stream < 0 || stream >= nss) {
+        rx_model_warn(rx, "layer order names a stream past Nss");
+        continue;
+      }
+      record_tone(rx, desc, d, stream, v_re, v_im, (int32_t)rg);
+      energy[stream] += layer_llr(desc, mod, bank->snr_shift, v_re, v_im, dd, word->snr[l],
+                                  llr[stream]);
     }
+
+    /* beats leave in stream order */
+    for (int st = 0; st < nss; st++)
+      rx_ctl_llr(rx, desc, k, st, llr[st], d == plan->n_data - 1 && st == nss - 1);
   }
 
   v[0] = desc->ctx.tag;
   v[1] = hdr;
   v[2] = desc->idx;
-  for (int st = 0; st < OUI_MAX_STREAMS; st++) v[3 + st] = 0;
-  if (nss == 1) v[3] = (int32_t)(uint32_t)(energy > ERR_MAX ? ERR_MAX : energy);
+  for (int st = 0; st < OUI_MAX_STREAMS; st++)
+    v[3 + st] = st < nss ? (int32_t)(uint32_t)(energy[st] > ERR_MAX ? ERR_MAX : energy[st]) : 0;
   oui_rec_add(rx, RX_REC_ERR, 3 + OUI_MAX_STREAMS, v);
   s->symbols++;
 }

@@ -134,6 +134,7 @@ static void one_stream(oui_rx_t *rx, const oui_cpx_t h[OUI_NUM_ANT], rx_qr_word_
   r = r > R_MAX ? R_MAX : r;
   r = r < 1 ? 1 : r;
   word->r_diag[0] = (int32_t)r;
+  word->r_gain[0] = (int32_t)r;
 
   r = (r * s->inv_m + (1 << 16)) >> 17;
   word->snr[0] = (int32_t)(r > SNR_MAX ? SNR_MAX : r);
@@ -187,7 +188,7 @@ static void sorted_qr(oui_rx_t *rx, const oui_cpx_t h[OUI_MAX_STREAMS][OUI_NUM_A
   for (int k = 0; k < nss; k++) {
     int p = -1;
     int64_t pr[OUI_MAX_STREAMS], pi[OUI_MAX_STREAMS];
-    int64_t y, m, r, g_re[SQRD_ROWS], g_im[SQRD_ROWS];
+    int64_t y, m, r, gain, g_re[SQRD_ROWS], g_im[SQRD_ROWS];
     uint64_t x;
     int j;
 
@@ -214,6 +215,8 @@ static void sorted_qr(oui_rx_t *rx, const oui_cpx_t h[OUI_MAX_STREAMS][OUI_NUM_A
     r = r > R_MAX ? R_MAX : r;
     r = r < 1 ? 1 : r;
     word->r_diag[k] = (int32_t)r;
+    gain = r - rs(rs((int64_t)floor_v, j) * y, 17);
+    word->r_gain[k] = (int32_t)(gain > 0 ? gain : 0);
     r = (r * st->inv_m + (1 << 16)) >> 17;
     word->snr[k] = (int32_t)(r > SNR_MAX ? SNR_MAX : r);
 
@@ -256,10 +259,10 @@ static void sorted_qr(oui_rx_t *rx, const oui_cpx_t h[OUI_MAX_STREAMS][OUI_NUM_A
     }
 }
 
-/* Record one QR store write: bank, tone, then the qr_word_t fields */
+/* Record one QR store write: bank, tone, q, r_diag, r_off, order, snr, then r_gain */
 static void record_word(oui_rx_t *rx, int bank, int u, const rx_qr_word_t *word) {
   int32_t v[2 + 2 * OUI_MAX_STREAMS * OUI_NUM_ANT + OUI_MAX_STREAMS + 2 * RX_R_OFF +
-            2 * OUI_MAX_STREAMS];
+            3 * OUI_MAX_STREAMS];
   int n = 0;
 
   v[n++] = bank;
@@ -276,6 +279,7 @@ static void record_word(oui_rx_t *rx, int bank, int u, const rx_qr_word_t *word)
   }
   for (int l = 0; l < rx->max_streams; l++) v[n++] = word->order[l];
   for (int l = 0; l < rx->max_streams; l++) v[n++] = word->snr[l];
+  for (int l = 0; l < rx->max_streams; l++) v[n++] = word->r_gain[l];
   oui_rec_add(rx, OUI_REC_QR, n, v);
 }
 

@@ -10,12 +10,39 @@
 #define TRK_CORDIC_IN_W 24
 #define TRK_CORDIC_ITER 14
 
+#define TRK_PHASE_MOD (1u << 24)
+#define TRK_SLIP_STEP (1 << 17)
+#define TRK_HALF_SAMPLE (1 << 16)
+#define TRK_TRIM_OFFSET 140
+
 struct oui_trk_state {
   oui_cpx_t hl[OUI_MAX_PILOTS][OUI_NUM_ANT];
   oui_cpx_t hm[OUI_MAX_PILOTS][OUI_MAX_STREAMS][OUI_NUM_ANT];
   int hl_tag[OUI_MAX_PILOTS];
   int hm_tag[OUI_MAX_PILOTS];
   rx_corr_t last;
+
+  /* previous symbol on the tone stream */
+  int prev_valid;
+  int prev_tag;
+  int prev_kind;
+  int prev_idx;
+
+  /* loop state in 2^-24 turn units */
+  int in_loop;
+  int kp, ki, kt, kd;
+  uint32_t ph;
+  int32_t sl;
+  int32_t dr;
+  int32_t tp;
+  int q;
+
+  /* results of the update at the last fit */
+  uint32_t ph_fit;
+  int32_t sl_fit;
+  int32_t dr_fit;
+  int32_t t_fit;
+  int c_fit;
 };
 
 void oui_trk_init(oui_rx_t *rx) { rx->trk = calloc(1, sizeof(*rx->trk)); }
@@ -92,24 +119,133 @@ int32_t rx_cordic_vec(int64_t re, int64_t im, int in_w, int angle_w, int iter) {
   return (int32_t)(z >= ((int64_t)1 << (angle_w - 1)) ? z - ((int64_t)1 << angle_w) : z);
 }
 
-/* Common phase error of a header or data symbol */
+static int32_t sat_bits(int64_t v, int w) { return (int32_t)oui_sat(v, w); }
+
+static int32_t wrap16(int64_t v) {
+  int64_t u = v & 0xffff;
+
+  return (int32_t)(u >= 0x8000 ? u - 0x10000 : u);
+}
+
+/* Angle of one pilot's correlation, normalized to the CORDIC input */
+static int32_t pilot_angle(int64_t c_re, int64_t c_im) {
+  int sh;
+  int64_t x_re, x_im;
+
+  c_re = wrap40(c_re);
+  c_im = wrap40(c_im);
+  sh = redundant_signs(c_re);
+  if (redundant_signs(c_im) < sh) sh = redundant_signs(c_im);
+  x_re = wrap40((int64_t)((uint64_t)c_re << sh)) >> 16;
+  x_im = wrap40((int64_t)((uint64_t)c_im << sh)) >> 16;
+  return rx_cordic_vec(x_re, x_im, TRK_CORDIC_IN_W, OUI_ANGLE_W, TRK_CORDIC_ITER);
+}
+
+/* Start the loops at data symbol 0 with the live gains */
+static void loop_start(oui_rx_t *rx) {
+  struct oui_trk_state *s = rx->trk;
+  int gain = rx->cfg.loop_gain;
+
+  s->kp = gain & 3;
+  s->ki = (gain >> 2) & 3;
+  s->kt = (gain >> 4) & 3;
+  s->kd = (gain >> 6) & 3;
+  s->ph = 0;
+  s->sl = s->dr = s->tp = 0;
+  s->q = 0;
+  s->in_loop = 1;
+}
+
+/* Carry the loops to the next data symbol: slip check, trim, slip request, prediction */
+static void loop_next(oui_rx_t *rx, const oui_desc_t *desc) {
+  struct oui_trk_state *s = rx->trk;
+  int slip = desc->slip;
+  int n_len = (desc->ctx.gi_short ? 16 : 32) + OUI_FFT_N;
+  int32_t sent = 0;
+  int64_t turn;
+
+  if (slip != s->q) rx_model_warn(rx, "data symbol carries a slip other than the outstanding one");
+  s->q = 0;
+
+  if (!desc->last) {
+    int c = s->c_fit;
+    uint32_t idx = (desc->win + TRK_TRIM_OFFSET + (uint32_t)c) & 0xffffu;
+    int32_t v[2] = {s->t_fit, (int32_t)idx};
+
+    sent = s->t_fit;
+    oui_cfo_trim(rx, sent, idx);
+    oui_rec_add(rx, OUI_REC_TRIM, 2, v);
+    if (c != 0) {
+      int32_t w[1] = {c};
+
+      oui_ctl_slip(rx, c);
+      oui_rec_add(rx, OUI_REC_SLIP, 1, w);
+      s->q = c;
+    }
+  }
+
+  turn = (2 * (int64_t)(n_len + slip) * sent + (151 + 2 * (int64_t)slip) * s->tp + 1) >> 1;
+  s->ph = (uint32_t)(((int64_t)s->ph_fit + turn) & (TRK_PHASE_MOD - 1));
+  s->sl = sat_bits((int64_t)s->sl_fit + (int64_t)TRK_SLIP_STEP * slip, 24);
+  s->dr = s->dr_fit;
+  s->tp = sent;
+}
+
+/* Update at the fit of a data symbol in the loops */
+static void loop_fit(struct oui_trk_state *s, int gi_short, int32_t a, int32_t b) {
+  int64_t rn = gi_short ? 455 : 410;
+  int64_t se;
+
+  s->ph_fit = (uint32_t)(((int64_t)s->ph + a * ((int64_t)1 << (7 - s->kp))) & (TRK_PHASE_MOD - 1));
+  s->t_fit = (int32_t)((a * rn + ((int64_t)1 << (10 + s->ki))) >> (11 + s->ki));
+  s->dr_fit = sat_bits((int64_t)s->dr + b * ((int64_t)1 << (5 - s->kd)), 24);
+  s->sl_fit = sat_bits((int64_t)s->sl + b * ((int64_t)1 << (7 - s->kt)) + s->dr_fit, 24);
+  se = (int64_t)s->sl_fit + (int64_t)TRK_SLIP_STEP * s->q;
+  s->c_fit = se > TRK_HALF_SAMPLE ? -1 : se < -TRK_HALF_SAMPLE ? 1 : 0;
+}
+
+/* Phase and slope of a header or data symbol, and the loops over the data symbols */
 void oui_trk_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
   struct oui_trk_state *s = rx->trk;
   const oui_desc_t *desc = &sym->desc;
   const rx_plan_t *plan = rx_plan(desc->ctx.bw40);
   int hdr = desc->kind == OUI_SYM_HDR;
+  int data = desc->kind == OUI_SYM_DATA;
   int n = hdr ? desc->idx : desc->idx + 2;
   int nss = hdr ? 1 : desc->nss_m1 + 1;
-  int64_t c_re = 0, c_im = 0;
-  int sh;
-  int64_t x_re, x_im;
+  int32_t pp = 0, sp = 0;
+  int64_t sr = 0, sk = 0, wa, wb;
+  int32_t a_fit, b_fit;
   int32_t v[5];
 
-  if (desc->kind != OUI_SYM_HDR && desc->kind != OUI_SYM_DATA) return;
+  /* a training symbol between two data symbols breaks the loops too */
+  if (!hdr && !data) {
+    s->in_loop = 0;
+    s->prev_valid = 1;
+    s->prev_tag = desc->ctx.tag;
+    s->prev_kind = desc->kind;
+    s->prev_idx = desc->idx;
+    return;
+  }
 
-  /* correlate received against expected pilots */
+  /* decide whether this symbol is in the loops */
+  if (data && desc->idx == 0) {
+    loop_start(rx);
+  } else if (data && s->in_loop && s->prev_valid && s->prev_kind == OUI_SYM_DATA &&
+             s->prev_tag == desc->ctx.tag && s->prev_idx + 1 == desc->idx) {
+    loop_next(rx, desc);
+    pp = wrap16(((int64_t)s->ph + 128) >> 8);
+    sp = sat_bits(((int64_t)s->sl + 128) >> 8, 16);
+  } else {
+    s->in_loop = 0;
+  }
+
+  /* residual angle of every pilot */
   for (int m = 0; m < plan->n_pilots; m++) {
     int bin = plan->bin[plan->pilot_u[m]];
+    int k = plan->tone[plan->pilot_u[m]];
+    int64_t c_re = 0, c_im = 0;
+    int32_t r;
 
     for (int a = 0; a < OUI_NUM_ANT; a++) {
       int64_t x_r = 0, x_i = 0;
@@ -125,22 +261,28 @@ void oui_trk_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
       c_re += (int64_t)y->re * x_r + (int64_t)y->im * x_i;
       c_im += (int64_t)y->im * x_r - (int64_t)y->re * x_i;
     }
+    r = wrap16((int64_t)pilot_angle(c_re, c_im) - wrap16(pp + (int64_t)sp * k));
+    sr += r;
+    sk += (int64_t)k * r;
   }
-  c_re = wrap40(c_re);
-  c_im = wrap40(c_im);
 
-  /* normalize to the CORDIC input */
-  sh = redundant_signs(c_re);
-  if (redundant_signs(c_im) < sh) sh = redundant_signs(c_im);
-  x_re = wrap40((int64_t)((uint64_t)c_re << sh)) >> 16;
-  x_im = wrap40((int64_t)((uint64_t)c_im << sh)) >> 16;
+  /* least-squares line through the residuals */
+  wa = desc->ctx.bw40 ? 10923 : 16384;
+  wb = desc->ctx.bw40 ? 2360 : 17120;
+  a_fit = sat_bits((sr * wa + (1 << 15)) >> 16, 16);
+  b_fit = sat_bits((sk * wb + (1 << 23)) >> 24, 16);
+  if (s->in_loop) loop_fit(s, desc->ctx.gi_short, a_fit, b_fit);
 
   s->last.tag = desc->ctx.tag;
   s->last.kind = desc->kind;
   s->last.idx = desc->idx;
-  s->last.phase = rx_cordic_vec(x_re, x_im, TRK_CORDIC_IN_W, OUI_ANGLE_W, TRK_CORDIC_ITER);
-  s->last.slope = 0;
+  s->last.phase = wrap16((int64_t)pp + a_fit);
+  s->last.slope = hdr ? 0 : sat_bits((int64_t)sp + b_fit, 16);
   s->last.valid = 1;
+  s->prev_valid = 1;
+  s->prev_tag = desc->ctx.tag;
+  s->prev_kind = desc->kind;
+  s->prev_idx = desc->idx;
 
   v[0] = s->last.tag;
   v[1] = s->last.kind;

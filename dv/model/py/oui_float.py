@@ -268,14 +268,58 @@ def channel(signal, rng, snr_db, taps=1, cfo_hz=0.0, lead=400, tail=200, level_d
     return total.T, lead + 384
 
 
+# tracking loops of one packet, in turns, turns per tone and turns per sample
+class Loops:
+    """Second-order phase and timing loops over the data symbols, without quantization."""
+
+    def __init__(self, loop_gain, gi):
+        self.kp = loop_gain & 3
+        self.ki = (loop_gain >> 2) & 3
+        self.kt = (loop_gain >> 4) & 3
+        self.kd = (loop_gain >> 6) & 3
+        self.length = gi + FFT_N
+        self.phase = self.slope = self.drift = self.trim = 0.0
+        self.outstanding = 0
+        self.after = None
+
+    def prediction(self):
+        return self.phase, self.slope
+
+    def fit(self, a, b):
+        """Update at the fit from the residual phase a and slope b."""
+        phase = self.phase + a / 2 ** (1 + self.kp)
+        trim = a / 2 ** (3 + self.ki) / self.length
+        drift = self.drift + b / 2 ** (3 + self.kd)
+        slope = self.slope + b / 2 ** (1 + self.kt) + drift
+        expected = slope + self.outstanding / FFT_N
+        request = -1 if expected > 0.5 / FFT_N else 1 if expected < -0.5 / FFT_N else 0
+        self.after = (phase, slope, drift, trim, request)
+
+    def slip_taken(self):
+        """Slip carried by the next symbol, the one requested a symbol earlier."""
+        return self.outstanding
+
+    def next_symbol(self, slip, last):
+        """Trim and slip sent at the next symbol, and its prediction."""
+        phase, slope, drift, trim, request = self.after
+        sent = 0.0 if last else trim
+        request = 0 if last else request
+        self.outstanding = request
+        self.phase = phase + (self.length + slip) * sent + (75.5 + slip) * self.trim
+        self.slope = slope + slip / FFT_N
+        self.drift = drift
+        self.trim = sent
+        return sent, request
+
+
 # receiver
 class Receiver:
     """Double-precision receiver of one packet from a four-antenna sample stream."""
 
-    def __init__(self, bw40, gi_short, det_thr=0x1800 / 65536, plateau=32, slope_fit=False,
+    def __init__(self, bw40, gi_short, det_thr=0x1800 / 65536, plateau=32, loop_gain=0,
                  smooth=False):
         self.plan = Plan(bw40)
-        self.slope_fit = slope_fit
+        self.loop_gain = loop_gain
         self.smooth = smooth
         self.gi_data = 16 if gi_short else 32
         self.det_thr = det_thr
@@ -359,22 +403,21 @@ class Receiver:
     def fft(self, rx, start):
         return np.fft.fft(rx[start:start + FFT_N].T, axis=-1)
 
-    def track(self, y, h, symbol, nss):
-        """Common phase error from the pilots, with a slope fit when asked, removed from y."""
+    def track(self, y, h, symbol, nss, pred_phase=0.0, pred_slope=0.0, header=False):
+        """Line through the pilot angles around the prediction, in turns, removed from y."""
         plan = self.plan
         expected = np.zeros((4, len(plan.pilots)), dtype=complex)
         for s in range(nss):
             expected += h[:, s, plan.pilot_u] * plan.pilot_values(s, symbol)
         corr = np.sum(np.conj(expected) * y[:, plan.pilot_bin], axis=0)
-        phase = np.angle(np.sum(corr))
-        slope = 0.0
-        if self.slope_fit:
-            residual = np.angle(corr * np.exp(-1j * phase))
-            k = plan.pilots.astype(float)
-            slope = np.sum(k * residual) / np.sum(k * k)
+        k = plan.pilots.astype(float)
+        residual = np.angle(corr) / (2 * np.pi) - (pred_phase + pred_slope * k)
+        residual -= np.round(residual)
+        phase = pred_phase + np.mean(residual)
+        slope = 0.0 if header else pred_slope + np.sum(k * residual) / np.sum(k * k)
         tone = np.arange(FFT_N)
         tone = np.where(tone >= 64, tone - FFT_N, tone)
-        return y * np.exp(-1j * (phase + slope * tone))[None, :], phase, slope
+        return y * np.exp(-2j * np.pi * (phase + slope * tone))[None, :], phase, slope
 
     @staticmethod
     def sorted_qr(h, sigma):
@@ -464,7 +507,7 @@ class Receiver:
         # header
         hdr_llr = []
         for h_idx, start in enumerate(win["hdr"]):
-            y, _, _ = self.track(self.fft(rot, start), h_ltf, h_idx, 1)
+            y, _, _ = self.track(self.fft(rot, start), h_ltf, h_idx, 1, header=True)
             est, sinr = self.detect_symbol(y, self.smoothed(h_ltf), sigma2, 1, 0)
             hdr_llr.append(maxlog_llr(est[:, 0], sinr[:, 0], 0)[:, 0])
         hdr_llr = np.concatenate(hdr_llr)
@@ -483,21 +526,44 @@ class Receiver:
                 h_mtf[:, s, :] += COVER[s, i] * y
         h_mtf /= n_ltf
 
-        # data symbols
+        # data symbols through the phase and timing loops, trims and slips
         est_all, sinr_all, llr_all, phases = [], [], [], []
-        for j, start in enumerate(win["data"]):
+        loops = Loops(self.loop_gain, self.gi_data)
+        start = win["data"][0]
+        trims = []
+        for j in range(n_sym):
             if start + FFT_N > rx.shape[0]:
                 raise RuntimeError("stream ends inside data symbol %d" % j)
-            y, phase, slope = self.track(self.fft(rot, start), h_mtf, j + 2, nss)
+            window = np.arange(start, start + FFT_N)
+            extra = np.zeros(FFT_N)
+            for land, freq in trims:
+                extra += freq * np.maximum(window - land + 1, 0)
+            samples = rot[start:start + FFT_N] * np.exp(-2j * np.pi * extra)[:, None]
+            pred_phase, pred_slope = loops.prediction()
+            y, phase, slope = self.track(self.fft(samples, 0), h_mtf, j + 2, nss,
+                                         pred_phase, pred_slope)
             est, sinr = self.detect_symbol(y, self.smoothed(h_mtf), sigma2, nss, modu)
             est_all.append(est)
             sinr_all.append(sinr)
             llr_all.append(maxlog_llr(est, sinr, modu))
             phases.append((phase, slope))
+
+            # update the loops, then carry them to the next symbol with its slip
+            loops.fit(phase - pred_phase, slope - pred_slope)
+            if j + 1 < n_sym:
+                slip = loops.slip_taken()
+                step = self.gi_data + FFT_N + slip
+                last = j + 1 == n_sym - 1
+                trim, request = loops.next_symbol(slip, last)
+                if not last:
+                    trims.append((start + step + 140 + request, trim))
+                start += step
         return {"det": det, "p0": p0, "coarse": coarse, "fine_angle": fine_angle,
                 "sigma2": sigma2, "header": header, "hdr_llr": hdr_llr,
                 "est": np.array(est_all), "sinr": np.array(sinr_all),
                 "llr": np.array(llr_all), "track": phases}
+
+
 
 
 def post_detection_snr(est, symbols):

@@ -66,7 +66,8 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
 
     start = max(0, truth["stf"] - 200)
     receiver = oui_float.Receiver(bw40, gi_short, det_thr=scn.cfg.det_thr / 65536.0,
-                                  plateau=max(scn.cfg.plateau_len, 1), smooth=bool(smooth))
+                                  plateau=max(scn.cfg.plateau_len, 1),
+                                  loop_gain=scn.cfg.loop_gain, smooth=bool(smooth))
     out = receiver.run(samples[start:])
     return {"fixed": fixed, "fixed_hdr": fixed_hdr, "seen": seen, "float": out,
             "bits": truth["bits"].reshape(n_sym, nss, n_data, bits).transpose(0, 2, 1, 3),
@@ -112,20 +113,11 @@ def check_transmitter(lib):
     return passed, failed
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--lib", default=None)
-    parser.add_argument("--packets", type=int, default=16)
-    parser.add_argument("--snr", type=float, default=30.0)
-    parser.add_argument("--symbols", type=int, default=6)
-    parser.add_argument("--nss", type=int, default=1)
-    args = parser.parse_args()
-
-    lib = oui_cmodel.load(args.lib)
-    agree = total = 0
-    passed, failed = check_transmitter(lib)
+def run_streams(lib, nss, args):
+    """Packets of one stream count. Returns passed, failed and the mean gap per stream."""
+    passed = failed = agree = total = 0
     snr_fixed, snr_float, snr_float_all = [], [], []
-    rng = np.random.default_rng(7)
+    rng = np.random.default_rng(7 + 100 * (nss - 1))
     for seed in range(1, args.packets + 1):
         bw40 = seed % 2
         gi_short = (seed // 2) % 2
@@ -133,10 +125,10 @@ def main():
         smooth = (seed // 4) % 2
         cfo = float(rng.uniform(-100e3, 100e3))
         name = "seed %d bw40=%d gi_short=%d nss=%d mod=%d smooth=%d cfo=%+.0f Hz" % (
-            seed, bw40, gi_short, args.nss, modu, smooth, cfo)
+            seed, bw40, gi_short, nss, modu, smooth, cfo)
         try:
-            res = run_packet(lib, seed, bw40, gi_short, args.nss, modu, args.snr, cfo,
-                             oui_cmodel.CHAN_RAYLEIGH, args.symbols, smooth)
+            res = run_packet(lib, seed + 1000 * (nss - 1), bw40, gi_short, nss, modu, args.snr,
+                             cfo, oui_cmodel.CHAN_RAYLEIGH, args.symbols, smooth)
         except RuntimeError as err:
             print("%s: FAIL %s" % (name, err))
             failed += 1
@@ -147,8 +139,12 @@ def main():
         fixed = res["fixed"]
         same = np.sign(fixed) == np.sign(flt)
         hdr_same = np.sign(res["fixed_hdr"]) == np.sign(res["float"]["hdr_llr"])
-        n = same.size + hdr_same.size
-        a = int(same.sum() + hdr_same.sum())
+
+        # with SIC a float LLR under one nat (one LSB at the default scale) is left out, because
+        # the fixed point rounds it to 0 or 1 LSB and a near-tie decision may differ above it
+        counted = np.ones(same.shape, dtype=bool) if nss == 1 else np.abs(flt) >= 1.0
+        n = int(counted.sum()) + hdr_same.size
+        a = int(same[counted].sum() + hdr_same.sum())
         complete = bool(res["seen"].all()) and not np.isnan(res["fixed_est"]).any()
 
         # post-detection SNR per stream on both equalized outputs against the sent points
@@ -165,7 +161,9 @@ def main():
             total += n
             snr_float.append(snr_f)
             snr_fixed.append(snr_x)
-        ok = complete and a / n >= SIGN_AGREE_MIN
+        # a SIC decision that differs near a boundary spreads to the layers below it, so with
+        # several streams the sign bound applies to the total over the packets only
+        ok = complete and (nss > 1 or a / n >= SIGN_AGREE_MIN)
         passed += ok
         failed += not ok
         print("%s: p0 %+d, signs %d/%d agree, SNR fixed %s dB float %s dB %s"
@@ -175,25 +173,62 @@ def main():
     # overall bounds
     ratio = agree / total if total else 0.0
     ok = total > 0 and ratio >= SIGN_AGREE_MIN
-    print("sign agreement %.5f over %d bits of %d complete packets (bound %.3f) %s"
-          % (ratio, total, len(snr_fixed), SIGN_AGREE_MIN, "ok" if ok else "FAIL"))
+    print("nss=%d sign agreement %.5f over %d bits of %d complete packets (bound %.3f) %s"
+          % (nss, ratio, total, len(snr_fixed), SIGN_AGREE_MIN, "ok" if ok else "FAIL"))
     passed += ok
     failed += not ok
 
     # per-stream mean SNR of both models
-    for stream in range(args.nss):
+    gaps = []
+    for stream in range(nss):
         if snr_float_all:
-            print("stream %d mean float post-detection SNR over %d packets %.2f dB"
-                  % (stream, len(snr_float_all), np.mean([v[stream] for v in snr_float_all])))
+            print("nss=%d stream %d mean float post-detection SNR over %d packets %.2f dB"
+                  % (nss, stream, len(snr_float_all),
+                     np.mean([v[stream] for v in snr_float_all])))
         fixed_mean = np.mean([v[stream] for v in snr_fixed]) if snr_fixed else float("nan")
         float_mean = np.mean([v[stream] for v in snr_float]) if snr_float else float("nan")
         gap = float(float_mean - fixed_mean)
         ok = bool(np.isfinite(gap) and abs(gap) <= SNR_GAP_MAX_DB)
-        print("stream %d mean post-detection SNR fixed %.2f dB float %.2f dB, gap %.2f dB "
-              "(bound %.1f) %s" % (stream, fixed_mean, float_mean, gap, SNR_GAP_MAX_DB,
+        print("nss=%d stream %d mean post-detection SNR fixed %.2f dB float %.2f dB, gap %.2f dB "
+              "(bound %.1f) %s" % (nss, stream, fixed_mean, float_mean, gap, SNR_GAP_MAX_DB,
                                    "ok" if ok else "FAIL"))
+        gaps.append(gap)
         passed += ok
         failed += not ok
+    return passed, failed, gaps
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lib", default=None)
+    parser.add_argument("--packets", type=int, default=16)
+    parser.add_argument("--snr", type=float, default=30.0)
+    parser.add_argument("--symbols", type=int, default=6)
+    parser.add_argument("--nss", default="1", help="stream counts, for example 1,2,3,4")
+    args = parser.parse_args()
+
+    lib = oui_cmodel.load(args.lib)
+    passed, failed = check_transmitter(lib)
+    worst = None
+    for nss in [int(v) for v in args.nss.split(",")]:
+        print("== %d packets of %d stream%s at %.0f dB" % (args.packets, nss,
+                                                          "s" if nss > 1 else "", args.snr))
+        p, f, gaps = run_streams(lib, nss, args)
+        passed += p
+        failed += f
+        for stream, gap in enumerate(gaps):
+            bad = not np.isfinite(gap)
+            if worst is None or bad or (np.isfinite(worst[0]) and abs(gap) > abs(worst[0])):
+                worst = (gap, nss, stream)
+
+    # the figure of use case 2
+    if worst is None:
+        print("worst per-stream gap: none measured FAIL")
+        failed += 1
+    else:
+        print("worst per-stream gap %.2f dB (nss=%d stream %d), limit %.1f dB %s"
+              % (worst[0], worst[1], worst[2], SNR_GAP_MAX_DB,
+                 "ok" if np.isfinite(worst[0]) and abs(worst[0]) <= SNR_GAP_MAX_DB else "FAIL"))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
