@@ -27,6 +27,7 @@ tb-min: $(BUILD)/tb-min/oui_tb
 
 $(BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(shell cat rtl/*/*.f rtl/oui_rx.f 2>/dev/null | grep '\.sv$$')
 	@mkdir -p $(BUILD)/tb-$*
+	@rm -f $@
 	@echo "== tb-$*: build"
 	$(VERILATOR) $(TB_VFLAGS) -j $(JOBS) -f $(FLIST_$*) $(TB_SV) $(abspath $(TB_MODEL_LIB)) \
 	  -Mdir $(BUILD)/tb-$* -o oui_tb > $(BUILD)/tb-$*/build.log 2>&1 \

@@ -15,6 +15,9 @@ class oui_llr_monitor;
   int                 n_beats   = 0;
   int                 n_stall   = 0;
 
+  // a test may hold TREADY low over and above the profile
+  bit                 hold      = 0;
+
   function new(virtual oui_llr_if vif, oui_tb_cfg cfg, oui_scoreboard sb, oui_latency_monitor lat,
                oui_hdr_agent hdr);
     this.vif = vif;
@@ -29,6 +32,7 @@ class oui_llr_monitor;
   function bit next_ready();
     int depth;
     depth = LLR_BUF_DEPTH;
+    if (hold) return 1'b0;
     case (cfg.bp)
       BP_NONE:  return 1'b1;
       BP_LIGHT: return $urandom_range(99) >= 10;

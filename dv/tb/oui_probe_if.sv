@@ -57,6 +57,11 @@ interface oui_probe_if
   logic                        tb_drop;
   logic                        gain_lock;
 
+  // QR store state
+  logic        [ QR_BANKS-1:0] qr_ready;
+  qr_info_t    [ QR_BANKS-1:0] qr_info;
+  logic                        qr_done;
+
   // record events at the clock edge with the o_info they leave
   typedef struct packed {
     logic [4:0]  kind;
@@ -171,5 +176,42 @@ interface oui_probe_if
       if (corr_valid) corr_q.push_back(corr);
     end
   end
+
+  // check the data-pass QR against the first data tone of its packet
+  longint cycle;
+  longint qr_done_cycle;
+  longint qr_margin_min;
+  int     qr_checks;
+  logic   first_data_tone;
+
+  assign first_data_tone = tone_valid && tone.first && tone.desc.kind == SYM_DATA
+      && tone.desc.idx == '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (qr_done) qr_done_cycle <= cycle;
+      if (first_data_tone) begin
+        qr_checks <= qr_checks + 1;
+        if (qr_margin_min < 0 || cycle - qr_done_cycle < qr_margin_min)
+          qr_margin_min <= cycle - qr_done_cycle;
+      end
+    end
+  end
+
+  initial begin
+    qr_margin_min = -1;
+    qr_checks = 0;
+    qr_done_cycle = 0;
+  end
+
+  a_qr_before_data :
+  assert property (@(posedge clk) disable iff (!rst_n) first_data_tone |->
+      qr_ready[tone.desc.qr_bank] && qr_info[tone.desc.qr_bank].mtf
+      && qr_info[tone.desc.qr_bank].tag == tone.desc.ctx.tag)
+  else $error("first data tone of tag %0d left the FFT before its data-pass QR was complete",
+              tone.desc.ctx.tag);
 
 endinterface

@@ -71,7 +71,7 @@ class oui_regs;
     set_field(F_LLR_SCALE, LLR_SCALE, 0, 8, 32);
     set_field(F_RESTART_RATIO, RESTART_RATIO, 0, 4, 3);
     set_field(F_AGC_SETTLE, AGC_SETTLE, 0, 16, 64);
-    set_field(F_LOOP_GAIN, LOOP_GAIN, 0, 8, 'h44);
+    set_field(F_LOOP_GAIN, LOOP_GAIN, 0, 8, 'h99);
     value = reset_value;
   endfunction
 

@@ -121,6 +121,9 @@ module oui_tb_top;
   assign probe.tb_sym_desc = u_dut.tb_sym_desc;
   assign probe.tb_sym_expo = u_dut.tb_sym_expo;
   assign probe.tb_release = u_dut.tb_release;
+  assign probe.qr_ready = u_dut.qr_ready;
+  assign probe.qr_info = u_dut.qr_info;
+  assign probe.qr_done = u_dut.qr_done;
 
   // the first edge has no past, and registers hold random power-up values there
   logic past_valid = 1'b0;

@@ -146,6 +146,26 @@ package oui_tests_pkg;
     endfunction
   endclass
 
+  // SIC at every modulation, one packet each, at the stream count and bandwidth given
+  class oui_test_sic extends oui_test;
+    function new();
+      super.new("sic");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      int nss;
+      nss = env.cfg.arg_int("nss", MAX_STREAMS);
+      for (int modu = MOD_BPSK; modu <= MOD_QAM64; modu++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(arg_bw40(env), arg_gi_short(env), nss, modu, 2);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.snr_x100 = env.cfg.arg_int("snr", 3000);
+        pkt.cfo_hz = $urandom_range(400000) - 200000;
+        env.add_packet(pkt);
+      end
+    endfunction
+  endclass
+
   // every symbol's latency against the limit, TREADY held high
   class oui_test_latency extends oui_test;
     function new();
@@ -344,10 +364,14 @@ package oui_tests_pkg;
     endfunction
 
     virtual task check(oui_env env);
-      if (env.chk[REC_SLIP].n_match < 2)
+      int need;
+      need = env.cfg.arg_int("min_slips", 2);
+      if (env.chk[REC_SLIP].n_match < need)
         oui_log::error(
             $sformatf(
-            "only %0d slips matched, the test needs at least two", env.chk[REC_SLIP].n_match));
+            "only %0d slips matched, the test needs at least %0d", env.chk[REC_SLIP].n_match, need
+            ));
+      else oui_log::info($sformatf("%0d slips matched", env.chk[REC_SLIP].n_match));
     endtask
   endclass
 
@@ -419,7 +443,7 @@ package oui_tests_pkg;
         oui_pkt_item pkt;
         pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, (i == 0) ? MOD_QAM16 : MOD_QAM64, 3);
         pkt.chan = oui_pkt_item::CHAN_SAME_COLS;
-        pkt.snr_x100 = 3000;
+        pkt.snr_x100 = env.cfg.arg_int("snr", 3000);
         env.add_packet(pkt);
       end
     endfunction
@@ -451,6 +475,75 @@ package oui_tests_pkg;
       if (env.chk[REC_RESTART].n_match != 1)
         oui_log::error($sformatf(
                        "%0d restart events matched, expected 1", env.chk[REC_RESTART].n_match));
+    endtask
+  endclass
+
+  // data-pass QR finished before the first data tone, all streams, 0.4 us GI, smoothing on
+  class oui_test_qr_deadline extends oui_test;
+    function new();
+      super.new("qr_deadline");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      env.cfg.auto_cfg = 0;
+      for (int i = 0; i < 2; i++) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 3);
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.gap = 1500;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    virtual task body(oui_env env);
+      oui_apb_op op;
+      op = env.apb.write(oui_regs::CTRL, {28'd0, 1'b1, 1'b1, BW_MAX, 1'b1});
+    endtask
+
+    virtual task check(oui_env env);
+      if (env.probe.qr_checks != 2)
+        oui_log::error(
+            $sformatf(
+            "%0d first data tones checked against the QR store, expected 2", env.probe.qr_checks));
+      oui_log::info($sformatf(
+                    "QR deadline: data-pass QR done %0d cycles before the first data tone",
+                    env.probe.qr_margin_min
+                    ));
+    endtask
+  endclass
+
+  // last symbols of a four-stream packet held in the back end while the next packet trains
+  class oui_test_bp_stall_next extends oui_test;
+    function new();
+      super.new("bp_stall_next");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item first;
+      oui_pkt_item second;
+      env.cfg.check_latency = 0;
+      env.cfg.allow_drop = 1;
+      env.cfg.drain_cycles = 30000;
+      first = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 8);
+      first.chan = oui_pkt_item::CHAN_MULTIPATH;
+      env.add_packet(first);
+      second = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 4);
+      second.chan = oui_pkt_item::CHAN_MULTIPATH;
+      second.gap = 640;
+      env.add_packet(second);
+    endfunction
+
+    // stall from the middle of the first packet's data until the second packet's header pass
+    virtual task body(oui_env env);
+      wait_headers(env, 1);
+      env.wait_cycles(12000);
+      env.mon.hold = 1;
+      oui_log::info("TREADY held low in the first packet's data");
+      while (env.probe.gain_lock && !env.wd.fired) env.wait_cycles(1);
+      while (!env.probe.gain_lock && !env.wd.fired) env.wait_cycles(1);
+      env.wait_cycles(5800);
+      env.mon.hold = 0;
+      oui_log::info("TREADY released before the second packet's header reaches the tone buffer");
     endtask
   endclass
 
@@ -601,6 +694,7 @@ package oui_tests_pkg;
     oui_test_one_stream one_stream;
     oui_test_mrc mrc;
     oui_test_mimo mimo;
+    oui_test_sic sic;
     oui_test_latency latency;
     oui_test_bp_buffer bp_buffer;
     oui_test_bp_heavy bp_heavy;
@@ -615,6 +709,8 @@ package oui_tests_pkg;
     oui_test_snr_step snr_step;
     oui_test_cfo_edge cfo_edge;
     oui_test_back_to_back back_to_back;
+    oui_test_qr_deadline qr_deadline;
+    oui_test_bp_stall_next bp_stall_next;
     oui_test_cfg_search cfg_search;
     oui_test_reset_mid reset_mid;
     oui_test_random random_test;
@@ -634,6 +730,10 @@ package oui_tests_pkg;
       "mimo": begin
         mimo = new;
         return mimo;
+      end
+      "sic": begin
+        sic = new;
+        return sic;
       end
       "latency": begin
         latency = new;
@@ -686,6 +786,14 @@ package oui_tests_pkg;
       "cfo_edge": begin
         cfo_edge = new;
         return cfo_edge;
+      end
+      "bp_stall_next": begin
+        bp_stall_next = new;
+        return bp_stall_next;
+      end
+      "qr_deadline": begin
+        qr_deadline = new;
+        return qr_deadline;
       end
       "back_to_back": begin
         back_to_back = new;
