@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 JOBS      ?= $(shell nproc)
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab mutants clean
 
 all: lint test elab
 
@@ -34,6 +34,10 @@ elab-%:
 	  $(YOSYS) -q -l $(BUILD)/elab-$*.log -c syn/elab_check.tcl
 	python3 scripts/check_arrays.py $(BUILD)/elab-$*.json
 
+# one-line faults of dv/mutants/mutants.tsv, each on a copy of the tree
+mutants:
+	python3 scripts/run_mutants.py dv/mutants/mutants.tsv --work $(BUILD)/mutants --jobs $(JOBS)
+
 clean:
 	rm -rf $(BUILD)
 
@@ -41,3 +45,6 @@ UNIT_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/model.mk)
 include $(wildcard dv/dv.mk)
+include $(wildcard dv/coverage.mk)
+include $(wildcard dv/formal/formal.mk)
+include $(wildcard syn/synth.mk)

@@ -1,0 +1,303 @@
+#!/usr/bin/env python3
+"""Run the default-build tests with coverage and report RTL line and branch figures."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import time
+from collections import defaultdict
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "tests"))
+import run_tests  # noqa: E402
+
+def read_waivers(path):
+    """Return [(file pattern, first line, last line, reason)]."""
+    waivers = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2:
+                raise ValueError(f"{path}:{number}: a waiver needs a reason")
+            match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", fields[0])
+            if not match:
+                raise ValueError(f"{path}:{number}: cannot parse '{fields[0]}'")
+            first = int(match.group(2)) if match.group(2) else None
+            last = int(match.group(3)) if match.group(3) else first
+            waivers.append((match.group(1), first, last, fields[1]))
+    return waivers
+
+
+def parse_point(key):
+    """Split one coverage key into its fields."""
+    fields = {}
+    for item in key.split("\x01")[1:]:
+        name, _, value = item.partition("\x02")
+        fields[name] = value
+    return fields
+
+
+def read_points(path):
+    """Return [(fields, count)] from a Verilator coverage data file."""
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            if not match:
+                raise ValueError(f"{path}:{number}: cannot parse coverage record")
+            points.append((parse_point(match.group(1)), int(match.group(2))))
+    return points
+
+
+def span_of(fields):
+    """Return the source lines of one point (key S, such as 60-62 or 63,65)."""
+    numbers = []
+    for item in fields.get("S", fields.get("l", "0")).split(","):
+        first, _, last = item.partition("-")
+        numbers.extend(range(int(first), int(last or first) + 1))
+    return numbers
+
+
+def unit_of(path):
+    """Name the unit from the RTL path (rtl/<unit>/..., top-level files go to 'top')."""
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def run_tests_with_coverage(args):
+    """Run every default-build test, each writing its own data file."""
+    tests = [t for t in run_tests.read_list(args.list) if t[1] == "default"]
+    if not tests:
+        raise ValueError("no default-build test in the list")
+    dat_dir = os.path.join(args.build, "dat")
+    os.makedirs(dat_dir, exist_ok=True)
+    for name in os.listdir(dat_dir):
+        os.remove(os.path.join(dat_dir, name))
+
+    # add a coverage file per run
+    jobs = []
+    for name, build, plusargs in tests:
+        dat = os.path.abspath(os.path.join(dat_dir, name.split("@")[0] + ".dat"))
+        jobs.append(((name, build, plusargs + [f"+verilator+coverage+file+{dat}"]), dat))
+
+    print(f"== coverage: {len(jobs)} default-build runs on {args.jobs} jobs", flush=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_tests.run_one, test, args.build, args.timeout): dat
+                   for test, dat in jobs}
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            name, ok, seconds, summary = future.result()
+            dat = futures[future]
+            has_dat = os.path.isfile(dat)
+            verdict = "PASS" if ok else "FAIL"
+            print(f"[{done}/{len(jobs)}] {verdict}  {name}  {seconds:.1f} s"
+                  f"{'' if ok else '  ' + summary}", flush=True)
+            results.append((name, ok, has_dat, dat))
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--no-run", action="store_true",
+                        help="report from the data files of the last run")
+    args = parser.parse_args()
+    start = time.time()
+
+    try:
+        waivers = read_waivers(args.waivers)
+        known = run_tests.read_known(args.known)
+        if args.no_run:
+            tests = [t for t in run_tests.read_list(args.list) if t[1] == "default"]
+            results = []
+            for name, _, _ in tests:
+                dat = os.path.join(args.build, "dat", name.split("@")[0] + ".dat")
+                results.append((name, os.path.isfile(dat), os.path.isfile(dat), dat))
+        else:
+            results = run_tests_with_coverage(args)
+    except (OSError, ValueError) as error:
+        print(f"FAIL coverage: {error}")
+        return 1
+
+    # credit passing runs only
+    passed = [r for r in results if r[1]]
+    failed = [r for r in results if not r[1]]
+    missing = [r for r in passed if not r[2]]
+    if missing:
+        for name, _, _, dat in missing:
+            print(f"FAIL coverage: {name} passed but wrote no {dat}")
+        return 1
+    if not passed:
+        print("FAIL coverage: no test passed, nothing to merge")
+        return 1
+    if failed:
+        print(f"== coverage: {len(failed)} failing runs are not credited: "
+              + ", ".join(sorted(r[0] for r in failed)))
+
+    # merge and annotate
+    merged = os.path.join(args.build, "merged.dat")
+    annotate = os.path.join(args.build, "annotate")
+    command = ["verilator_coverage", "--write", merged] + sorted(r[3] for r in passed)
+    merge = subprocess.run(command, capture_output=True, text=True, check=False)
+    if merge.returncode != 0 or not os.path.isfile(merged):
+        print(f"FAIL coverage: verilator_coverage merge failed\n{merge.stderr.strip()}")
+        return 1
+    subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1",
+                    merged], capture_output=True, text=True, check=False)
+
+    try:
+        points = read_points(merged)
+    except (OSError, ValueError) as error:
+        print(f"FAIL coverage: {error}")
+        return 1
+
+    # sort the points into lines, branches and cover points
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    user = {}
+    waived = defaultdict(int)
+    used_waivers = set()
+    unknown = set()
+    for fields, count in points:
+        page = fields.get("page", "")
+        path = os.path.relpath(fields.get("f", ""), ".") if fields.get("f") else ""
+        if page.startswith("v_user") or page.startswith("v_covergroup"):
+            user[(path, fields.get("l"), fields.get("o"), fields.get("h"))] = count
+            continue
+        if not path.startswith("rtl/"):
+            continue
+        if not page.startswith("v_line") and not page.startswith("v_branch"):
+            unknown.add(page)
+            continue
+        number = int(fields.get("l", "0"))
+        comment = fields.get("o", "")
+
+        # drop waived points
+        hit_waiver = None
+        for index, (pattern, first, last, _) in enumerate(waivers):
+            if fnmatch.fnmatch(path, pattern) and (first is None or first <= number <= last):
+                hit_waiver = index
+                break
+        if hit_waiver is not None:
+            used_waivers.add(hit_waiver)
+            waived[path] += 1
+            continue
+
+        # merge the instances of a module, a point counts once hit in any of them
+        for source_line in span_of(fields):
+            lines[(path, source_line)] = max(lines[(path, source_line)], count)
+        if page.startswith("v_branch"):
+            key = (path, number, fields.get("n", ""), comment)
+            branches[key] = max(branches[key], count)
+
+    if unknown:
+        print("FAIL coverage: unknown coverage pages " + ", ".join(sorted(unknown)))
+        return 1
+    stale = [w for i, w in enumerate(waivers) if i not in used_waivers]
+    if stale:
+        for pattern, first, _, _ in stale:
+            print(f"FAIL coverage: waiver {pattern}{':' + str(first) if first else ''} "
+                  "matches no coverage point")
+        return 1
+    if not lines:
+        print("FAIL coverage: no RTL line point in the merged data")
+        return 1
+
+    # per file and per unit
+    per_file = defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _), count in lines.items():
+        per_file[path][1] += 1
+        per_file[path][0] += count > 0
+    for (path, _, _, _), count in branches.items():
+        per_file[path][3] += 1
+        per_file[path][2] += count > 0
+    per_unit = defaultdict(lambda: [0, 0, 0, 0])
+    for path, figures in per_file.items():
+        for index in range(4):
+            per_unit[unit_of(path)][index] += figures[index]
+    total = [sum(f[i] for f in per_unit.values()) for i in range(4)]
+
+    print(f"\n== RTL coverage, {len(passed)} passing default-build runs merged into {merged}")
+    print(f"{'unit':<8} {'lines':>16} {'%':>7} {'branches':>16} {'%':>7}")
+    for unit in sorted(per_unit):
+        hit_l, all_l, hit_b, all_b = per_unit[unit]
+        print(f"{unit:<8} {hit_l:>7} of {all_l:<5} {percent(hit_l, all_l):6.1f}% "
+              f"{hit_b:>7} of {all_b:<5} {percent(hit_b, all_b):6.1f}%")
+    line_pct = percent(total[0], total[1])
+    branch_pct = percent(total[2], total[3])
+    print(f"{'total':<8} {total[0]:>7} of {total[1]:<5} {line_pct:6.1f}% "
+          f"{total[2]:>7} of {total[3]:<5} {branch_pct:6.1f}%")
+
+    print("\n== least-covered files (lines)")
+    ranked = sorted(per_file.items(), key=lambda item: percent(item[1][0], item[1][1]))
+    for path, (hit_l, all_l, hit_b, all_b) in ranked[:10]:
+        print(f"{path:<40} lines {percent(hit_l, all_l):6.1f}% ({all_l - hit_l} missed)  "
+              f"branches {percent(hit_b, all_b):6.1f}% ({all_b - hit_b} missed)")
+
+    # list every missed line and branch arm
+    print("\n== missed points")
+    for path in sorted(per_file):
+        missed_lines = sorted(n for (p, n), c in lines.items() if p == path and c == 0)
+        missed_arms = sorted((n, o) for (p, n, _, o), c in branches.items()
+                             if p == path and c == 0)
+        if missed_lines or missed_arms:
+            print(f"{path}: lines {','.join(map(str, missed_lines)) or '-'}; arms "
+                  + (", ".join(f"{n} {o}" for n, o in missed_arms) or "-"))
+    if waived:
+        print("\n== waived points: " + ", ".join(f"{p} {n}" for p, n in sorted(waived.items())))
+    print(f"annotated sources in {annotate}")
+
+    # cover points
+    shortfall = []
+    if user:
+        hit = sum(1 for count in user.values() if count > 0)
+        print(f"\n== cover points: {hit} of {len(user)} hit")
+        for key, count in sorted(user.items()):
+            if count == 0:
+                print(f"  missed {key[0]}:{key[1]} {key[2]} ({key[3]})")
+        if hit < len(user):
+            shortfall.append(f"{len(user) - hit} cover points missed")
+    else:
+        print("\n== cover points: none in the coverage data")
+        shortfall.append("no cover point of the test plan in the coverage data")
+
+    if line_pct < args.goal:
+        shortfall.append(f"lines {line_pct:.1f}% is {args.goal - line_pct:.1f} points "
+                         f"below {args.goal:.0f}%")
+    if branch_pct < args.goal:
+        shortfall.append(f"branches {branch_pct:.1f}% is {args.goal - branch_pct:.1f} points "
+                         f"below {args.goal:.0f}%")
+    print(f"\n== coverage took {time.time() - start:.0f} s")
+    if not shortfall:
+        print("PASS coverage")
+        return 0
+    for item in shortfall:
+        print(f"SHORTFALL {item}")
+    if "coverage" in known:
+        print(f"KNOWN coverage: {known['coverage']}")
+        return 0
+    print("FAIL coverage")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+BUILD_ERROR = re.compile(r"^%Error|\berror: |FAIL tb-\w+: build", re.M)
+
+
+def read_table(path):
+    rows = []
+    lines = open(path).read().splitlines()
+    header = lines[0].split("\t")
+    for line in lines[1:]:
+        if line.strip():
+            rows.append(dict(zip(header, line.split("\t"))))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                number, reason = line.split(None, 1)
+                waivers[number] = reason
+    return waivers
+
+
+def copy_tree(root, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    files = subprocess.run(["git", "ls-files"], cwd=root, capture_output=True, text=True,
+                           check=True).stdout.splitlines()
+    for name in files:
+        os.makedirs(os.path.join(target, os.path.dirname(name)), exist_ok=True)
+        shutil.copy2(os.path.join(root, name), os.path.join(target, name))
+
+
+def run_row(row, root, work, timeout):
+    number = row["id"]
+    copy = os.path.join(work, f"m{number}")
+    copy_tree(root, copy)
+
+    # apply the one-line fault
+    path = os.path.join(copy, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return number, "gone", "line no longer holds the old text"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+
+    # run the named test
+    test = row["test"]
+    if test.startswith("top:"):
+        name = test[4:]
+        entry = [l for l in open(os.path.join(copy, "dv/tests/tests.txt"))
+                 if l.split() and l.split()[0] == name]
+        if not entry:
+            return number, "error", f"no test {name} in the list"
+        fields = entry[0].split()
+        build = "min" if fields[1] == "min" else "default"
+        open(os.path.join(copy, "mutant_list.txt"), "w").write(
+            f"{name} {build} {' '.join(fields[2:])}\n")
+        open(os.path.join(copy, "mutant_known.txt"), "w").write("")
+        command = (f"make --no-print-directory BUILD=build tb-{build} && python3 "
+                   "dv/tests/run_tests.py --list mutant_list.txt --known mutant_known.txt "
+                   "--build build --jobs 1")
+    else:
+        command = f"make --no-print-directory BUILD=build {test}"
+    try:
+        result = subprocess.run(command, shell=True, cwd=copy, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return number, "error", f"wall-clock time-out after {timeout} s"
+    log = result.stdout + result.stderr
+    open(os.path.join(work, f"m{number}.log"), "w").write(log)
+    if result.returncode == 0:
+        return number, "survived", "the test passed"
+    if BUILD_ERROR.search(log):
+        return number, "error", "the mutant does not build"
+    shutil.rmtree(copy, ignore_errors=True)
+    return number, "killed", "the test failed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("table")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    rows = [row for row in read_table(args.table) if row["test"] != "-"]
+    waivers = read_waivers(args.waivers)
+    os.makedirs(args.work, exist_ok=True)
+    print(f"mutants: {len(rows)} rows joined to CI, {args.jobs} at a time")
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run_row, row, root, args.work, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            number, outcome, detail = future.result()
+            results.append((number, outcome))
+            print(f"mutant {number}: {outcome} ({detail})", flush=True)
+
+    bad = 0
+    for number, outcome in sorted(results, key=lambda item: int(item[0])):
+        if outcome == "killed":
+            continue
+        if outcome == "survived" and number in waivers:
+            print(f"mutant {number}: survivor waived, {waivers[number]}")
+            continue
+        bad += 1
+    killed = sum(1 for _, outcome in results if outcome == "killed")
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
