@@ -4,10 +4,12 @@ oui_trk
 ``oui_trk`` measures the phase of every header and data symbol from its pilot tones and hands
 it to ``oui_det`` before the detector starts that symbol. It watches the tone stream of
 ``oui_fft``, keeps its own copy of the pilot-tone channel from ``oui_chest``, correlates each
-received pilot against the pilot the channel predicts and takes the angle of each pilot with
-the shared vectoring CORDIC. A least-squares line through the pilot angles gives the common
-phase error and the phase slope across the tones that a sampling offset causes. The idea
-follows the phase tracking block of *Design and ASIC implementation of a 4x4 MIMO-OFDM
+received pilot against the pilot the channel predicts and takes angles with the shared
+vectoring CORDIC. For a data symbol it takes the angle of each pilot, and a least-squares line
+through the pilot angles gives the common phase error and the phase slope across the tones that
+a sampling offset causes. For a header symbol it takes a single angle, that of the correlation
+summed over every pilot and antenna, which is the common phase error. The idea follows the
+phase tracking block of *Design and ASIC implementation of a 4x4 MIMO-OFDM
 802.11n 600 Mbps transceiver* (section II.B, System's Architecture), which tracks the phase
 from the FFT output and the estimated channel at the pilot subcarriers.
 
@@ -146,15 +148,25 @@ For each pilot ``m`` the tracker forms the exact complex integer
 
    C[m] = sum over a = 0 .. 3 of y[m][a] conj(X[m][a])
 
-Each term is below ``2^33`` in magnitude per component, so ``C[m].re`` and ``C[m].im`` are
-held as 40-bit two's complement numbers without rounding or saturation.
+A header symbol has no prediction to centre its pilot angles, so it is measured on the sum of
+its pilot correlations instead:
+
+.. code-block:: text
+
+   CH = sum over m = 0 .. P-1 of C[m]
+
+Each term is below ``2^33`` in magnitude per component and ``CH`` has at most 24 terms, so
+``C[m]`` and ``CH`` are held as 40-bit two's complement numbers without rounding or
+saturation.
 
 Pilot angle
 -----------
 
-Each ``C[m]`` is normalized to the 24-bit input of the CORDIC by a shift that is common to its
-real and imaginary parts. For a 40-bit value ``v`` let ``rs(v)`` be the number of bits below
-bit 39 that equal bit 39 before the first bit that differs (``rs(0) = rs(-1) = 39``). Then
+A data symbol gets one angle per pilot, taken from ``C[m]``. A header symbol gets a single
+angle, taken the same way from ``CH`` in place of ``C[m]``. Each ``C[m]`` is normalized to the
+24-bit input of the CORDIC by a shift that is common to its real and imaginary parts. For a
+40-bit value ``v`` let ``rs(v)`` be the number of bits below bit 39 that equal bit 39 before
+the first bit that differs (``rs(0) = rs(-1) = 39``). Then
 
 .. code-block:: text
 
@@ -168,15 +180,16 @@ saturation. The normalized vector goes to ``oui_cordic`` with ``IN_W = 24``, ``A
 and ``ITER = 14``, whose vectoring arithmetic is given in ``doc/sync.rst`` ("Shared
 arithmetic"). Its angle ``phi[m]`` is in units of ``2^-16`` turn, two's complement, so +90
 degrees is 16384. A pilot whose ``C[m]`` is zero gets the angle the CORDIC gives for
-``(0, 0)``.
+``(0, 0)``. The angle of ``CH`` is written ``phiH``.
 
 Fit
 ---
 
-Every angle below is in ``2^-16`` turn, and ``wrap16(v)`` takes ``v`` modulo ``2^16`` as a
-signed 16-bit number. The symbol has a predicted phase ``Pp`` and a predicted slope ``Sp``,
-both signed 16-bit and both zero outside the loops (see Loops). The predicted phase of pilot
-``m`` at tone number ``k[m]`` (-53 to 53, from the pilot table) is removed from its angle:
+Only data symbols are fitted. Every angle below is in ``2^-16`` turn, and ``wrap16(v)`` takes
+``v`` modulo ``2^16`` as a signed 16-bit number. The symbol has a predicted phase ``Pp`` and a
+predicted slope ``Sp``, both signed 16-bit and both zero outside the loops (see Loops). The
+predicted phase of pilot ``m`` at tone number ``k[m]`` (-53 to 53, from the pilot table) is
+removed from its angle:
 
 .. code-block:: text
 
@@ -220,7 +233,8 @@ the signal and the window gives a slope of ``-512 tau`` in these units, so half 
 Correction
 ----------
 
-The correction of the symbol is the prediction plus the fit:
+The correction of a data symbol is the prediction plus the fit. The correction of a header
+symbol is its summed angle with no slope:
 
 .. list-table:: Fields of ``trk_corr_t``
    :header-rows: 1
@@ -235,15 +249,16 @@ The correction of the symbol is the prediction plus the fit:
    * - ``idx``
      - ``desc.idx`` of the symbol
    * - ``phase``
-     - ``wrap16(Pp + A)``, the common phase error in ``2^-16`` turn
+     - ``wrap16(Pp + A)`` for a data symbol and ``phiH`` for a header symbol, the common
+       phase error in ``2^-16`` turn
    * - ``slope``
      - ``sat16(Sp + B)`` for a data symbol and 0 for a header symbol, the phase step per tone
        in ``2^-16`` turn
 
-A header symbol gets no slope. It follows the long training so closely that its timing has
-drifted by a few hundredths of a sample at most, while a slope fitted on the pilots of one
-symbol, with no loop to average it, is noisy enough to cost header decodes at a large residual
-CFO. Its fit still gives ``A``.
+A header symbol is not fitted. Without a prediction its pilot angles can lie on both sides of
+the half turn at a large residual CFO, where their plain mean is wrong. The angle of ``CH``
+has no such wrap, and it weights each pilot by its strength. Its timing has drifted by a few
+hundredths of a sample at most since the long training, so it gets no slope.
 
 ``oui_det`` rotates tone ``k`` of the symbol by ``-(phase + slope k)``, as given in
 ``doc/det.rst`` ("Phase rotation").
@@ -261,8 +276,8 @@ The loops run over the data symbols of one packet. They start at every data symb
 symbol ``n+1`` is in the loops when the symbol before it on the tone stream (of any kind,
 dropped symbols included) is data symbol ``n`` of the same packet tag and was itself in the
 loops. Every other symbol stops them, so after a break they stay off until the next data
-symbol 0. A symbol outside the loops is fitted with ``Pp = Sp = 0`` and changes no loop
-state.
+symbol 0. A data symbol outside the loops is fitted with ``Pp = Sp = 0``. A symbol outside
+the loops changes no loop state.
 
 Loop state
 ~~~~~~~~~~
@@ -457,7 +472,8 @@ Assertions
    * - ``a_pass_done``
      - The correlation of a symbol has finished before the first beat of the next symbol
    * - ``a_term_order``
-     - Each pilot's terms open with its first term and close with its last, with none outside
+     - Each sum of terms (a pilot of a data symbol, every pilot of a header symbol) opens with
+       its first term and closes with its last, with none outside
    * - ``a_copy_tag``
      - The pilot channel copy used by a symbol carries the symbol's tag
    * - ``a_pil_index``
@@ -473,4 +489,4 @@ Assertions
    * - ``a_slip_value``
      - A slip request is -1 or +1
    * - ``a_pilot_order``
-     - The fit of a symbol opens with its first pilot angle and closes with its last
+     - The fit of a symbol opens with its first angle and closes with its last

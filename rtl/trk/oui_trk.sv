@@ -66,6 +66,8 @@ module oui_trk
   logic                                            iss_last;
   logic                                            iss_term_first;
   logic                                            iss_term_last;
+  logic                                            iss_sum_first;
+  logic                                            iss_sum_last;
   logic         [PILOT_IDX_W-1:0]                  iss_m;
   tone_t                                           iss_y;
   h_t           [MAX_STREAMS-1:0]                  iss_h;
@@ -90,6 +92,7 @@ module oui_trk
   logic signed  [    ANGLE_W-1:0]                  fit_res_slope;
   logic signed  [    ANGLE_W-1:0]                  fit_phase;
   logic signed  [    ANGLE_W-1:0]                  fit_slope;
+  logic signed  [    ANGLE_W-1:0]                  hdr_phase_r;
 
   // loops
   logic signed  [    ANGLE_W-1:0]                  pred_phase;
@@ -191,6 +194,10 @@ module oui_trk
   assign iss_term_first = (iss_ant_r == '0);
   assign iss_term_last  = (iss_ant_r == STREAM_W'(NUM_ANT - 1));
 
+  // sum a header over all its pilots, a data symbol pilot by pilot
+  assign iss_sum_first  = (sym_r.kind == SYM_HDR) ? iss_first : iss_term_first;
+  assign iss_sum_last   = (sym_r.kind == SYM_HDR) ? iss_last : iss_term_last;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       iss_pilot_r <= '0;
@@ -223,8 +230,8 @@ module oui_trk
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(iss_valid),
-      .i_first(iss_term_first),
-      .i_last (iss_term_last),
+      .i_first(iss_sum_first),
+      .i_last (iss_sum_last),
       .i_y    (iss_y),
       .i_h    (iss_h),
       .i_neg  (iss_neg),
@@ -252,6 +259,11 @@ module oui_trk
       .o_angle(angle)
   );
 
+  // keep the angle of a header sum
+  always_ff @(posedge i_clk) begin
+    if (angle_valid && (sym_r.kind == SYM_HDR)) hdr_phase_r <= angle;
+  end
+
   // count the pilot angles of a symbol in arrival order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) angle_cnt_r <= '0;
@@ -260,7 +272,7 @@ module oui_trk
   end
 
   assign angle_first = (angle_cnt_r == '0);
-  assign angle_last  = (angle_cnt_r == num_pilots - CNT_W'(1));
+  assign angle_last  = (sym_r.kind == SYM_HDR) || (angle_cnt_r == num_pilots - CNT_W'(1));
   assign tone_list   = sym_r.bw40 ? PILOT_TONES_40 : PILOT_TONES_20;
   assign angle_tone  = tone_list[cap_m_r[angle_cnt_r[PILOT_IDX_W-1:0]]];
 
@@ -301,7 +313,7 @@ module oui_trk
       .o_slip      (o_slip)
   );
 
-  // deliver the correction, without a slope on header symbols
+  // deliver the correction, a header with its summed angle and no slope
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) corr_valid_r <= 1'b0;
     else corr_valid_r <= fit_valid;
@@ -312,7 +324,7 @@ module oui_trk
       corr_r.tag   <= pass_tag_r;
       corr_r.kind  <= pass_kind_r;
       corr_r.idx   <= pass_idx_r;
-      corr_r.phase <= fit_phase;
+      corr_r.phase <= (pass_kind_r == SYM_HDR) ? hdr_phase_r : fit_phase;
       corr_r.slope <= (pass_kind_r == SYM_HDR) ? '0 : fit_slope;
     end
   end
