@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and worked from
 the requirements and the plan alone. Each finding below was shown with a concrete failing case,
 the plan was fixed, and the last column names the test or run that covers it. A second reading
-of the plan added the cases in the second table. The status column says whether that test
-exists and passes in this release, and the README's known-issues list holds every one that
-does not.
+of the plan added the cases in the second table, and work on the design added the last row.
+Every test named here exists and passes in this release unless the README's known-issues list
+says otherwise.
 
 Findings of the first review
 ----------------------------
@@ -27,7 +27,7 @@ Findings of the first review
      - High
      - oui_ctl sends a separate training-complete event with N_LTF, Nss and the QR bank once
        the header is accepted and the last MTF flush has started.
-     - ``hdr_last_cycle`` at 1, 2 and 4 streams, with bit-exact LLRs and the QR deadline
+     - ``hdr_deadline`` at 1, 2 and 4 streams with bit-exact LLRs, and ``qr_deadline``
    * - 2
      - Bandwidth changed by software for the next packet while the last symbols of a 40 MHz
        packet are still in the back end, which then uses the 20 MHz tone plan and ends the
@@ -35,64 +35,67 @@ Findings of the first review
      - High
      - The packet context is copied at detection and travels with every descriptor. No unit
        reads a live register for a symbol in flight.
-     - ``back_to_back_cfg``
+     - ``back_to_back``
    * - 3
      - The single-stream QR pass over the LTF estimate starts in ready order before sigma² is
        final, so header LLRs are scaled with a partial or stale noise estimate.
      - Medium
      - That pass starts only once 1/sigma² is ready.
-     - ``first_after_reset`` and ``snr_step``, header LLRs bit-exact
+     - ``snr_step``, and the first packet after reset in every test, header LLRs bit-exact
    * - 4
      - The fine CFO is ready 25 to 35 cycles after the last LTF sample, too late for the first
        header sample, so a model and the RTL could apply it on different samples.
      - Medium
      - The increment changes at packet sample 264, in the first header guard interval, in the
        RTL and the model alike.
-     - ``cfo_fine_edge``, header and data LLRs bit-exact
+     - ``cfo_edge``, header and data LLRs bit-exact
    * - 5
      - A header deadline at the last sample of the first MTF symbol left the decoder about 550
        cycles, so a slower decoder or backpressure on header beats aborted every packet.
      - Medium
      - MRC runs one tone per cycle and the deadline is 160 cycles after that sample, which
        leaves the decoder about 1,000 cycles.
-     - ``hdr_last_cycle`` (accepted) and ``hdr_late`` (timeout abort, gain lock released,
-       re-armed), with the budget measured
+     - ``hdr_deadline`` (accepted) and ``hdr_late`` (timeout abort, gain lock released,
+       re-armed), with the decoder budget measured
    * - 6
      - Whole-symbol admission to the elastic buffer drops a symbol whenever more than 432 beats
        are queued, although a beat-by-beat buffer under the same backpressure peaks below 864.
      - High
      - oui_det takes credit tone by tone. A symbol is dropped whole only if the previous one is
        still being read when it reaches the tone buffer.
-     - ``bp_within`` (no loss, no drop) and ``bp_heavy`` (whole-symbol drops, overflow flag,
-       one complete block per accepted symbol)
+     - ``bp_buffer`` (no loss, no drop) and ``bp_heavy`` (whole-symbol drops, overflow flag,
+       one complete block per accepted symbol), and the formal proofs of the credit counter
+       and the tone buffer
    * - 7
      - A packet 15 dB stronger arrives mid-data. The abort drops gain lock and the new detection
        raises it at once, so the AGC never adjusts and the new packet is clipped.
      - High
      - After a restart, gain lock stays low for a programmable settle time with detection held
        off, then acquisition re-arms on the rest of the STF.
-     - ``restart_preamble`` and ``restart_data`` with the AGC model and ADC clipping
+     - ``restart_preamble``, ``restart_data`` and ``clip_agc`` with the AGC model and ADC
+       clipping, and the restart cases of the sync unit testbench
    * - 8
      - A slip requested from symbol k lands on k+2. The fit of k+1 is made without it, reads
        over half a sample again and requests a second slip.
      - High
      - One outstanding slip is tracked from request to the symbol that carries it and counted
        by the threshold test.
-     - ``sfo_slip`` at +/-50 ppm with an assertion of at most one outstanding slip
+     - ``sfo_slip`` and ``sfo_slip_long`` at +/-50 ppm, with assertions of at most one
+       outstanding slip in ``oui_trk`` and in the testbench
    * - 9
      - The 64-tap fine-timing history over four antennas is 6,144 bits of flops, and the
        lag-128 history had no place in the memory plan.
      - Medium
      - The correlator works on a reduced-width copy held in flops under 4,096 bits, and the
        lag-128 history is in 1R1W RAM.
-     - ``make elab`` flop-array check, and the sync unit testbench
+     - The array check of ``make elab``, and the sync unit testbench
    * - 10
      - Identical columns at 30 dB. r22 from a downdated norm is off by up to 12% and can round
        to zero or go negative below a low floor.
      - Medium
      - Each r_kk comes from a norm accumulated afresh from the updated rows and clamped at the
        floor. Downdated norms serve only the sort.
-     - oui_sqrd unit testbench on rank-deficient channels, and finite LLRs at the top level
+     - ``test-unit-sqrd``, and ``same_cols`` and ``same_cols_40db`` at the top level
 
 Cases of the second reading
 ---------------------------
@@ -113,18 +116,28 @@ Cases of the second reading
      - High
      - The QR store has two banks. The sequencer names one per pass in the descriptors, and a
        pass waits while a waiting or unread symbol still uses its bank.
-     - ``bp_stall_next_packet``
+     - ``bp_stall_next``, whose stall ends after the next packet's header pass would have
+       begun. A planted single-bank store was not run against it.
    * - 12
      - The context was copied when the sync armed, so a register written while searching
        missed the next packet, and a threshold set too high could never be lowered.
      - High
      - The thresholds are read live while searching and the rest of the context is copied at
        detection.
-     - ``cfg_while_searching``
+     - ``cfg_search``
    * - 13
      - The tracking trim had no defined sample at which it takes effect, so a model could not
        predict the phase of the next two symbols.
      - Medium
      - A trim derived from symbol n takes effect at sample 8 of the guard interval of symbol
        n+2 and is included in the predicted phase from that sample.
-     - ``sfo_slip``, bit-exact against the model
+     - ``sfo_slip`` and ``sfo_slip_long``, trims and slips bit-exact against the model
+   * - 14
+     - An older packet's symbol is released under backpressure a few cycles before the next
+       packet's symbol is accepted into the tone buffer, while the next packet's QR pass into
+       the same bank waits on the busy bit. The new symbol's busy bit holds the pass off and the
+       detector waits for the pass.
+     - High
+     - A pass waits only until its bank has been free for one cycle since the request, because
+       later busy bits can only come from its own packet.
+     - None yet, because the window is a few cycles wide. Listed in the README.

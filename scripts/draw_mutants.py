@@ -12,23 +12,36 @@ TABLE = "dv/mutants/mutants.tsv"
 UNITS = ["sync", "cfo", "fft", "chest", "sqrd", "trk", "det", "ctl"]
 CONTROL = re.compile(r"\b(state|valid|ready|busy|drop|credit|arm|lock|last|first|cnt|count|en|req|ack|done|full|empty|start|pend\w*)\w*\b", re.I)
 
-# fixed operator list, tried in this order
+# fixed operator list, tried in this order; "<=" is left out because it is also the assignment
 OPERATORS = [
     (r"==", "!="),
     (r"!=", "=="),
-    (r"<=(?!\s*[a-zA-Z_0-9(]*\s*;)", ">"),
     (r"(?<![<>=!])<(?![<=])", ">="),
     (r"(?<![<>=-])>(?![>=])", "<="),
     (r"&&", "||"),
     (r"\|\|", "&&"),
-    (r"(?<![+])\+(?![+:])", "-"),
-    (r"(?<![-])-(?![-:>])", "+"),
+    (r"(?<![+])\+(?![+:=])", "-"),
+    (r"(?<![-])-(?![-:>=])", "+"),
     (r">>>", ">>"),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
-    (r"if \(", "if (!"),
+    (r"if \(!", "if ("),
+    (r"if \((?!!)", "if (!"),
     (r"~", ""),
 ]
+
+
+def masked(text):
+    """Blank out bit selects and ranges, so operators inside them are never mutated."""
+    out = []
+    depth = 0
+    for char in text:
+        if char == "[":
+            depth += 1
+        out.append("#" if depth else char)
+        if char == "]" and depth:
+            depth -= 1
+    return "".join(out)
 
 
 def candidates(unit):
@@ -49,17 +62,20 @@ def candidates(unit):
                 continue
             if not code or code.startswith(("logic", "input", "output", "localparam", "parameter", "typedef", "module", "import", ".")):
                 continue
-            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+            if code.startswith(("function", "for ", "for(", "end")) and "if (" not in code:
+                continue
+            if any(re.search(pattern, masked(code)) for pattern, _ in OPERATORS):
                 kind = "control" if CONTROL.search(code) else "data"
                 lines.append(f"{kind}\t{path}\t{number}")
     return lines
 
 
 def mutate(text):
+    hidden = masked(text)
     for pattern, replacement in OPERATORS:
-        new, count = re.subn(pattern, replacement, text, count=1)
-        if count and new != text:
-            return new
+        match = re.search(pattern, hidden)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
     return None
 
 

@@ -64,3 +64,8 @@ test-model: $(MODEL_BUILD)/oui_model_test $(MODEL_BUILD)/rx_back_test $(MODEL_BU
 	echo "PASS test-model"
 
 UNIT_TESTS += test-model
+
+# use case 2: 200 fixed-seed packets at 30 dB per stream count against the float model
+accuracy: $(MODEL_BUILD)/liboui_model.so
+	python3 $(MODEL_DIR)/py/test_float.py --lib $(MODEL_BUILD)/liboui_model.so --packets 200 \
+	  --nss 1,2,3,4
