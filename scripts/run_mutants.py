@@ -97,10 +97,13 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--only", default="", help="comma-separated ids to run")
     args = parser.parse_args()
 
     root = os.getcwd()
     rows = [row for row in read_table(args.table) if row["test"] != "-"]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
     waivers = read_waivers(args.waivers)
     os.makedirs(args.work, exist_ok=True)
     print(f"mutants: {len(rows)} rows joined to CI, {args.jobs} at a time")
