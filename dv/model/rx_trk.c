@@ -215,6 +215,7 @@ void oui_trk_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
   int nss = hdr ? 1 : desc->nss_m1 + 1;
   int32_t pp = 0, sp = 0;
   int64_t sr = 0, sk = 0, wa, wb;
+  int64_t ch_re = 0, ch_im = 0;
   int32_t a_fit, b_fit;
   int32_t v[5];
 
@@ -240,7 +241,7 @@ void oui_trk_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
     s->in_loop = 0;
   }
 
-  /* residual angle of every pilot */
+  /* correlate every pilot and take the residual angle of a data pilot */
   for (int m = 0; m < plan->n_pilots; m++) {
     int bin = plan->bin[plan->pilot_u[m]];
     int k = plan->tone[plan->pilot_u[m]];
@@ -261,6 +262,14 @@ void oui_trk_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
       c_re += (int64_t)y->re * x_r + (int64_t)y->im * x_i;
       c_im += (int64_t)y->im * x_r - (int64_t)y->re * x_i;
     }
+
+    /* sum the correlations of a header instead */
+    if (hdr) {
+      ch_re += c_re;
+      ch_im += c_im;
+      continue;
+    }
+
     r = wrap16((int64_t)pilot_angle(c_re, c_im) - wrap16(pp + (int64_t)sp * k));
     sr += r;
     sk += (int64_t)k * r;
@@ -276,7 +285,7 @@ void oui_trk_symbol(oui_rx_t *rx, const oui_sym_t *sym) {
   s->last.tag = desc->ctx.tag;
   s->last.kind = desc->kind;
   s->last.idx = desc->idx;
-  s->last.phase = wrap16((int64_t)pp + a_fit);
+  s->last.phase = hdr ? pilot_angle(ch_re, ch_im) : wrap16((int64_t)pp + a_fit);
   s->last.slope = hdr ? 0 : sat_bits((int64_t)sp + b_fit, 16);
   s->last.valid = 1;
   s->prev_valid = 1;

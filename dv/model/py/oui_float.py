@@ -404,7 +404,8 @@ class Receiver:
         return np.fft.fft(rx[start:start + FFT_N].T, axis=-1)
 
     def track(self, y, h, symbol, nss, pred_phase=0.0, pred_slope=0.0, header=False):
-        """Line through the pilot angles around the prediction, in turns, removed from y."""
+        """Phase and slope in turns, removed from y. A header takes the angle of the summed
+        correlation, a data symbol a line through the pilot angles around the prediction."""
         plan = self.plan
         expected = np.zeros((4, len(plan.pilots)), dtype=complex)
         for s in range(nss):
@@ -413,8 +414,11 @@ class Receiver:
         k = plan.pilots.astype(float)
         residual = np.angle(corr) / (2 * np.pi) - (pred_phase + pred_slope * k)
         residual -= np.round(residual)
-        phase = pred_phase + np.mean(residual)
-        slope = 0.0 if header else pred_slope + np.sum(k * residual) / np.sum(k * k)
+        if header:
+            phase, slope = np.angle(np.sum(corr)) / (2 * np.pi), 0.0
+        else:
+            phase = pred_phase + np.mean(residual)
+            slope = pred_slope + np.sum(k * residual) / np.sum(k * k)
         tone = np.arange(FFT_N)
         tone = np.where(tone >= 64, tone - FFT_N, tone)
         return y * np.exp(-2j * np.pi * (phase + slope * tone))[None, :], phase, slope
