@@ -8,7 +8,9 @@ import shutil
 import subprocess
 import sys
 
-BUILD_ERROR = re.compile(r"^%Error|\berror: |FAIL tb-\w+: build", re.M)
+BUILD_ERROR = re.compile(r"No rule to make target|^%Error(?!.*[Aa]ssert)|\berror: |FAIL tb-\w+: build",
+                         re.M)
+TEST_FAILED = re.compile(r"\bFAIL|[Aa]ssertion failed|\bERROR\b|watchdog")
 
 
 def read_table(path):
@@ -86,6 +88,8 @@ def run_row(row, root, work, timeout):
         return number, "survived", "the test passed"
     if BUILD_ERROR.search(log):
         return number, "error", "the mutant does not build"
+    if not TEST_FAILED.search(log):
+        return number, "error", "the run failed without a test failure"
     shutil.rmtree(copy, ignore_errors=True)
     return number, "killed", "the test failed"
 
