@@ -14,6 +14,13 @@ TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) dv/dv.mk
 # the model and its DPI layer come as one C library from dv/model/model.mk
 TB_MODEL_LIB  := $(MODEL_BUILD)/liboui_model_dpi.a
 
+# register map from the software header, compiled as C for the same reason
+TB_C_OBJS := $(BUILD)/tb-c/oui_regs_dpi.o
+
+$(BUILD)/tb-c/%.o: dv/tb/%.c sw/oui_rx_regs.h
+	@mkdir -p $(BUILD)/tb-c
+	$(MODEL_CC) $(MODEL_CFLAGS) -Isw -c -o $@ $<
+
 # random initial state needs unique X assignment in the build
 TB_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
              --threads $(TB_THREADS) -Wno-fatal -Wno-lint -Wno-style \
@@ -25,11 +32,11 @@ TB_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique
 tb-default: $(BUILD)/tb-default/oui_tb
 tb-min: $(BUILD)/tb-min/oui_tb
 
-$(BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(shell cat rtl/*/*.f rtl/oui_rx.f 2>/dev/null | grep '\.sv$$')
+$(BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(TB_C_OBJS) $(shell cat rtl/*/*.f rtl/oui_rx.f 2>/dev/null | grep '\.sv$$')
 	@mkdir -p $(BUILD)/tb-$*
 	@rm -f $@
 	@echo "== tb-$*: build"
-	$(VERILATOR) $(TB_VFLAGS) -j $(JOBS) -f $(FLIST_$*) $(TB_SV) $(abspath $(TB_MODEL_LIB)) \
+	$(VERILATOR) $(TB_VFLAGS) -j $(JOBS) -f $(FLIST_$*) $(TB_SV) $(abspath $(TB_MODEL_LIB)) $(abspath $(TB_C_OBJS)) \
 	  -Mdir $(BUILD)/tb-$* -o oui_tb > $(BUILD)/tb-$*/build.log 2>&1 \
 	  || { rm -f $@; tail -40 $(BUILD)/tb-$*/build.log; echo "FAIL tb-$*: build"; exit 1; }
 	@echo "== tb-$*: built $(BUILD)/tb-$*/oui_tb"

@@ -91,7 +91,7 @@ class oui_apb_driver;
       cur.slverr = raw[32];
       cur.done_cycle = now;
       cur.done = 1;
-      if (cur.write) regs.write_done(now, cur.addr, cur.data, cur.slverr);
+      if (cur.write) regs.write_done(now, cur.addr, cur.data, cur.strb, cur.slverr);
       oui_log::debug($sformatf(
                      "APB %0s %03h data %08h slverr %0d at cycle %0d",
                      cur.write ? "write" : "read",

@@ -2,6 +2,12 @@
 
 package oui_dpi_pkg;
 
+  // register map from sw/oui_rx_regs.h
+  import "DPI-C" function int unsigned oui_regs_hdr(
+    input  string name,
+    output int    found
+  );
+
   // scenario setup
   import "DPI-C" function void oui_dpi_scn_reset(input int seed);
   import "DPI-C" function void oui_dpi_scn_noise(input int level_x100);

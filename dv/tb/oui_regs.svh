@@ -102,9 +102,21 @@ class oui_regs;
   endfunction
 
   // a completed write updates the shadow and the model in the same cycle
-  function void write_done(longint cycle, bit [11:0] a, bit [31:0] data, bit slverr);
+  function void write_done(longint cycle, bit [11:0] a, bit [31:0] data, bit [3:0] strb,
+                           bit slverr);
     bit hit;
-    hit = 0;
+    bit [31:0] keep;
+    hit  = 0;
+
+    // take the bytes that pstrb leaves alone from the shadow
+    keep = '0;
+    for (int b = 0; b < 4; b++) if (!strb[b]) keep[8*b+:8] = 8'hff;
+    for (int i = 0; i < F_COUNT; i++) begin
+      if (addr[i] != {a[11:2], 2'b00}) continue;
+      data = (data & ~keep) | (word_with(field_e'(i), value[i]) & keep);
+      break;
+    end
+
     for (int i = 0; i < F_COUNT; i++) begin
       if (addr[i] != {a[11:2], 2'b00}) continue;
       value[i] = int'((data >> lsb[i]) & ((32'd1 << width[i]) - 1));

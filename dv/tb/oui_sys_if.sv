@@ -5,6 +5,7 @@ interface oui_sys_if (
 );
 
   logic   rst_n;
+  logic   irq;
   longint cycle;
 
 endinterface

@@ -48,6 +48,8 @@ module oui_tb_top;
 
   logic irq;
 
+  assign sys.irq = irq;
+
   oui_rx u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),

@@ -689,6 +689,493 @@ package oui_tests_pkg;
     endfunction
   endclass
 
+  // header symbol from sw/oui_rx_regs.h through the DPI
+  function automatic bit [31:0] hdr_sym(string name);
+    int found;
+    bit [31:0] value;
+    value = oui_regs_hdr(name, found);
+    if (found == 0) oui_log::error($sformatf("OUI_RX_%0s missing from sw/oui_rx_regs.h", name));
+    return value;
+  endfunction
+
+  // one APB transfer that waits for its completion
+  task automatic apb_access(oui_env env, bit write, bit [11:0] addr, bit [31:0] data,
+                            bit [3:0] strb, output oui_apb_op op);
+    op = write ? env.apb.write(addr, data) : env.apb.read(addr);
+    op.strb = write ? strb : 4'h0;
+    while (!op.done && !env.wd.fired) env.wait_cycles(1);
+    if (op.aborted) oui_log::error($sformatf("APB access to %03h aborted", addr));
+  endtask
+
+  // register map, reset values, access types and collisions
+  class oui_test_regs extends oui_test;
+    typedef enum int {
+      ACC_RO,
+      ACC_RW,
+      ACC_W1C,
+      ACC_WO
+    } access_e;
+
+    string          reg_name  [$];
+    bit      [11:0] reg_offset[$];
+    access_e        reg_access[$];
+    bit      [31:0] reg_mask  [$];
+    bit      [31:0] reg_reset [$];
+
+    function new();
+      super.new("regs");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      oui_pkt_item pkt;
+      env.cfg.auto_cfg = 0;
+      pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
+      pkt.chan = oui_pkt_item::CHAN_IDENTITY;
+      pkt.gap = 3000;
+      env.add_packet(pkt);
+    endfunction
+
+    function void add(string name, access_e access, bit [31:0] mask, bit [31:0] reset);
+      reg_name.push_back(name);
+      reg_offset.push_back(12'(hdr_sym({name, "_OFFSET"})));
+      reg_access.push_back(access);
+      reg_mask.push_back(mask);
+      reg_reset.push_back(reset);
+    endfunction
+
+    // expected values from the Registers table of doc/interface.rst
+    function void build_table();
+      bit [31:0] build_word;
+      bit [31:0] ctrl_reset;
+      build_word = BW40_EN ? (32'd864 << 16) | (32'd1 << 4) | 32'd4 : (32'd208 << 16) | 32'd2;
+      ctrl_reset = BW40_EN ? 32'h7 : 32'h5;
+
+      add("ID", ACC_RO, '1, 32'h4f55_5258);
+      add("VERSION", ACC_RO, '1, 32'h0001_0000);
+      add("BUILD", ACC_RO, hdr_sym("BUILD_MAX_STREAMS_MASK") | hdr_sym("BUILD_BW40_EN_MASK"
+          ) | hdr_sym("BUILD_LLR_BUF_DEPTH_MASK"), build_word);
+      add("CTRL", ACC_RW, hdr_sym("CTRL_ENABLE_MASK") | hdr_sym("CTRL_BW40_MASK") | hdr_sym(
+          "CTRL_GI_SHORT_MASK") | hdr_sym("CTRL_SMOOTH_MASK"), ctrl_reset);
+      add("DET_THR", ACC_RW, hdr_sym("DET_THR_MASK"), 32'h1800);
+      add("PLATEAU_LEN", ACC_RW, hdr_sym("PLATEAU_LEN_MASK"), 32);
+      add("RESTART_RATIO", ACC_RW, hdr_sym("RESTART_RATIO_MASK"), 3);
+      add("AGC_SETTLE", ACC_RW, hdr_sym("AGC_SETTLE_MASK"), 64);
+      add("SIGMA2_FLOOR", ACC_RW, hdr_sym("SIGMA2_FLOOR_MASK"), 16);
+      add("LLR_SCALE", ACC_RW, hdr_sym("LLR_SCALE_MASK"), 32);
+      add("LOOP_GAIN", ACC_RW, hdr_sym("LOOP_GAIN_MASK"), 32'h99);
+      add("STATUS", ACC_RO, hdr_sym("STATUS_BUSY_MASK") | hdr_sym("STATUS_HDR_WAIT_MASK") | hdr_sym(
+          "STATUS_GAIN_LOCK_MASK") | hdr_sym("STATUS_LLR_PENDING_MASK"), 0);
+      add("LAST_PKT", ACC_RO, hdr_sym("LAST_PKT_TAG_MASK") | hdr_sym("LAST_PKT_CAUSE_MASK"
+          ) | hdr_sym("LAST_PKT_VALID_MASK"), 0);
+      add("LAST_HDR", ACC_RO, hdr_sym("LAST_HDR_NSS_MASK") | hdr_sym("LAST_HDR_MOD_MASK") | hdr_sym(
+          "LAST_HDR_LEN_MASK") | hdr_sym("LAST_HDR_TAG_MASK") | hdr_sym("LAST_HDR_VALID_MASK"), 0);
+      add("SYNC_POWER", ACC_RO, '1, 0);
+      add("COARSE_FREQ", ACC_RO, '1, 0);
+      add("FINE_FREQ", ACC_RO, '1, 0);
+      add("IRQ_STATUS", ACC_W1C, hdr_sym("IRQ_ALL_MASK"), 0);
+      add("IRQ_ENABLE", ACC_RW, hdr_sym("IRQ_ALL_MASK"), 0);
+      add("DROP_CNT", ACC_RO, hdr_sym("CNT_MASK"), 0);
+      add("DISCARD_CNT", ACC_RO, hdr_sym("CNT_MASK"), 0);
+      add("CLIP_CNT", ACC_RO, hdr_sym("CNT_MASK"), 0);
+      add("CNT_CLEAR", ACC_WO, hdr_sym("CNT_CLEAR_DROP_MASK") | hdr_sym("CNT_CLEAR_DISCARD_MASK"
+          ) | hdr_sym("CNT_CLEAR_CLIP_MASK"), 0);
+      for (int s = 0; s < 4; s++) add($sformatf("ERR_ENERGY%0d", s), ACC_RO, '1, 0);
+    endfunction
+
+    // header constants against the table of doc/interface.rst
+    function void check_header();
+      string name[8] = '{
+          "CTRL",
+          "DET_THR",
+          "PLATEAU_LEN",
+          "RESTART_RATIO",
+          "AGC_SETTLE",
+          "SIGMA2_FLOOR",
+          "LLR_SCALE",
+          "LOOP_GAIN"
+      };
+      if (hdr_sym("ID_VALUE") != reg_reset[0])
+        oui_log::error($sformatf("OUI_RX_ID_VALUE %08h, doc %08h", hdr_sym("ID_VALUE"), reg_reset[0]
+                       ));
+      if (hdr_sym("VERSION_VALUE") != reg_reset[1])
+        oui_log::error($sformatf(
+                       "OUI_RX_VERSION_VALUE %08h, doc %08h", hdr_sym("VERSION_VALUE"), reg_reset[1]
+                       ));
+
+      // the header gives the default build's reset values
+      foreach (name[n]) begin
+        int i;
+        i = index(name[n]);
+        if (name[n] == "CTRL" && !BW40_EN) continue;
+        if (hdr_sym({name[n], "_RESET"}) != reg_reset[i])
+          oui_log::error(
+              $sformatf(
+              "OUI_RX_%0s_RESET %08h, doc %08h", name[n], hdr_sym({name[n], "_RESET"}), reg_reset[i]
+              ));
+      end
+    endfunction
+
+    function int index(string name);
+      foreach (reg_name[i]) if (reg_name[i] == name) return i;
+      oui_log::error($sformatf("register %0s not in the table", name));
+      return 0;
+    endfunction
+
+    task expect_read(oui_env env, int i, bit [31:0] value, string what);
+      oui_apb_op op;
+      apb_access(env, 0, reg_offset[i], 0, 0, op);
+      if (op.slverr || op.rdata != value)
+        oui_log::error($sformatf(
+                       "%0s: %0s (%03h) reads %08h slverr %0d, expected %08h",
+                       what,
+                       reg_name[i],
+                       reg_offset[i],
+                       op.rdata,
+                       op.slverr,
+                       value
+                       ));
+    endtask
+
+    task write(oui_env env, int i, bit [31:0] data, bit [3:0] strb);
+      oui_apb_op op;
+      apb_access(env, 1, reg_offset[i], data, strb, op);
+      if (op.slverr)
+        oui_log::error($sformatf("write to %0s (%03h) answered pslverr", reg_name[i], reg_offset[i]
+                       ));
+    endtask
+
+    // patterns, byte strobes and a write with pstrb zero on one RW register
+    task check_rw(oui_env env, int i);
+      bit [31:0] pattern[4] = '{32'hffff_ffff, 32'ha5a5_a5a5, 32'h5a5a_5a5a, 32'h0000_0000};
+      bit [31:0] expect_word;
+      bit [31:0] low_enable;
+
+      // keep the search off while CTRL takes its patterns
+      low_enable = (reg_name[i] == "CTRL") ? ~hdr_sym("CTRL_ENABLE_MASK") : '1;
+      foreach (pattern[p]) begin
+        write(env, i, pattern[p] & low_enable, 4'hf);
+        expect_read(env, i, pattern[p] & low_enable & reg_mask[i], "pattern");
+      end
+
+      // set one byte at a time
+      expect_word = '0;
+      for (int b = 0; b < 4; b++) begin
+        write(env, i, 32'hffff_ffff & low_enable, 4'(1 << b));
+        expect_word[8*b+:8] = 8'hff;
+        expect_read(env, i, expect_word & low_enable & reg_mask[i], $sformatf("pstrb %0h", 1 << b));
+      end
+      write(env, i, 32'h0, 4'h0);
+      expect_read(env, i, low_enable & reg_mask[i], "pstrb 0");
+
+      // clear the low byte alone, then restore the reset value
+      write(env, i, 32'h0, 4'h1);
+      expect_read(env, i, 32'hffff_ff00 & low_enable & reg_mask[i], "pstrb 1 clear");
+      write(env, i, reg_reset[i], 4'hf);
+      expect_read(env, i, reg_reset[i], "restored");
+    endtask
+
+    virtual task body(oui_env env);
+      oui_apb_op op;
+      bit [11:0] unmapped[8] = '{
+          12'h00c,
+          12'h030,
+          12'h03c,
+          12'h058,
+          12'h068,
+          12'h090,
+          12'h100,
+          12'hffc
+      };
+      int ctrl;
+      int irq_status;
+      int irq_enable;
+      bit [31:0] done_mask;
+      bit [31:0] smp_err_mask;
+
+      build_table();
+      check_header();
+      ctrl = index("CTRL");
+      irq_status = index("IRQ_STATUS");
+      irq_enable = index("IRQ_ENABLE");
+      done_mask = hdr_sym("IRQ_DONE_MASK");
+      smp_err_mask = hdr_sym("IRQ_SMP_ERR_MASK");
+
+      // reset values
+      oui_log::info("reading every register against its reset value");
+      foreach (reg_name[i]) expect_read(env, i, reg_reset[i], "reset value");
+
+      // address bits 1:0 are ignored
+      for (int b = 1; b < 4; b++) begin
+        apb_access(env, 0, reg_offset[0] | 12'(b), 0, 0, op);
+        if (op.slverr || op.rdata != reg_reset[0])
+          oui_log::error(
+              $sformatf(
+              "ID at offset %03h reads %08h slverr %0d", reg_offset[0] | 12'(b), op.rdata, op.slverr
+              ));
+      end
+
+      // read and write patterns
+      oui_log::info("writing patterns to the RW registers");
+      write(env, ctrl, reg_reset[ctrl] & ~hdr_sym("CTRL_ENABLE_MASK"), 4'hf);
+      foreach (reg_name[i]) if (reg_access[i] == ACC_RW && i != ctrl) check_rw(env, i);
+      check_rw(env, ctrl);
+
+      // RO, WO and W1C registers ignore a write of the inverted reset value
+      oui_log::info("writing the RO, WO and W1C registers");
+      foreach (reg_name[i]) begin
+        if (reg_access[i] == ACC_RW) continue;
+        write(env, i, ~reg_reset[i], 4'hf);
+        expect_read(env, i, reg_reset[i], "after a write");
+      end
+
+      // unmapped addresses
+      oui_log::info("accessing unmapped addresses");
+      foreach (unmapped[u]) begin
+        apb_access(env, 0, unmapped[u], 0, 0, op);
+        if (!op.slverr || op.rdata != 0)
+          oui_log::error($sformatf(
+                         "read of unmapped %03h: data %08h slverr %0d, expected zero with pslverr",
+                         unmapped[u],
+                         op.rdata,
+                         op.slverr
+                         ));
+        apb_access(env, 1, unmapped[u], 32'hffff_ffff, 4'hf, op);
+        if (!op.slverr)
+          oui_log::error($sformatf("write to unmapped %03h completed without pslverr", unmapped[u]
+                         ));
+      end
+      foreach (reg_name[i]) expect_read(env, i, reg_reset[i], "after unmapped writes");
+
+      // W1C against a new event, scanned over the write cycle
+      check_w1c_collision(env, irq_status, smp_err_mask);
+
+      // interrupt from a completed packet
+      oui_log::info("waiting for the packet to complete");
+      do begin
+        apb_access(env, 0, reg_offset[irq_status], 0, 0, op);
+        if (!op.rdata[0]) env.wait_cycles(100);
+      end while (!(op.rdata & done_mask) && !env.wd.fired);
+      env.wait_cycles(4);
+      check_irq(env, 0, "IRQ_ENABLE zero");
+
+      write(env, irq_enable, done_mask, 4'hf);
+      check_irq(env, 1, "DONE enabled");
+      apb_access(env, 0, reg_offset[irq_status], 0, 0, op);
+      write(env, irq_enable, hdr_sym("IRQ_ALL_MASK") & ~op.rdata, 4'hf);
+      check_irq(env, 0, "every clear bit enabled");
+      write(env, irq_enable, done_mask, 4'hf);
+      write(env, irq_status, ~(done_mask | smp_err_mask), 4'hf);
+      expect_read(env, irq_status, done_mask | smp_err_mask, "W1C of the other bits");
+      check_irq(env, 1, "W1C of the other bits");
+      write(env, irq_status, done_mask, 4'h2);
+      expect_read(env, irq_status, done_mask | smp_err_mask, "W1C with pstrb off the bit");
+      write(env, irq_status, done_mask, 4'h1);
+      expect_read(env, irq_status, smp_err_mask, "W1C of DONE");
+      check_irq(env, 0, "DONE cleared");
+
+      // last packet and header
+      apb_access(env, 0, reg_offset[index("LAST_PKT")], 0, 0, op);
+      if (!(op.rdata & hdr_sym(
+              "LAST_PKT_VALID_MASK"
+          )) || (op.rdata & hdr_sym(
+              "LAST_PKT_CAUSE_MASK"
+          )) != 0)
+        oui_log::error($sformatf("LAST_PKT %08h, expected VALID with cause completed", op.rdata));
+      apb_access(env, 0, reg_offset[index("LAST_HDR")], 0, 0, op);
+      if (!(op.rdata & hdr_sym(
+              "LAST_HDR_VALID_MASK"
+          )) || (op.rdata & hdr_sym(
+              "LAST_HDR_NSS_MASK"
+          )) >> hdr_sym(
+              "LAST_HDR_NSS_SHIFT"
+          ) != 1 || (op.rdata & hdr_sym(
+              "LAST_HDR_MOD_MASK"
+          )) >> hdr_sym(
+              "LAST_HDR_MOD_SHIFT"
+          ) != MOD_QPSK || (op.rdata & hdr_sym(
+              "LAST_HDR_LEN_MASK"
+          )) >> hdr_sym(
+              "LAST_HDR_LEN_SHIFT"
+          ) != 2)
+        oui_log::error($sformatf("LAST_HDR %08h, expected VALID, nss 1, QPSK, length 2", op.rdata));
+      write(env, irq_enable, 0, 4'hf);
+    endtask
+
+    // o_irq two cycles after the write that changed its inputs
+    task check_irq(oui_env env, bit expected, string what);
+      env.wait_cycles(2);
+      if (env.sys.irq !== expected)
+        oui_log::error($sformatf("%0s: o_irq is %0b, expected %0b", what, env.sys.irq, expected));
+      else oui_log::info($sformatf("%0s: o_irq %0b as expected", what, expected));
+    endtask
+
+    // Scan a W1C of SMP_ERR over the cycles around an early strobe. The set may come up to two
+    // cycles after the strobe, so the outcome must be one step: set while the write is no later
+    // than the set cycle, which the doc lets be the strobe cycle plus 0 to 2.
+    task check_w1c_collision(oui_env env, int irq_status, bit [31:0] smp_err_mask);
+      int offset[$];
+      bit kept[$];
+      bit found;
+      string text;
+
+      oui_log::info("scanning a W1C of SMP_ERR around an early strobe");
+      for (int k = 0; k < 8; k++) begin
+        oui_apb_op write_op;
+        oui_apb_op read_op;
+        int early;
+
+        // wait for a regular strobe, then bring the next one in four cycles later
+        early = env.drv.n_early;
+        while (env.sys.cycle != env.drv.last_strobe && !env.wd.fired) env.wait_cycles(1);
+        env.drv.strobe_at(env.sys.cycle + 4);
+        env.wait_cycles(k);
+        write_op = env.apb.write(reg_offset[irq_status], smp_err_mask);
+        while ((!write_op.done || env.drv.n_early == early) && !env.wd.fired) env.wait_cycles(1);
+        offset.push_back(int'(write_op.done_cycle - env.drv.last_strobe));
+        env.wait_cycles(4);
+        apb_access(env, 0, reg_offset[irq_status], 0, 0, read_op);
+        kept.push_back((read_op.rdata & smp_err_mask) != 0);
+        text = {text, $sformatf(" %0d:%0d", offset[$], kept[$])};
+
+        // clear the bit for the next trial
+        write(env, irq_status, smp_err_mask, 4'hf);
+      end
+      oui_log::info($sformatf("W1C cycle after the strobe : bit kept,%0s", text));
+
+      // one step at a set cycle 0 to 2 after the strobe
+      found = 0;
+      for (int set = 0; set <= 2; set++) begin
+        bit match;
+        match = 1;
+        foreach (offset[t]) if (kept[t] != (offset[t] <= set)) match = 0;
+        if (match) begin
+          found = 1;
+          oui_log::info($sformatf(
+                        "SMP_ERR is set %0d cycles after the strobe and a W1C in that cycle leaves it set",
+                        set
+                        ));
+        end
+      end
+      if (!found)
+        oui_log::error(
+            $sformatf(
+            "W1C of SMP_ERR around an early strobe (write cycle - strobe cycle : kept)%0s", text));
+
+      // leave SMP_ERR set, as the final check expects after early strobes
+      begin
+        int early;
+        early = env.drv.n_early;
+        while (env.sys.cycle != env.drv.last_strobe && !env.wd.fired) env.wait_cycles(1);
+        env.drv.strobe_at(env.sys.cycle + 4);
+        while (env.drv.n_early == early && !env.wd.fired) env.wait_cycles(1);
+        env.wait_cycles(4);
+      end
+    endtask
+  endclass
+
+  // reset alone at several points of a packet, each followed by a clean packet
+  class oui_test_reset_points extends oui_test;
+    string point[4] = '{"preamble", "header wait", "data", "elastic buffer full"};
+
+    function new();
+      super.new("reset_points");
+    endfunction
+
+    virtual function void configure(oui_env env);
+      env.cfg.allow_drop = 1;
+      env.cfg.expect_complete = 4;
+      foreach (point[i]) begin
+        oui_pkt_item pkt;
+        pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, (i == 3) ? 24 : 6);
+        pkt.gap = (i == 0) ? 600 : 1500;
+        env.add_packet(pkt);
+        pkt = make_pkt(BW_MAX, 0, 1, MOD_QAM16, 3);
+        pkt.gap = 1500;
+        env.add_packet(pkt);
+      end
+    endfunction
+
+    // wait for the chosen point of the packet that is starting
+    task wait_point(oui_env env, int i, int blocks);
+      bit [31:0] status;
+      bit [31:0] wait_mask;
+      int drops;
+      case (i)
+        0: begin
+          // reset in the long training field, too late for the short one to be found again
+          while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
+          env.wait_cycles(100);
+        end
+        1: begin
+          wait_mask = hdr_sym("STATUS_HDR_WAIT_MASK");
+          do begin
+            env.read_reg(12'(hdr_sym("STATUS_OFFSET")), status);
+          end while (!(status & wait_mask) && !env.wd.fired);
+        end
+        2: begin
+          while (env.sb.n_blocks < blocks + 4 && !env.wd.fired) env.wait_cycles(1);
+          env.wait_cycles(100);
+        end
+        default: begin
+          // Hold TREADY low from the first data block until three blocks wait for the port. The
+          // buffer holds two blocks of the widest packet, and a reset after a tone buffer drop
+          // would leave the testbench's drop count against a cleared DROP_CNT.
+          while (env.sb.n_blocks < blocks + 3 && !env.wd.fired) env.wait_cycles(1);
+          drops = env.n_tb_drop;
+          env.mon.hold = 1;
+          while (env.sb.pending_blocks() < 3 && env.n_tb_drop == drops && !env.wd.fired)
+          env.wait_cycles(1);
+          env.wait_cycles(100);
+          if (env.n_tb_drop != drops) oui_log::error("a symbol was dropped before the reset");
+        end
+      endcase
+    endtask
+
+    virtual task body(oui_env env);
+      bit [31:0] ctrl_reset;
+      ctrl_reset = BW40_EN ? 32'h7 : 32'h5;
+      foreach (point[i]) begin
+        int blocks;
+        int decoded;
+        int completed;
+        blocks = env.sb.n_blocks;
+        wait_point(env, i, blocks);
+        oui_log::info($sformatf("asserting reset in the %0s of packet %0d", point[i], 2 * i));
+
+        // release TREADY with the reset, so that the first cycle after it has TREADY high
+        env.mon.hold = 0;
+        env.reset_pulse(12 + 4 * i, 1);
+        while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired)
+        env.wait_cycles(1);
+        if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
+          oui_log::error($sformatf(
+                         "%0s: APB read of CTRL in the first cycle after reset: %08h, expected %08h",
+                         point[i],
+                         env.touch_read.rdata,
+                         ctrl_reset
+                         ));
+        if (env.timeline.cycle_of(0) != env.reset_end_cycle + 1)
+          oui_log::error($sformatf(
+                         "%0s: sample in the first cycle after reset was not taken", point[i]));
+        if (env.touch_read.done_cycle != env.reset_end_cycle + 1)
+          oui_log::error($sformatf(
+                         "%0s: APB read after reset completed at cycle %0d, expected %0d",
+                         point[i],
+                         env.touch_read.done_cycle,
+                         env.reset_end_cycle + 1
+                         ));
+
+        // the clean packet after it
+        decoded   = env.hdr.n_decoded;
+        completed = env.model.n_pkt_end[PKT_OK];
+        while (env.hdr.n_decoded == decoded && !env.wd.fired) env.wait_cycles(1);
+        oui_log::info($sformatf("packet %0d after the reset has its header", 2 * i + 1));
+        while (env.model.n_pkt_end[PKT_OK] == completed && !env.wd.fired) env.wait_cycles(100);
+        oui_log::info($sformatf("packet %0d after the reset completed", 2 * i + 1));
+      end
+    endtask
+  endclass
+
   function automatic oui_test create(string name);
     oui_test_smoke smoke;
     oui_test_one_stream one_stream;
@@ -714,6 +1201,8 @@ package oui_tests_pkg;
     oui_test_cfg_search cfg_search;
     oui_test_reset_mid reset_mid;
     oui_test_random random_test;
+    oui_test_regs regs;
+    oui_test_reset_points reset_points;
     case (name)
       "smoke": begin
         smoke = new;
@@ -810,6 +1299,14 @@ package oui_tests_pkg;
       "random": begin
         random_test = new;
         return random_test;
+      end
+      "regs": begin
+        regs = new;
+        return regs;
+      end
+      "reset_points": begin
+        reset_points = new;
+        return reset_points;
       end
       default: return null;
     endcase
