@@ -8,8 +8,8 @@ import shutil
 import subprocess
 import sys
 
-BUILD_ERROR = re.compile(r"No rule to make target|^%Error(?!.*[Aa]ssert)|\berror: |FAIL tb-\w+: build",
-                         re.M)
+BUILD_ERROR = re.compile(r"No rule to make target|^%Error: Exiting due to|^\S+:\d+:\d+: error: |"
+                         r"^FAIL tb-\w+: build$", re.M)
 TEST_FAILED = re.compile(r"\bFAIL|[Aa]ssertion failed|\bERROR\b|watchdog")
 
 
