@@ -160,6 +160,17 @@ module tb_ctl;
 
   always @(posedge clk) cyc <= cyc + 1;
 
+  // end a hung run as a failure
+  localparam longint WATCHDOG_CYCLES = 20_000_000;
+
+  always @(posedge clk) begin
+    if (cyc == WATCHDOG_CYCLES) begin
+      $display("ERROR at cycle %0d: watchdog, the run did not finish", cyc);
+      $display("FAIL tb_ctl: watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
   // report a failed check
   task automatic fail(string msg);
     $display("ERROR at cycle %0d: %s", cyc, msg);
