@@ -106,7 +106,8 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Line and branch coverage of the RTL | 90% | 98.6% of lines, 95.0% of branches (default build) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% of lines, 95.0% of branches (default build, measured before the last change to the header phase in `oui_trk`) | `make coverage` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 25 of the 27 joined rows killed, 2 survivors waived as equivalent (reasoning in `dv/mutants/waivers.txt`, not proved with eqy) | `make mutants` |
 
 The accuracy figure is measured on the C model against the NumPy model. The C model matches the
 RTL beat for beat on every test of the top-level list, and the 200-packet set itself has not
@@ -155,6 +156,11 @@ Each line is a miss, a limit found by a test or by reasoning, or a feature not y
   `test-unit-sqrd`.
 - The reference model does not model tone-buffer drops, because they depend on cycle timing.
   The testbench matches drops from the design's drop pulse and checks their count.
+- Mutant rows 10, 24 and 27 (all in `oui_ctl`) are not joined to `make mutants`: with each of
+  them the control unit testbench ran for minutes without finishing and without its cycle
+  watchdog firing, so the run ended on the wall clock, which is no kill. The cause in the
+  testbench is not found yet.
+- The two waived mutants (20 and 28) are equivalent by reasoning only, not proved with eqy.
 - `rtl/sqrd/oui_sqrd_step.sv` holds about 650 lines, past the 600-line guide.
 - The four antennas share one NCO phase, because they share one local oscillator, where the
   requirements name a per-antenna NCO.
