@@ -14,11 +14,11 @@ COV_VFLAGS  := --coverage-line
 
 tb-cov: $(COV_TB)
 
-$(COV_TB): $(TB_DEPS) $(TB_MODEL_LIB) dv/coverage.mk $(shell cat rtl/*/*.f rtl/oui_rx.f 2>/dev/null | grep '\.sv$$')
+$(COV_TB): $(TB_DEPS) $(TB_MODEL_LIB) $(TB_C_OBJS) dv/coverage.mk $(shell cat rtl/*/*.f rtl/oui_rx.f 2>/dev/null | grep '\.sv$$')
 	@mkdir -p $(COV_BUILD)/tb-default
 	@echo "== coverage: build"
 	$(VERILATOR) $(TB_VFLAGS) $(COV_VFLAGS) -j $(JOBS) -f $(FLIST_default) $(TB_SV) \
-	  $(abspath $(TB_MODEL_LIB)) -Mdir $(COV_BUILD)/tb-default -o oui_tb \
+	  $(abspath $(TB_MODEL_LIB)) $(abspath $(TB_C_OBJS)) -Mdir $(COV_BUILD)/tb-default -o oui_tb \
 	  > $(COV_BUILD)/tb-default/build.log 2>&1 \
 	  || { rm -f $@; tail -40 $(COV_BUILD)/tb-default/build.log; echo "FAIL coverage: build"; exit 1; }
 	@echo "== coverage: built $@"
