@@ -106,7 +106,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Line and branch coverage of the RTL | 90% | 98.6% of lines, 95.0% of branches (default build, measured before the last change to the header phase in `oui_trk`) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.9% of lines, 95.7% of branches (default build); no cover points defined yet | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 25 of the 27 joined rows killed, 2 survivors waived as equivalent (reasoning in `dv/mutants/waivers.txt`, not proved with eqy) | `make mutants` |
 
 The accuracy figure is measured on the C model against the NumPy model. The C model matches the
