@@ -4,3 +4,4 @@ rtl/lib/oui_cmul.sv
 rtl/lib/oui_cordic.sv
 rtl/lib/oui_sincos.sv
 rtl/lib/oui_fifo.sv
+rtl/lib/oui_delay.sv
