@@ -22,6 +22,7 @@ class oui_env;
   oui_llr_monitor      mon;
   oui_apb_driver       apb;
   oui_watchdog         wd;
+  oui_coverage         cov;
   oui_checkpoint       chk              [rec_kind_e];
 
   oui_pkt_item         pkts             [         $];
@@ -64,6 +65,7 @@ class oui_env;
     mon = new(llr_vif, cfg, sb, lat, hdr);
     apb = new(apb_vif, cfg, regs);
     wd = new;
+    cov = new(this);
     sys.rst_n = 1'b0;
   endfunction
 
@@ -543,6 +545,7 @@ class oui_env;
     hdr.tick(now);
     model.tick(now);
     wd.tick(now);
+    cov.tick(now);
   endfunction
 
   task clock_loop();
@@ -628,6 +631,7 @@ class oui_env;
     end
     if (!wd.fired) test.check(this);
     final_check();
+    cov.run_end();
   endtask
 
   task final_check();

@@ -35,6 +35,7 @@ package oui_tb_pkg;
   `include "oui_llr_monitor.svh"
   `include "oui_apb_driver.svh"
   `include "oui_watchdog.svh"
+  `include "oui_coverage.svh"
   `include "oui_env.svh"
   `include "oui_test.svh"
 
