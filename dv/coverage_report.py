@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the default-build tests with coverage and report RTL line and branch figures."""
+"""Run the default-build tests with coverage, report RTL lines and branches and the cover points."""
 
 import argparse
 import concurrent.futures
@@ -32,6 +32,38 @@ def read_waivers(path):
             last = int(match.group(3)) if match.group(3) else first
             waivers.append((match.group(1), first, last, fields[1]))
     return waivers
+
+
+def read_bin_waivers(path):
+    """Return [(bin pattern, reason)]."""
+    waivers = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2:
+                raise ValueError(f"{path}:{number}: a bin waiver needs a reason")
+            waivers.append((fields[0], fields[1]))
+    return waivers
+
+
+def read_plan(path):
+    """Return the cover points (covergroup.point) named in the test plan's cover point section."""
+    points = []
+    inside = False
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    for number, line in enumerate(lines):
+        if number + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[number + 1].strip()):
+            inside = line.strip() == "Cover points"
+            continue
+        if inside:
+            points.extend(re.findall(r"``(cg_\w+\.\w+)``", line))
+    if not points:
+        raise ValueError(f"{path}: no cover point in a 'Cover points' section")
+    return points
 
 
 def parse_point(key):
@@ -109,12 +141,72 @@ def run_tests_with_coverage(args):
     return results
 
 
+def report_cover_points(bins, properties, plan, bin_waivers):
+    """Print the cover point summary and return the shortfalls."""
+    shortfall = []
+    points = defaultdict(list)
+    for name in bins:
+        group, point, _ = name.split(".", 2)
+        points[f"{group}.{point}"].append(name)
+    groups = sorted({name.split(".")[0] for name in points})
+
+    # the plan and the data must name the same points
+    for point in plan:
+        if point not in points:
+            shortfall.append(f"cover point {point} of the test plan has no bin in the data")
+    for point in sorted(points):
+        if point not in plan:
+            shortfall.append(f"cover point {point} is not in the test plan")
+
+    # every unhit bin needs its own reason
+    every = dict(bins)
+    every.update(properties)
+    used = set()
+    waived_names = {}
+    for index, (pattern, reason) in enumerate(bin_waivers):
+        matched = [name for name in every if fnmatch.fnmatchcase(name, pattern)]
+        if not matched:
+            shortfall.append(f"bin waiver {pattern} matches no bin or cover property")
+            continue
+        used.add(index)
+        for name in matched:
+            if every[name] > 0:
+                shortfall.append(f"waived bin {name} is hit, remove its waiver")
+            waived_names[name] = reason
+    missed = sorted(name for name, count in every.items() if count == 0 and name not in waived_names)
+    hit = sum(1 for count in every.values() if count > 0)
+
+    print(f"\n== cover points: {len(points)} points in {len(groups)} covergroups, "
+          f"{len(bins)} bins, {len(properties)} cover properties")
+    print(f"{'point':<34} {'bins':>5} {'hit':>5} {'waived':>7}")
+    for point in sorted(points):
+        names = points[point]
+        print(f"{point:<34} {len(names):>5} {sum(1 for n in names if bins[n] > 0):>5} "
+              f"{sum(1 for n in names if n in waived_names):>7}")
+    if properties:
+        print(f"{'cover properties':<34} {len(properties):>5} "
+              f"{sum(1 for n in properties if properties[n] > 0):>5} "
+              f"{sum(1 for n in properties if n in waived_names):>7}")
+    print(f"{'total':<34} {len(every):>5} {hit:>5} {len(waived_names):>7}")
+    for name in sorted(waived_names):
+        print(f"  waived {name}: {waived_names[name]}")
+    for name in missed:
+        print(f"  missed {name}")
+    if missed:
+        shortfall.append(f"{len(missed)} bins or cover properties missed without a waiver")
+    if not every:
+        shortfall.append("no cover point in the coverage data")
+    return shortfall
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--known", required=True)
+    parser.add_argument("--bin-waivers", required=True)
+    parser.add_argument("--plan", required=True, help="test plan with a 'Cover points' section")
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
@@ -125,6 +217,8 @@ def main():
 
     try:
         waivers = read_waivers(args.waivers)
+        bin_waivers = read_bin_waivers(args.bin_waivers)
+        plan = read_plan(args.plan)
         known = run_tests.read_known(args.known)
         if args.no_run:
             tests = [t for t in run_tests.read_list(args.list) if t[1] == "default"]
@@ -173,20 +267,46 @@ def main():
     # sort the points into lines, branches and cover points
     lines = defaultdict(int)
     branches = defaultdict(int)
-    user = {}
+    bins = {}
+    properties = {}
+    bad_points = []
     waived = defaultdict(int)
     used_waivers = set()
     unknown = set()
     for fields, count in points:
         page = fields.get("page", "")
         path = os.path.relpath(fields.get("f", ""), ".") if fields.get("f") else ""
-        if page.startswith("v_user") or page.startswith("v_covergroup"):
-            user[(path, fields.get("l"), fields.get("o"), fields.get("h"))] = count
+        if page.startswith("v_covergroup/"):
+            name = fields.get("h", "")
+            if name.startswith("__vlAnonCG_"):
+                name = name[len("__vlAnonCG_"):]
+            if name.count(".") < 2 or "bin" not in fields:
+                bad_points.append(f"covergroup point without a group, point and bin: {name}")
+                continue
+            kind = fields.get("bin_type", "")
+            if kind == "ignore":
+                continue
+            if kind == "illegal":
+                if count:
+                    bad_points.append(f"illegal bin {name} hit {count} times")
+                continue
+            if kind:
+                bad_points.append(f"bin {name} of unknown type {kind}")
+                continue
+            bins[name] = bins.get(name, 0) + count
             continue
-        if not path.startswith("rtl/"):
+        if page.startswith("v_user/"):
+            # a cover property counts once hit in any instance of its module
+            name = f"{path}:{fields.get('o', '')}"
+            if not fields.get("o"):
+                bad_points.append(f"cover property without a name at {path}:{fields.get('l')}")
+                continue
+            properties[name] = max(properties.get(name, 0), count)
             continue
         if not page.startswith("v_line") and not page.startswith("v_branch"):
             unknown.add(page)
+            continue
+        if not path.startswith("rtl/"):
             continue
         number = int(fields.get("l", "0"))
         comment = fields.get("o", "")
@@ -211,6 +331,10 @@ def main():
 
     if unknown:
         print("FAIL coverage: unknown coverage pages " + ", ".join(sorted(unknown)))
+        return 1
+    if bad_points:
+        for item in bad_points:
+            print(f"FAIL coverage: {item}")
         return 1
     stale = [w for i, w in enumerate(waivers) if i not in used_waivers]
     if stale:
@@ -266,19 +390,9 @@ def main():
         print("\n== waived points: " + ", ".join(f"{p} {n}" for p, n in sorted(waived.items())))
     print(f"annotated sources in {annotate}")
 
-    # cover points
+    # cover points against the test plan and the bin waivers
     shortfall = []
-    if user:
-        hit = sum(1 for count in user.values() if count > 0)
-        print(f"\n== cover points: {hit} of {len(user)} hit")
-        for key, count in sorted(user.items()):
-            if count == 0:
-                print(f"  missed {key[0]}:{key[1]} {key[2]} ({key[3]})")
-        if hit < len(user):
-            shortfall.append(f"{len(user) - hit} cover points missed")
-    else:
-        print("\n== cover points: none in the coverage data")
-        shortfall.append("no cover point of the test plan in the coverage data")
+    shortfall.extend(report_cover_points(bins, properties, plan, bin_waivers))
 
     if line_pct < args.goal:
         shortfall.append(f"lines {line_pct:.1f}% is {args.goal - line_pct:.1f} points "
