@@ -1176,6 +1176,8 @@ package oui_tests_pkg;
     endtask
   endclass
 
+  `include "oui_tests_cover.svh"
+
   function automatic oui_test create(string name);
     oui_test_smoke smoke;
     oui_test_one_stream one_stream;
@@ -1203,6 +1205,11 @@ package oui_tests_pkg;
     oui_test_random random_test;
     oui_test_regs regs;
     oui_test_reset_points reset_points;
+    oui_test_cover_cfo cover_cfo;
+    oui_test_cover_snr cover_snr;
+    oui_test_cover_hdr cover_hdr;
+    oui_test_cover_false_alarm cover_false_alarm;
+    oui_test_cover_reset cover_reset;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1307,6 +1314,26 @@ package oui_tests_pkg;
       "reset_points": begin
         reset_points = new;
         return reset_points;
+      end
+      "cover_cfo": begin
+        cover_cfo = new;
+        return cover_cfo;
+      end
+      "cover_snr": begin
+        cover_snr = new;
+        return cover_snr;
+      end
+      "cover_hdr": begin
+        cover_hdr = new;
+        return cover_hdr;
+      end
+      "cover_false_alarm": begin
+        cover_false_alarm = new;
+        return cover_false_alarm;
+      end
+      "cover_reset": begin
+        cover_reset = new;
+        return cover_reset;
       end
       default: return null;
     endcase
