@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the default-build tests with coverage, report RTL lines and branches and the cover points."""
+"""Run one build's tests with coverage, report RTL lines and branches and the cover points."""
 
 import argparse
 import concurrent.futures
@@ -34,8 +34,8 @@ def read_waivers(path):
     return waivers
 
 
-def read_bin_waivers(path):
-    """Return [(bin pattern, reason)]."""
+def read_bin_waivers(path, build):
+    """Return [(bin pattern, reason)] of the build, from lines of pattern[@build] and reason."""
     waivers = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
@@ -45,7 +45,11 @@ def read_bin_waivers(path):
             fields = line.split(None, 1)
             if len(fields) < 2:
                 raise ValueError(f"{path}:{number}: a bin waiver needs a reason")
-            waivers.append((fields[0], fields[1]))
+            pattern, _, only = fields[0].partition("@")
+            if only and only not in run_tests.BUILDS:
+                raise ValueError(f"{path}:{number}: unknown build '{only}'")
+            if not only or only == build:
+                waivers.append((pattern, fields[1]))
     return waivers
 
 
@@ -110,11 +114,11 @@ def percent(hit, total):
 
 
 def run_tests_with_coverage(args):
-    """Run every default-build test, each writing its own data file."""
-    tests = [t for t in run_tests.read_list(args.list) if t[1] == "default"]
+    """Run every test of the build, each writing its own data file."""
+    tests = [t for t in run_tests.read_list(args.list) if t[1] == args.tb_build]
     if not tests:
-        raise ValueError("no default-build test in the list")
-    dat_dir = os.path.join(args.build, "dat")
+        raise ValueError(f"no {args.tb_build}-build test in the list")
+    dat_dir = os.path.join(args.build, f"dat-{args.tb_build}")
     os.makedirs(dat_dir, exist_ok=True)
     for name in os.listdir(dat_dir):
         os.remove(os.path.join(dat_dir, name))
@@ -125,7 +129,7 @@ def run_tests_with_coverage(args):
         dat = os.path.abspath(os.path.join(dat_dir, name.split("@")[0] + ".dat"))
         jobs.append(((name, build, plusargs + [f"+verilator+coverage+file+{dat}"]), dat))
 
-    print(f"== coverage: {len(jobs)} default-build runs on {args.jobs} jobs", flush=True)
+    print(f"== coverage: {len(jobs)} {args.tb_build}-build runs on {args.jobs} jobs", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_tests.run_one, test, args.build, args.timeout): dat
@@ -203,6 +207,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", required=True)
     parser.add_argument("--build", required=True)
+    parser.add_argument("--tb-build", default="default", choices=run_tests.BUILDS)
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--bin-waivers", required=True)
@@ -217,14 +222,14 @@ def main():
 
     try:
         waivers = read_waivers(args.waivers)
-        bin_waivers = read_bin_waivers(args.bin_waivers)
+        bin_waivers = read_bin_waivers(args.bin_waivers, args.tb_build)
         plan = read_plan(args.plan)
         known = run_tests.read_known(args.known)
         if args.no_run:
-            tests = [t for t in run_tests.read_list(args.list) if t[1] == "default"]
+            tests = [t for t in run_tests.read_list(args.list) if t[1] == args.tb_build]
             results = []
             for name, _, _ in tests:
-                dat = os.path.join(args.build, "dat", name.split("@")[0] + ".dat")
+                dat = os.path.join(args.build, f"dat-{args.tb_build}", name.split("@")[0] + ".dat")
                 results.append((name, os.path.isfile(dat), os.path.isfile(dat), dat))
         else:
             results = run_tests_with_coverage(args)
@@ -248,8 +253,8 @@ def main():
               + ", ".join(sorted(r[0] for r in failed)))
 
     # merge and annotate
-    merged = os.path.join(args.build, "merged.dat")
-    annotate = os.path.join(args.build, "annotate")
+    merged = os.path.join(args.build, f"merged-{args.tb_build}.dat")
+    annotate = os.path.join(args.build, f"annotate-{args.tb_build}")
     command = ["verilator_coverage", "--write", merged] + sorted(r[3] for r in passed)
     merge = subprocess.run(command, capture_output=True, text=True, check=False)
     if merge.returncode != 0 or not os.path.isfile(merged):
@@ -360,7 +365,7 @@ def main():
             per_unit[unit_of(path)][index] += figures[index]
     total = [sum(f[i] for f in per_unit.values()) for i in range(4)]
 
-    print(f"\n== RTL coverage, {len(passed)} passing default-build runs merged into {merged}")
+    print(f"\n== RTL coverage, {len(passed)} passing {args.tb_build}-build runs merged into {merged}")
     print(f"{'unit':<8} {'lines':>16} {'%':>7} {'branches':>16} {'%':>7}")
     for unit in sorted(per_unit):
         hit_l, all_l, hit_b, all_b = per_unit[unit]

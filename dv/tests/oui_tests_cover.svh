@@ -169,7 +169,7 @@ class oui_test_cover_reset extends oui_test;
   // packets that take a reset, and where, as packet samples from the stream position of p = 0
   int victim[5] = '{1, 2, 4, 6, 7};
   int offset[5] = '{-1100, -250, 350, 800, 1400};
-  string point[5] = '{"while idle", "after the detection", "in the header", "in the MIMO training",
+  string point[5] = '{"while idle", "after a detection", "in the header", "in the MIMO training",
                       "in an LLR block"};
 
   function new();
@@ -196,7 +196,7 @@ class oui_test_cover_reset extends oui_test;
 
       // the LLR reset waits for a block that has started to leave
       if (i == 4) while (!env.sb.in_block && !env.wd.fired) env.wait_cycles(1);
-      oui_log::info($sformatf("asserting reset %0s of packet %0d", point[i], victim[i]));
+      oui_log::info($sformatf("asserting reset %0s, packet %0d", point[i], victim[i]));
       env.reset_pulse(16, 1);
     end
   endtask
