@@ -4,7 +4,7 @@ typedef class oui_env;
 
 class oui_coverage;
 
-  // packet phase as the testbench sees it
+  // packet phase as the testbench follows it
   typedef enum int {
     PHASE_IDLE,
     PHASE_DETECTED,
@@ -41,7 +41,7 @@ class oui_coverage;
 
   oui_env env;
 
-  // tracked state
+  // follow the packet, the ports and the reset
   phase_e phase = PHASE_IDLE;
   bit awaiting = 0;
   int det_count = 0;
@@ -54,37 +54,34 @@ class oui_coverage;
   longint run_stall = 0;
   bit overflow_seen = 0;
 
-  // header port fields driven for the coming edge
+  // keep the header fields driven for the coming edge
   int unsigned hdr_xfer_prev = 0;
   int hdr_tag;
   bit hdr_ok;
-  int hdr_nss;
-  int hdr_len;
 
-  // agent and model counts at the last tick
+  // keep the agent and model counts of the last tick
   int outcome_prev[4];
   int timeout_prev = 0;
   int pkt_end_prev[6];
 
-  // bandwidth, GI, stream count and modulation of every data descriptor 0
+  // count modes at every data descriptor 0
   covergroup cg_mode with function sample (int bw40, int gi_short, int nss_m1, int modu);
     option.per_instance = 0;
     cp_bw: coverpoint bw40 {
-      bins bw40[] = {[0 : BW40_EN]};
-      illegal_bins bw40_off = {BW40_EN ? 2 : 1};
+      bins bw40[] = {[0 : BW40_EN]}; illegal_bins bw40_off = {BW40_EN ? 2 : 1};
     }
     cp_gi: coverpoint gi_short {bins gi_long = {0}; bins gi_short = {1};}
     cp_nss: coverpoint nss_m1 {
-      bins nss_m1[] = {[0 : MAX_STREAMS - 1]};
-      illegal_bins over = {[MAX_STREAMS : 7]};
+      bins nss_m1[] = {[0 : MAX_STREAMS - 1]}; illegal_bins over = {[MAX_STREAMS : 7]};
     }
     cp_mod: coverpoint modu {bins bpsk = {0}; bins qpsk = {1}; bins qam16 = {2}; bins qam64 = {3};}
     x_mode: cross cp_bw, cp_gi, cp_nss, cp_mod;
   endgroup
 
-  // channel of every planned packet
-  covergroup cg_channel with function sample (int cfo_hz, int sfo_ppm_x100, int snr_x100,
-                                               int chan, int spread_ns);
+  // count the channel of every planned packet
+  covergroup cg_channel with function sample (
+      int cfo_hz, int sfo_ppm_x100, int snr_x100, int chan, int spread_ns
+  );
     option.per_instance = 0;
     cp_cfo: coverpoint cfo_hz {
       bins neg_past_limit = {[-CFO_LIMIT_HZ - CFO_EDGE_HZ : -CFO_LIMIT_HZ]};
@@ -130,13 +127,13 @@ class oui_coverage;
     cp_spread: coverpoint spread_ns {bins none = {0}; bins ns50 = {DELAY_SPREAD_NS};}
   endgroup
 
-  // window slips the tracker asks for
+  // count window slips
   covergroup cg_slip with function sample (int slip);
     option.per_instance = 0;
     cp_slip: coverpoint slip {bins earlier = {-1}; bins later = {1};}
   endgroup
 
-  // stalls within each LLR block, and per run
+  // count stalls per LLR block and per run
   covergroup cg_block with function sample (int stall, bit header);
     option.per_instance = 0;
     cp_stall: coverpoint stall {
@@ -161,7 +158,7 @@ class oui_coverage;
     cp_drop: coverpoint dropped {bins dropped = {1};}
   endgroup
 
-  // header returns and the deadline
+  // count header returns and deadlines
   covergroup cg_header with function sample (int kind);
     option.per_instance = 0;
     cp_case: coverpoint kind {
@@ -177,7 +174,7 @@ class oui_coverage;
     }
   endgroup
 
-  // packet ends by cause
+  // count packet ends by cause
   covergroup cg_end with function sample (int cause);
     option.per_instance = 0;
     cp_cause: coverpoint cause {
@@ -214,7 +211,7 @@ class oui_coverage;
     cp_block: coverpoint block {bins partial = {1};}
   endgroup
 
-  // register accesses by word address
+  // count register accesses by word address
   covergroup cg_apb with function sample (int addr, bit write, bit slverr, bit [3:0] strb);
     option.per_instance = 0;
     cp_read: coverpoint addr iff (!write && !slverr) {
@@ -263,13 +260,11 @@ class oui_coverage;
     }
     cp_unmapped: coverpoint write iff (slverr) {bins read = {0}; bins write = {1};}
     cp_strb: coverpoint strb iff (write) {
-      bins none = {0};
-      bins one_byte = {1, 2, 4, 8};
-      bins all_bytes = {15};
+      bins none = {0}; bins one_byte = {1, 2, 4, 8}; bins all_bytes = {15};
     }
   endgroup
 
-  // interrupt status bits seen set on a read
+  // count interrupt status bits read as set
   covergroup cg_irq with function sample (bit [6:0] status);
     option.per_instance = 0;
     cp_done: coverpoint status[0] {bins set = {1};}
@@ -336,14 +331,12 @@ class oui_coverage;
     end
     timeout_prev = env.hdr.n_timeout;
 
-    // fields driven for the next edge
+    // keep the fields driven for the next edge
     hdr_tag = int'(env.hdr_vif.tag);
-    hdr_ok  = env.hdr_vif.ok;
-    hdr_nss = int'(env.hdr_vif.nss);
-    hdr_len = int'(env.hdr_vif.len);
+    hdr_ok = env.hdr_vif.ok;
   endfunction
 
-  // sync, descriptor and tone buffer events of the edge just past
+  // take the sync, descriptor and tone buffer events of the edge just past
   function void take_probe();
     virtual oui_probe_if probe;
     probe = env.probe;
@@ -374,7 +367,7 @@ class oui_coverage;
     if (probe.slip_valid) cg_slip.sample(int'(probe.slip));
     if (probe.tb_drop) cg_drop.sample(1'b1);
 
-    // a fall of gain lock ends the packet
+    // end the packet at a fall of gain lock
     if (gain_prev && !probe.gain_lock) begin
       phase = PHASE_IDLE;
       awaiting = 0;
@@ -389,7 +382,7 @@ class oui_coverage;
     end
   endfunction
 
-  // LLR port for the coming edge
+  // take the LLR port for the coming edge
   function void take_llr();
     if (!env.llr_vif.tvalid) return;
     if (!env.llr_vif.tready) begin
@@ -404,7 +397,7 @@ class oui_coverage;
     end
   endfunction
 
-  // APB access that completes at the coming edge
+  // take the APB access that completes at the coming edge
   function void take_apb();
     bit [11:0] addr;
     if (!env.apb_vif.psel || !env.apb_vif.penable || env.apb_vif.pready !== 1'b1) return;
@@ -426,11 +419,12 @@ class oui_coverage;
     block_stall = 0;
   endfunction
 
-  // called at the end of every testbench tick
+  // sample at the end of every testbench tick
   function void tick(longint now);
     bit window;
 
-    // reset asserted for the coming edge, after the driver has cleared the timeline
+    // Classify a reset asserted for the coming edge with the newest set of the last tick,
+    // because the driver has already cleared the timeline.
     if (applied_rst_n && !env.rst_n_now) begin
       window = win_first >= 0 && newest_set >= win_first && newest_set < win_first + FFT_N;
       cg_reset.sample(phase, window, in_block);
@@ -459,7 +453,7 @@ class oui_coverage;
     applied_rst_n = env.rst_n_now;
   endfunction
 
-  // planned packets and the run's backpressure, once the stream has played
+  // count the planned packets and the run's backpressure once the stream has played
   function void run_end();
     foreach (env.pkts[i]) begin
       oui_pkt_item pkt;

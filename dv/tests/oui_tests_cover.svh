@@ -7,8 +7,23 @@ class oui_test_cover_cfo extends oui_test;
   endfunction
 
   virtual function void configure(oui_env env);
-    int cfo[15] = '{-640000, -610000, -450000, -260000, -180000, -110000, -40000, 0,
-                  40000, 110000, 180000, 260000, 450000, 610000, 640000};
+    int cfo[15] = '{
+        -640000,
+        -610000,
+        -450000,
+        -260000,
+        -180000,
+        -110000,
+        -40000,
+        0,
+        40000,
+        110000,
+        180000,
+        260000,
+        450000,
+        610000,
+        640000
+    };
     env.cfg.expect_complete = -2;
     foreach (cfo[i]) begin
       oui_pkt_item pkt;
@@ -101,8 +116,9 @@ class oui_test_cover_hdr extends oui_test;
       stray.stray = 1;
       stray.at = env.sys.cycle + 8;
       env.hdr.ret_q.push_front(stray);
-      oui_log::info($sformatf("return with tag %0d sent while tag %0d waits", stray.tag,
-                              env.hdr.ret_q[at + 1].tag));
+      oui_log::info(
+          $sformatf(
+          "return with tag %0d sent while tag %0d waits", stray.tag, env.hdr.ret_q[at+1].tag));
     end
 
     // unsupported stream count for packet 1
@@ -169,8 +185,13 @@ class oui_test_cover_reset extends oui_test;
   // packets that take a reset, and where, as packet samples from the stream position of p = 0
   int victim[5] = '{1, 2, 4, 6, 7};
   int offset[5] = '{-1100, -250, 350, 800, 1400};
-  string point[5] = '{"while idle", "after a detection", "in the header", "in the MIMO training",
-                      "in an LLR block"};
+  string point[5] = '{
+      "while idle",
+      "after a detection",
+      "in the header",
+      "in the MIMO training",
+      "in an LLR block"
+  };
 
   function new();
     super.new("cover_reset");
