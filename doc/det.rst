@@ -459,12 +459,52 @@ The figures below are for the RTL as built and are not part of the bit-exact beh
    * - Reads of data tone ``d`` (one stream, credit available)
      - ``t + 2 + d``
    * - Beat of that tone on ``o_llr_valid``
-     - 40 cycles after its reads
+     - 42 cycles after its reads, 34 in the minimum build
    * - ``o_tb_release``
      - 1 cycle after the reads of the last data tone
    * - Last beat of a symbol with ``D`` data tones and ``Nss`` streams, credit available
-     - about ``t + Nss (D + 1) + 41``, which is ``t + 150`` for one stream and ``t + 477`` for
+     - about ``t + Nss (D + 1) + 43``, which is ``t + 152`` for one stream and ``t + 479`` for
        four streams at 40 MHz
+
+The datapath runs at one row per cycle in the stages below. Every stage holds at most one
+multiplier of 16 x 16 bits or one adder wider than 16 bits. A product larger than that is split
+into the products of the low 16 bits and of the high bits of its wide operand, which are added
+in the next stage. A variable shift, a rounding or a saturation that follows a product is given
+a stage of its own. The 18 x 9 product of the packet scale and the 18 x 4 products of the
+cancellation are smaller than a 16 x 16 product and are not split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Module
+     - Cycles
+   * - Tone buffer and QR store read
+     - ``oui_det_ctrl``
+     - 2
+   * - Row of ``Q1^H y``, level spacing, weight and cancellation coefficients (18 x 16
+       products split)
+     - ``oui_det_row``
+     - 6
+   * - Exponent alignment and phase rotation (20 x 16 products split)
+     - ``oui_det_rotate``
+     - 6
+   * - Interference cancellation
+     - ``oui_det_sic``
+     - 4 per layer, ``MAX_STREAMS`` layers
+   * - Axis functions
+     - ``oui_det_axis``
+     - 3
+   * - LLR weighting (24 x 16 product split), shift, rounding, saturation and packet scale
+     - ``oui_det_weight``
+     - 7
+   * - Reorder to stream order
+     - ``oui_det_out``
+     - 2
+
+The credit of a tone is taken when it enters the pipeline and comes back only when its beat
+leaves the elastic buffer, so every beat in flight is counted whatever the depth of the
+pipeline, and a change of depth needs no change to the credit.
 
 Reset
 -----

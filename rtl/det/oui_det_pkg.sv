@@ -58,11 +58,11 @@ package oui_det_pkg;
   // pipeline latencies in cycles, counted from the read cycle
   localparam int RD_LAT = 2;
   localparam int ROW_LAT = 6;
-  localparam int ROT_LAT = 5;
+  localparam int ROT_LAT = 6;
   localparam int SIC_STAGE_LAT = 4;
   localparam int SIC_LAT = MAX_STREAMS * SIC_STAGE_LAT;
   localparam int AXIS_LAT = 3;
-  localparam int WEIGHT_LAT = 6;
+  localparam int WEIGHT_LAT = 7;
   localparam int E_W = LEVEL_W + 1;
   localparam int COEF_W = R_W;
   localparam int COEF_PROD_W = R_W + AQ_W + 1;

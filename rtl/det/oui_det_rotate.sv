@@ -21,26 +21,30 @@ module oui_det_rotate
   localparam int UP_W = Z_W + (1 << (DIFF_W - 1));
   localparam logic signed [UP_W-1:0] ZA_MAX = UP_W'((1 << (ZA_W - 1)) - 1);
   localparam logic signed [UP_W-1:0] ZA_MIN = -UP_W'(1 << (ZA_W - 1));
+  localparam int MUL_W = ZA_W + SC_W;
 
-  logic        [       4:0] valid_r;
+  logic        [ROT_LAT-1:0] valid_r;
 
-  logic                     up_r;
-  logic signed [  UP_W-1:0] shift_re_r;
-  logic signed [  UP_W-1:0] shift_im_r;
-  logic signed [  ZA_W-1:0] za_re_r;
-  logic signed [  ZA_W-1:0] za_im_r;
-  logic                     rot_valid;
-  logic signed [ ROT_W-1:0] rot_re;
-  logic signed [ ROT_W-1:0] rot_im;
-  logic signed [ ROT_W-1:0] rot_round_re;
-  logic signed [ ROT_W-1:0] rot_round_im;
-  logic signed [   V_W-1:0] v_re_r;
-  logic signed [   V_W-1:0] v_im_r;
-  logic        [DIFF_W-2:0] down_by;
+  logic                      up_r;
+  logic signed [   UP_W-1:0] shift_re_r;
+  logic signed [   UP_W-1:0] shift_im_r;
+  logic signed [   ZA_W-1:0] za_re_r;
+  logic signed [   ZA_W-1:0] za_im_r;
+  logic signed [  MUL_W-1:0] re_cos;
+  logic signed [  MUL_W-1:0] im_sin;
+  logic signed [  MUL_W-1:0] re_sin;
+  logic signed [  MUL_W-1:0] im_cos;
+  logic signed [  ROT_W-1:0] rot_re_r;
+  logic signed [  ROT_W-1:0] rot_im_r;
+  logic signed [  ROT_W-1:0] rot_round_re;
+  logic signed [  ROT_W-1:0] rot_round_im;
+  logic signed [    V_W-1:0] v_re_r;
+  logic signed [    V_W-1:0] v_im_r;
+  logic        [ DIFF_W-2:0] down_by;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[3:0], i_valid};
+    else valid_r <= {valid_r[ROT_LAT-2:0], i_valid};
   end
 
   // shift up, or down by one less than needed to keep the rounding bit
@@ -72,45 +76,71 @@ module oui_det_rotate
     end
   end
 
-  // rotate by the conjugate of the tone phase
-  oui_cmul #(
+  // multiply by the cosine and sine of the tone phase
+  oui_det_wide_mul #(
       .A_W(ZA_W),
       .B_W(SC_W)
-  ) u_cmul (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (valid_r[1]),
-      .i_a_re  (za_re_r),
-      .i_a_im  (za_im_r),
-      .i_b_re  (i_cos),
-      .i_b_im  (i_sin),
-      .i_conj_b(1'b1),
-      .o_valid (rot_valid),
-      .o_p_re  (rot_re),
-      .o_p_im  (rot_im)
+  ) u_re_cos (
+      .i_clk(i_clk),
+      .i_a  (za_re_r),
+      .i_b  (i_cos),
+      .o_p  (re_cos)
   );
 
-  assign rot_round_re = (rot_re + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
-  assign rot_round_im = (rot_im + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
+  oui_det_wide_mul #(
+      .A_W(ZA_W),
+      .B_W(SC_W)
+  ) u_im_sin (
+      .i_clk(i_clk),
+      .i_a  (za_im_r),
+      .i_b  (i_sin),
+      .o_p  (im_sin)
+  );
+
+  oui_det_wide_mul #(
+      .A_W(ZA_W),
+      .B_W(SC_W)
+  ) u_re_sin (
+      .i_clk(i_clk),
+      .i_a  (za_re_r),
+      .i_b  (i_sin),
+      .o_p  (re_sin)
+  );
+
+  oui_det_wide_mul #(
+      .A_W(ZA_W),
+      .B_W(SC_W)
+  ) u_im_cos (
+      .i_clk(i_clk),
+      .i_a  (za_im_r),
+      .i_b  (i_cos),
+      .o_p  (im_cos)
+  );
+
+  // rotate by the conjugate of the tone phase
+  always_ff @(posedge i_clk) begin
+    rot_re_r <= ROT_W'(re_cos) + ROT_W'(im_sin);
+    rot_im_r <= ROT_W'(im_cos) - ROT_W'(re_sin);
+  end
+
+  // round away the sine fraction
+  assign rot_round_re = (rot_re_r + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
+  assign rot_round_im = (rot_im_r + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
 
   always_ff @(posedge i_clk) begin
     v_re_r <= V_W'(rot_round_re);
     v_im_r <= V_W'(rot_round_im);
   end
 
-  assign o_valid = valid_r[4];
+  assign o_valid = valid_r[ROT_LAT-1];
   assign o_v_re  = v_re_r;
   assign o_v_im  = v_im_r;
 
 `ifndef SYNTHESIS
-  // the multiplier runs in step with the valid pipeline
-  a_rot_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid == valid_r[3]);
-
   // a rotation never grows past the width of v
   a_rot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rot_valid |-> (rot_round_re == ROT_W'(V_W'(rot_round_re)))
+      valid_r[ROT_LAT-2] |-> (rot_round_re == ROT_W'(V_W'(rot_round_re)))
                  && (rot_round_im == ROT_W'(V_W'(rot_round_im))));
 `endif
 

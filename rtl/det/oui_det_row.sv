@@ -24,6 +24,7 @@ module oui_det_row
 
   localparam int LEVEL_PROD_W = R_W + AQ_W;
   localparam int WEIGHT_PROD_W = SNR_W + AQ_W;
+  localparam int LEVEL_MUL_W = LEVEL_PROD_W + 2;
   localparam logic signed [SUM_W-1:0] Z_MAX = SUM_W'((1 << (Z_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] Z_MIN = -SUM_W'(1 << (Z_W - 1));
 
@@ -35,11 +36,11 @@ module oui_det_row
   logic        [     STREAM_W-1:0] row_r;
 
   // combining
-  logic                            prod_valid    [    NUM_ANT];
-  logic signed [       CMUL_W-1:0] prod_re       [    NUM_ANT];
-  logic signed [       CMUL_W-1:0] prod_im       [    NUM_ANT];
-  logic signed [       PAIR_W-1:0] pair_re_r     [          2];
-  logic signed [       PAIR_W-1:0] pair_im_r     [          2];
+  logic                            prod_valid     [    NUM_ANT];
+  logic signed [       CMUL_W-1:0] prod_re        [    NUM_ANT];
+  logic signed [       CMUL_W-1:0] prod_im        [    NUM_ANT];
+  logic signed [       PAIR_W-1:0] pair_re_r      [          2];
+  logic signed [       PAIR_W-1:0] pair_im_r      [          2];
   logic signed [        SUM_W-1:0] sum_re_r;
   logic signed [        SUM_W-1:0] sum_im_r;
   logic signed [        SUM_W-1:0] round_re;
@@ -48,20 +49,22 @@ module oui_det_row
   logic signed [          Z_W-1:0] z_im_r;
 
   // level spacing and weight
-  logic        [ LEVEL_PROD_W-1:0] level_prod_r;
+  logic signed [  LEVEL_MUL_W-1:0] level_prod;
   logic        [WEIGHT_PROD_W-1:0] weight_prod_r;
+  logic        [WEIGHT_PROD_W-1:0] weight_prod_rr;
   logic        [          D_W-1:0] d_r;
   logic        [          C_W-1:0] c_r;
   logic        [          D_W-1:0] d_out;
   logic        [          C_W-1:0] c_out;
   logic        [          R_W-1:0] gain;
   r_t          [  MAX_STREAMS-1:0] coef_src;
-  logic signed [  COEF_PROD_W-1:0] coef_prod_re_r[MAX_STREAMS];
-  logic signed [  COEF_PROD_W-1:0] coef_prod_im_r[MAX_STREAMS];
+  logic signed [  COEF_PROD_W-1:0] coef_prod_re   [MAX_STREAMS];
+  logic signed [  COEF_PROD_W-1:0] coef_prod_im   [MAX_STREAMS];
   det_coefs_t                      coefs_r;
   det_coefs_t                      coefs_out;
   logic        [     STREAM_W-1:0] stream_r;
   logic        [     STREAM_W-1:0] stream_rr;
+  logic        [     STREAM_W-1:0] stream_rrr;
   logic        [     STREAM_W-1:0] stream_out;
 
   // advance the valid pipeline
@@ -138,34 +141,69 @@ module oui_det_row
     end
   end
 
-  // scale the gain, the weight and the entries by the level scale of the modulation
-  always_ff @(posedge i_clk) begin
-    level_prod_r  <= gain * level_scale(i_modu);
-    weight_prod_r <= qr_r.snr[row_r] * level_scale(i_modu);
-    stream_r      <= qr_r.order[row_r];
-    for (int j = 0; j < MAX_STREAMS; j++) begin
-      coef_prod_re_r[j] <= coef_src[j].re * $signed({1'b0, level_scale(i_modu)});
-      coef_prod_im_r[j] <= coef_src[j].im * $signed({1'b0, level_scale(i_modu)});
-    end
+  // scale the gain and the entries by the level scale over two stages
+  oui_det_wide_mul #(
+      .A_W(R_W + 1),
+      .B_W(AQ_W + 1)
+  ) u_level_mul (
+      .i_clk(i_clk),
+      .i_a  ($signed({1'b0, gain})),
+      .i_b  ($signed({1'b0, level_scale(i_modu)})),
+      .o_p  (level_prod)
+  );
+
+  for (genvar j = 0; j < MAX_STREAMS; j++) begin : g_coef
+    oui_det_wide_mul #(
+        .A_W(R_W),
+        .B_W(AQ_W + 1)
+    ) u_re_mul (
+        .i_clk(i_clk),
+        .i_a  (coef_src[j].re),
+        .i_b  ($signed({1'b0, level_scale(i_modu)})),
+        .o_p  (coef_prod_re[j])
+    );
+
+    oui_det_wide_mul #(
+        .A_W(R_W),
+        .B_W(AQ_W + 1)
+    ) u_im_mul (
+        .i_clk(i_clk),
+        .i_a  (coef_src[j].im),
+        .i_b  ($signed({1'b0, level_scale(i_modu)})),
+        .o_p  (coef_prod_im[j])
+    );
   end
 
+  // scale the weight, then wait for the wide products
   always_ff @(posedge i_clk) begin
-    d_r <= D_W'((level_prod_r + LEVEL_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
-    c_r <= C_W'((weight_prod_r + WEIGHT_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
-    for (int j = 0; j < MAX_STREAMS; j++) begin
-      coefs_r[j].re <= COEF_W'((coef_prod_re_r[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
-      coefs_r[j].im <= COEF_W'((coef_prod_im_r[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
-    end
-    stream_rr <= stream_r;
+    weight_prod_r  <= qr_r.snr[row_r] * level_scale(i_modu);
+    weight_prod_rr <= weight_prod_r;
+    stream_r       <= qr_r.order[row_r];
+    stream_rr      <= stream_r;
   end
+
+  // round the scaled values
+  always_ff @(posedge i_clk) begin
+    d_r <= D_W'((LEVEL_PROD_W'(level_prod) + LEVEL_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
+    c_r <= C_W'((weight_prod_rr + WEIGHT_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
+    for (int j = 0; j < MAX_STREAMS; j++) begin
+      coefs_r[j].re <= COEF_W'((coef_prod_re[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
+      coefs_r[j].im <= COEF_W'((coef_prod_im[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
+    end
+    stream_rrr <= stream_rr;
+  end
+
+  // the level product is never negative
+  logic unused_level_sign;
+  assign unused_level_sign = ^level_prod[LEVEL_MUL_W-1:LEVEL_PROD_W];
 
   // hold d and c until z is ready
   oui_det_pipe #(
       .WIDTH(D_W + C_W + $bits(det_coefs_t) + STREAM_W),
-      .DEPTH(3)
+      .DEPTH(2)
   ) u_level_pipe (
       .i_clk (i_clk),
-      .i_data({d_r, c_r, coefs_r, stream_rr}),
+      .i_data({d_r, c_r, coefs_r, stream_rrr}),
       .o_data({d_out, c_out, coefs_out, stream_out})
   );
 

@@ -26,7 +26,8 @@ module oui_det_weight
   logic        [    SH_W-1:0] down_by_r;
   logic        [     P_W-1:0] keep_mask_r;
 
-  logic signed [     P_W-1:0] prod_r;
+  logic signed [     P_W-1:0] prod;
+  logic                       sign_0_r;
   logic                       sign_1_r;
   logic                       sign_2_r;
   logic                       sign_3_r;
@@ -52,17 +53,27 @@ module oui_det_weight
     keep_mask_r <= (i_shift >= 0) ? ({P_W{1'b1}} << (L_W - 1 - int'(i_shift))) : '0;
   end
 
-  // weight by the SNR term
+  // weight by the SNR term over two stages
+  oui_det_wide_mul #(
+      .A_W(G_W),
+      .B_W(C_W + 1)
+  ) u_mul (
+      .i_clk(i_clk),
+      .i_a  (i_g),
+      .i_b  ($signed({1'b0, i_c})),
+      .o_p  (prod)
+  );
+
   always_ff @(posedge i_clk) begin
-    prod_r   <= i_g * $signed({1'b0, i_c});
-    sign_1_r <= i_neg && i_odd;
+    sign_0_r <= i_neg && i_odd;
+    sign_1_r <= sign_0_r;
   end
 
   // shift to six fractional bits, flagging an upward overflow
   always_ff @(posedge i_clk) begin
-    moved_r    <= up_r ? (prod_r <<< up_by_r) : (prod_r >>> down_by_r);
-    over_r     <= up_r && (((prod_r ^ {P_W{prod_r[P_W-1]}}) & keep_mask_r) != '0);
-    prod_neg_r <= prod_r[P_W-1];
+    moved_r    <= up_r ? (prod <<< up_by_r) : (prod >>> down_by_r);
+    over_r     <= up_r && (((prod ^ {P_W{prod[P_W-1]}}) & keep_mask_r) != '0);
+    prod_neg_r <= prod[P_W-1];
     sign_2_r   <= sign_1_r;
   end
 
