@@ -1,5 +1,4 @@
 rtl/det/oui_det_pkg.sv
-rtl/det/oui_det_pipe.sv
 rtl/det/oui_det_wide_mul.sv
 rtl/det/oui_det_ctrl.sv
 rtl/det/oui_det_row.sv

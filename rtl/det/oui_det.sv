@@ -35,14 +35,25 @@ module oui_det
 
   localparam int ERR_LAT = 3;
 
+  // taps of the row control, in cycles after the read
+  localparam int TAP_RD = 0;
+  localparam int TAP_PHASE = 1;
+  localparam int TAP_Z = 2;
+  localparam int TAP_SC = 3;
+  localparam int TAP_V = 4;
+  localparam int TAP_VC = 5;
+  localparam int TAP_LLR = 6;
+  localparam int TAPS = 7;
+  localparam int TAP_AT[TAPS] = '{RD_LAT, PHASE_IN_AT, Z_AT, SC_AT, V_AT, VC_AT, LLR_AT};
+
   // rows issued by the control
   logic                       row_valid;
   det_meta_t                  row_meta;
   det_sym_t                   sym;
 
-  // row control down the pipeline, entry i is i+1 cycles after the read
-  logic        [  LLR_AT-1:0] valid_pipe_r;
-  det_meta_t                  meta_pipe_r   [       LLR_AT];
+  // row control down the pipeline
+  logic                       tap_valid     [         TAPS];
+  det_meta_t                  tap_meta      [         TAPS];
 
   // datapath
   logic                       z_valid;
@@ -108,23 +119,41 @@ module oui_det
   );
 
   // carry the row control along the pipeline
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_pipe_r <= '0;
-    else valid_pipe_r <= {valid_pipe_r[LLR_AT-2:0], row_valid};
-  end
-
-  always_ff @(posedge i_clk) begin
-    meta_pipe_r[0] <= row_meta;
-    for (int s = 1; s < LLR_AT; s++) meta_pipe_r[s] <= meta_pipe_r[s-1];
+  for (genvar t = 0; t < TAPS; t++) begin : g_tap
+    if (t == 0) begin : g_first
+      oui_delay #(
+          .WIDTH($bits(det_meta_t)),
+          .DEPTH(TAP_AT[0])
+      ) u_delay (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(row_valid),
+          .i_data (row_meta),
+          .o_valid(tap_valid[0]),
+          .o_data (tap_meta[0])
+      );
+    end else begin : g_next
+      oui_delay #(
+          .WIDTH($bits(det_meta_t)),
+          .DEPTH(TAP_AT[t] - TAP_AT[t-1])
+      ) u_delay (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(tap_valid[t-1]),
+          .i_data (tap_meta[t-1]),
+          .o_valid(tap_valid[t]),
+          .o_data (tap_meta[t])
+      );
+    end
   end
 
   // form the row
   oui_det_row u_row (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (valid_pipe_r[RD_LAT-1]),
-      .i_lead  (meta_pipe_r[RD_LAT-1].lead),
-      .i_row   (meta_pipe_r[RD_LAT-1].row),
+      .i_valid (tap_valid[TAP_RD]),
+      .i_lead  (tap_meta[TAP_RD].lead),
+      .i_row   (tap_meta[TAP_RD].row),
       .i_nss_m1(sym.nss_m1),
       .i_modu  (sym.modu),
       .i_tone  (i_tb_rd_data),
@@ -142,8 +171,8 @@ module oui_det
   oui_det_phase u_phase (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_pipe_r[PHASE_IN_AT-1]),
-      .i_tone (meta_pipe_r[PHASE_IN_AT-1].tone),
+      .i_valid(tap_valid[TAP_PHASE]),
+      .i_tone (tap_meta[TAP_PHASE].tone),
       .i_phase(sym.phase),
       .i_slope(sym.slope),
       .o_valid(phase_valid),
@@ -167,36 +196,45 @@ module oui_det
   );
 
   // hold the level spacing and the coefficients until v is ready
-  oui_det_pipe #(
+  oui_delay #(
       .WIDTH(D_W + $bits(det_coefs_t)),
       .DEPTH(ROT_LAT)
-  ) u_level_pipe (
-      .i_clk (i_clk),
-      .i_data({level, coefs}),
-      .o_data({sic_d[0], sic_coefs[0]})
+  ) u_level_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data ({level, coefs}),
+      .o_valid(),
+      .o_data ({sic_d[0], sic_coefs[0]})
   );
 
-  oui_det_pipe #(
+  oui_delay #(
       .WIDTH(C_W + STREAM_W),
       .DEPTH(ROT_LAT + SIC_LAT + AXIS_LAT)
-  ) u_weight_pipe (
-      .i_clk (i_clk),
-      .i_data({weight, stream}),
-      .o_data({weight_at_g, stream_at_g})
+  ) u_weight_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data ({weight, stream}),
+      .o_valid(),
+      .o_data ({weight_at_g, stream_at_g})
   );
 
-  oui_det_pipe #(
+  oui_delay #(
       .WIDTH(STREAM_W),
       .DEPTH(WEIGHT_LAT)
-  ) u_stream_pipe (
-      .i_clk (i_clk),
-      .i_data(stream_at_g),
-      .o_data(stream_at_llr)
+  ) u_stream_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (stream_at_g),
+      .o_valid(),
+      .o_data (stream_at_llr)
   );
 
   // cancel the layers, strongest first, one stage per layer
   assign sic_valid[0] = v_valid;
-  assign sic_row[0]   = meta_pipe_r[V_AT-1].row;
+  assign sic_row[0]   = tap_meta[TAP_V].row;
   assign sic_re[0]    = v_re;
   assign sic_im[0]    = v_im;
 
@@ -264,6 +302,7 @@ module oui_det
   for (genvar b = 0; b < BITS_PER_AXIS; b++) begin : g_bit
     oui_det_weight u_weight_re (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_g    (g_re[b]),
         .i_neg  (neg_re),
         .i_odd  (b == 0),
@@ -275,6 +314,7 @@ module oui_det
 
     oui_det_weight u_weight_im (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_g    (g_im[b]),
         .i_neg  (neg_im),
         .i_odd  (b == 0),
@@ -293,20 +333,23 @@ module oui_det
       .o_energy(energy)
   );
 
-  oui_det_pipe #(
+  oui_delay #(
       .WIDTH(ERR_SQ_W),
       .DEPTH(WEIGHT_LAT - ERR_LAT)
-  ) u_energy_pipe (
-      .i_clk (i_clk),
-      .i_data(energy),
-      .o_data(energy_at_llr)
+  ) u_energy_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (energy),
+      .o_valid(),
+      .o_data (energy_at_llr)
   );
 
   oui_det_out u_out (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (valid_pipe_r[LLR_AT-1]),
-      .i_meta      (meta_pipe_r[LLR_AT-1]),
+      .i_valid     (tap_valid[TAP_LLR]),
+      .i_meta      (tap_meta[TAP_LLR]),
       .i_stream    (stream_at_llr),
       .i_sym       (sym),
       .i_llr_re    (llr_re),
@@ -325,21 +368,30 @@ module oui_det
 `ifndef SYNTHESIS
   // datapath valids line up with the row control
   a_z_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_valid == valid_pipe_r[Z_AT-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_valid == tap_valid[TAP_Z]);
 
   a_phase_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_valid == valid_pipe_r[SC_AT-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_valid == tap_valid[TAP_SC]);
 
   a_v_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_valid == valid_pipe_r[V_AT-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_valid == tap_valid[TAP_V]);
 
   a_sic_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sic_valid[MAX_STREAMS] == valid_pipe_r[VC_AT-1]);
+      sic_valid[MAX_STREAMS] == tap_valid[TAP_VC]);
 
   // a symbol starts only once the previous one has left the pipeline
+  int rows_in_flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rows_in_flight_r <= 0;
+    else rows_in_flight_r <= rows_in_flight_r + int'(row_valid) - int'(tap_valid[TAP_LLR]);
+  end
+
   a_sym_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(sym) |-> (valid_pipe_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      sym
+  ) |-> (rows_in_flight_r == 0));
 
   // every symbol ends with exactly one last beat
   logic [$clog2(MAX_STREAMS*USED_40+1)-1:0] beat_cnt_r;

@@ -62,9 +62,6 @@ module oui_det_row
   logic signed [  COEF_PROD_W-1:0] coef_prod_im   [MAX_STREAMS];
   det_coefs_t                      coefs_r;
   det_coefs_t                      coefs_out;
-  logic        [     STREAM_W-1:0] stream_r;
-  logic        [     STREAM_W-1:0] stream_rr;
-  logic        [     STREAM_W-1:0] stream_rrr;
   logic        [     STREAM_W-1:0] stream_out;
 
   // advance the valid pipeline
@@ -178,8 +175,6 @@ module oui_det_row
   always_ff @(posedge i_clk) begin
     weight_prod_r  <= qr_r.snr[row_r] * level_scale(i_modu);
     weight_prod_rr <= weight_prod_r;
-    stream_r       <= qr_r.order[row_r];
-    stream_rr      <= stream_r;
   end
 
   // round the scaled values
@@ -190,7 +185,6 @@ module oui_det_row
       coefs_r[j].re <= COEF_W'((coef_prod_re[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
       coefs_r[j].im <= COEF_W'((coef_prod_im[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
     end
-    stream_rrr <= stream_rr;
   end
 
   // the level product is never negative
@@ -198,13 +192,29 @@ module oui_det_row
   assign unused_level_sign = ^level_prod[LEVEL_MUL_W-1:LEVEL_PROD_W];
 
   // hold d and c until z is ready
-  oui_det_pipe #(
-      .WIDTH(D_W + C_W + $bits(det_coefs_t) + STREAM_W),
+  oui_delay #(
+      .WIDTH(D_W + C_W + $bits(det_coefs_t)),
       .DEPTH(2)
-  ) u_level_pipe (
-      .i_clk (i_clk),
-      .i_data({d_r, c_r, coefs_r, stream_rrr}),
-      .o_data({d_out, c_out, coefs_out, stream_out})
+  ) u_level_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data ({d_r, c_r, coefs_r}),
+      .o_valid(),
+      .o_data ({d_out, c_out, coefs_out})
+  );
+
+  // carry the stream of the layer alongside z
+  oui_delay #(
+      .WIDTH(STREAM_W),
+      .DEPTH(ROW_LAT - 1)
+  ) u_stream_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (qr_r.order[row_r]),
+      .o_valid(),
+      .o_data (stream_out)
   );
 
   assign o_valid  = valid_r[5];

@@ -29,56 +29,38 @@ module oui_det_sic
   localparam logic signed [CANCEL_W-1:0] V_MAX = CANCEL_W'((1 << (V_W - 1)) - 1);
   localparam logic signed [CANCEL_W-1:0] V_MIN = -CANCEL_W'(1 << (V_W - 1));
 
-  logic        [SIC_STAGE_LAT-1:0] valid_r;
-
   // stage 1, magnitudes of the own row and the coefficient of this layer
-  logic                            own_r;
-  logic        [     STREAM_W-1:0] row_1_r;
-  logic signed [          V_W-1:0] v_re_1_r;
-  logic signed [          V_W-1:0] v_im_1_r;
-  logic        [        MAG_W-1:0] mag_re_r;
-  logic        [        MAG_W-1:0] mag_im_r;
-  logic                            neg_re_r;
-  logic                            neg_im_r;
-  level_t                          d2_r;
-  level_t                          d4_r;
-  level_t                          d6_r;
-  det_coef_t                       coef_1_r;
-  logic        [          D_W-1:0] d_1_r;
-  det_coefs_t                      coefs_1_r;
+  logic                       own_r;
+  logic        [   MAG_W-1:0] mag_re_r;
+  logic        [   MAG_W-1:0] mag_im_r;
+  logic                       neg_re_r;
+  logic                       neg_im_r;
+  level_t                     d2_r;
+  level_t                     d4_r;
+  level_t                     d6_r;
+  det_coef_t                  coef_1_r;
 
   // stage 2, decision of the own row and products for the other rows
-  lev_t                            lev_re_r;
-  lev_t                            lev_im_r;
-  lev_t                            lev_re_nxt;
-  lev_t                            lev_im_nxt;
-  logic        [     STREAM_W-1:0] row_2_r;
-  logic signed [          V_W-1:0] v_re_2_r;
-  logic signed [          V_W-1:0] v_im_2_r;
-  logic signed [       TERM_W-1:0] re_by_re_r;
-  logic signed [       TERM_W-1:0] im_by_im_r;
-  logic signed [       TERM_W-1:0] re_by_im_r;
-  logic signed [       TERM_W-1:0] im_by_re_r;
-  logic        [          D_W-1:0] d_2_r;
-  det_coefs_t                      coefs_2_r;
+  lev_t                       lev_re_r;
+  lev_t                       lev_im_r;
+  lev_t                       lev_re_nxt;
+  lev_t                       lev_im_nxt;
+  logic signed [  TERM_W-1:0] re_by_re_r;
+  logic signed [  TERM_W-1:0] im_by_im_r;
+  logic signed [  TERM_W-1:0] re_by_im_r;
+  logic signed [  TERM_W-1:0] im_by_re_r;
 
   // stage 3, cancellation term
-  logic        [     STREAM_W-1:0] row_3_r;
-  logic signed [          V_W-1:0] v_re_3_r;
-  logic signed [          V_W-1:0] v_im_3_r;
-  logic signed [     CANCEL_W-1:0] term_re_r;
-  logic signed [     CANCEL_W-1:0] term_im_r;
-  logic        [          D_W-1:0] d_3_r;
-  det_coefs_t                      coefs_3_r;
+  logic signed [     V_W-1:0] v_re_3;
+  logic signed [     V_W-1:0] v_im_3;
+  logic signed [CANCEL_W-1:0] term_re_r;
+  logic signed [CANCEL_W-1:0] term_im_r;
 
   // stage 4, cancelled row
-  logic signed [     CANCEL_W-1:0] diff_re;
-  logic signed [     CANCEL_W-1:0] diff_im;
-  logic        [     STREAM_W-1:0] row_4_r;
-  logic signed [          V_W-1:0] v_re_4_r;
-  logic signed [          V_W-1:0] v_im_4_r;
-  logic        [          D_W-1:0] d_4_r;
-  det_coefs_t                      coefs_4_r;
+  logic signed [CANCEL_W-1:0] diff_re;
+  logic signed [CANCEL_W-1:0] diff_im;
+  logic signed [     V_W-1:0] v_re_4_r;
+  logic signed [     V_W-1:0] v_im_4_r;
 
   // level magnitude of one axis
   function automatic lev_t level(mod_e modu, logic above2, logic above4, logic above6, logic neg);
@@ -91,28 +73,43 @@ module oui_det_sic
     return neg ? -lev_t'({1'b0, mag}) : lev_t'({1'b0, mag});
   endfunction
 
-  // advance the valid pipeline
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[SIC_STAGE_LAT-2:0], i_valid};
-  end
+  // carry the row, its level spacing and the coefficients past the stage
+  oui_delay #(
+      .WIDTH(STREAM_W + D_W + $bits(det_coefs_t)),
+      .DEPTH(SIC_STAGE_LAT)
+  ) u_row_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data ({i_row, i_d, i_coefs}),
+      .o_valid(o_valid),
+      .o_data ({o_row, o_d, o_coefs})
+  );
+
+  // hold the row until the cancellation term is ready
+  oui_delay #(
+      .WIDTH(2 * V_W),
+      .DEPTH(SIC_STAGE_LAT - 1)
+  ) u_v_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data ({i_v_re, i_v_im}),
+      .o_valid(),
+      .o_data ({v_re_3, v_im_3})
+  );
 
   // take the magnitudes and the breakpoints of the own row
   always_ff @(posedge i_clk) begin
-    own_r     <= i_valid && i_enable && (i_row == i_layer);
-    row_1_r   <= i_row;
-    v_re_1_r  <= i_v_re;
-    v_im_1_r  <= i_v_im;
-    neg_re_r  <= (i_v_re < 0);
-    neg_im_r  <= (i_v_im < 0);
-    mag_re_r  <= (i_v_re < 0) ? MAG_W'(-i_v_re) : MAG_W'(i_v_re);
-    mag_im_r  <= (i_v_im < 0) ? MAG_W'(-i_v_im) : MAG_W'(i_v_im);
-    d2_r      <= level_t'(i_d) << 1;
-    d4_r      <= level_t'(i_d) << 2;
-    d6_r      <= (level_t'(i_d) << 2) + (level_t'(i_d) << 1);
-    coef_1_r  <= i_enable ? i_coefs[i_layer] : '0;
-    d_1_r     <= i_d;
-    coefs_1_r <= i_coefs;
+    own_r    <= i_valid && i_enable && (i_row == i_layer);
+    neg_re_r <= (i_v_re < 0);
+    neg_im_r <= (i_v_im < 0);
+    mag_re_r <= (i_v_re < 0) ? MAG_W'(-i_v_re) : MAG_W'(i_v_re);
+    mag_im_r <= (i_v_im < 0) ? MAG_W'(-i_v_im) : MAG_W'(i_v_im);
+    d2_r     <= level_t'(i_d) << 1;
+    d4_r     <= level_t'(i_d) << 2;
+    d6_r     <= (level_t'(i_d) << 2) + (level_t'(i_d) << 1);
+    coef_1_r <= i_enable ? i_coefs[i_layer] : '0;
   end
 
   // decide the own row and hold the decision for the rows below it
@@ -147,27 +144,17 @@ module oui_det_sic
     im_by_im_r <= coef_1_r.im * lev_im_r;
     re_by_im_r <= coef_1_r.re * lev_im_r;
     im_by_re_r <= coef_1_r.im * lev_re_r;
-    row_2_r    <= row_1_r;
-    v_re_2_r   <= v_re_1_r;
-    v_im_2_r   <= v_im_1_r;
-    d_2_r      <= d_1_r;
-    coefs_2_r  <= coefs_1_r;
   end
 
   // form the complex cancellation term
   always_ff @(posedge i_clk) begin
     term_re_r <= CANCEL_W'(re_by_re_r) - CANCEL_W'(im_by_im_r);
     term_im_r <= CANCEL_W'(re_by_im_r) + CANCEL_W'(im_by_re_r);
-    row_3_r   <= row_2_r;
-    v_re_3_r  <= v_re_2_r;
-    v_im_3_r  <= v_im_2_r;
-    d_3_r     <= d_2_r;
-    coefs_3_r <= coefs_2_r;
   end
 
   // cancel and saturate
-  assign diff_re = CANCEL_W'(v_re_3_r) - term_re_r;
-  assign diff_im = CANCEL_W'(v_im_3_r) - term_im_r;
+  assign diff_re = CANCEL_W'(v_re_3) - term_re_r;
+  assign diff_im = CANCEL_W'(v_im_3) - term_im_r;
 
   always_ff @(posedge i_clk) begin
     if (diff_re > V_MAX) v_re_4_r <= V_W'(V_MAX);
@@ -176,16 +163,9 @@ module oui_det_sic
     if (diff_im > V_MAX) v_im_4_r <= V_W'(V_MAX);
     else if (diff_im < V_MIN) v_im_4_r <= V_W'(V_MIN);
     else v_im_4_r <= V_W'(diff_im);
-    row_4_r   <= row_3_r;
-    d_4_r     <= d_3_r;
-    coefs_4_r <= coefs_3_r;
   end
 
-  assign o_valid = valid_r[SIC_STAGE_LAT-1];
-  assign o_row   = row_4_r;
-  assign o_v_re  = v_re_4_r;
-  assign o_v_im  = v_im_4_r;
-  assign o_d     = d_4_r;
-  assign o_coefs = coefs_4_r;
+  assign o_v_re = v_re_4_r;
+  assign o_v_im = v_im_4_r;
 
 endmodule

@@ -5,6 +5,7 @@ module oui_det_weight
   import oui_det_pkg::*;
 (
     input  logic                      i_clk,
+    input  logic                      i_rst_n,
     input  logic signed [    G_W-1:0] i_g,
     input  logic                      i_neg,
     input  logic                      i_odd,
@@ -27,12 +28,7 @@ module oui_det_weight
   logic        [     P_W-1:0] keep_mask_r;
 
   logic signed [     P_W-1:0] prod;
-  logic                       sign_0_r;
-  logic                       sign_1_r;
-  logic                       sign_2_r;
-  logic                       sign_3_r;
-  logic                       sign_4_r;
-  logic                       sign_5_r;
+  logic                       sign;
   logic signed [     P_W-1:0] moved_r;
   logic                       over_r;
   logic signed [     P_W-1:0] round_r;
@@ -64,17 +60,24 @@ module oui_det_weight
       .o_p  (prod)
   );
 
-  always_ff @(posedge i_clk) begin
-    sign_0_r <= i_neg && i_odd;
-    sign_1_r <= sign_0_r;
-  end
+  // carry the sign of an odd bit to the last stage
+  oui_delay #(
+      .WIDTH(1),
+      .DEPTH(WEIGHT_LAT - 1)
+  ) u_sign_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (i_neg && i_odd),
+      .o_valid(),
+      .o_data (sign)
+  );
 
   // shift to six fractional bits, flagging an upward overflow
   always_ff @(posedge i_clk) begin
     moved_r    <= up_r ? (prod <<< up_by_r) : (prod >>> down_by_r);
     over_r     <= up_r && (((prod ^ {P_W{prod[P_W-1]}}) & keep_mask_r) != '0);
     prod_neg_r <= prod[P_W-1];
-    sign_2_r   <= sign_1_r;
   end
 
   // round a downward shift
@@ -82,7 +85,6 @@ module oui_det_weight
     round_r     <= up_r ? moved_r : ((moved_r + P_W'(1)) >>> 1);
     over_rr     <= over_r;
     prod_neg_rr <= prod_neg_r;
-    sign_3_r    <= sign_2_r;
   end
 
   // saturate to the raw LLR width
@@ -91,13 +93,11 @@ module oui_det_weight
     else if (round_r > L_MAX) llr_raw_r <= L_W'(L_MAX);
     else if (round_r < L_MIN) llr_raw_r <= L_W'(L_MIN);
     else llr_raw_r <= L_W'(round_r);
-    sign_4_r <= sign_3_r;
   end
 
   // apply the packet scale
   always_ff @(posedge i_clk) begin
     scaled_r <= llr_raw_r * $signed({1'b0, i_scale});
-    sign_5_r <= sign_4_r;
   end
 
   // round, saturate to six bits and restore the sign of an odd bit
@@ -110,7 +110,7 @@ module oui_det_weight
   end
 
   always_ff @(posedge i_clk) begin
-    llr_r <= sign_5_r ? -llr_mag : llr_mag;
+    llr_r <= sign ? -llr_mag : llr_mag;
   end
 
   assign o_llr = llr_r;
