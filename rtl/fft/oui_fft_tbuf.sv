@@ -130,6 +130,19 @@ module oui_fft_tbuf
   // release comes only for a held symbol
   a_tb_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> (state_r == TB_FULL));
+
+  // a symbol arrives after the detector has started reading the held one
+  logic read_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) read_seen_r <= 1'b0;
+    else if (state_nxt != TB_FULL) read_seen_r <= 1'b0;
+    else if (i_rd_en) read_seen_r <= 1'b1;
+  end
+
+  c_tone_while_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tone_valid && i_tone.first && buffered && (state_r == TB_FULL) && read_seen_r);
 `endif
 
 endmodule

@@ -380,6 +380,11 @@ module oui_trk_loop
   a_slip_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slip_valid_r |-> (slip_r == 2'sd1) || (slip_r == -2'sd1));
+
+  // a data symbol carries a slip and sends the next trim at its first beat
+  c_slip_with_trim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ev_valid_r && ev_send && (ev_slip != 2'sd0));
 `endif
 
 endmodule
