@@ -264,7 +264,7 @@ hundredths of a sample at most since the long training, so it gets no slope.
 ``doc/det.rst`` ("Phase rotation").
 
 ``o_corr_valid`` is high for one cycle per header or data symbol on the tone stream, in symbol
-order, whether or not the tone buffer accepted the symbol. It comes 38 cycles after the beat of
+order, whether or not the tone buffer accepted the symbol. It comes 40 cycles after the beat of
 the symbol's last pilot. At the beat rate of one every four cycles that is before the last
 beat of the symbol (the last pilot is beat 115 of 128 at 40 MHz and beat 112 at 20 MHz), so
 the correction of a symbol is always out before its tone buffer entry is complete.

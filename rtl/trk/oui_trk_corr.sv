@@ -18,7 +18,12 @@ module oui_trk_corr
 );
 
   localparam int PAIRS = MAX_STREAMS / 2;
-  localparam int CMUL_LAT = 2;
+  localparam int CMUL_LAT = 3;
+  localparam int LOW_W = 16;
+  localparam int HIGH_W = X_W - LOW_W;
+  localparam int LOW_MUL_W = Y_W + LOW_W + 1;
+  localparam int HIGH_MUL_W = Y_W + HIGH_W;
+  localparam int MUL_W = Y_W + X_W;
 
   logic                          sel_valid_r;
   logic                          sel_first_r;
@@ -46,9 +51,15 @@ module oui_trk_corr
   logic        [   CMUL_LAT-1:0] mul_first_r;
   logic        [   CMUL_LAT-1:0] mul_last_r;
   logic        [   CMUL_LAT-1:0] mul_neg_r;
+  logic signed [        Y_W-1:0] mul_a        [    4];
+  logic signed [        X_W-1:0] mul_b        [    4];
+  logic signed [  LOW_MUL_W-1:0] low_r        [    4];
+  logic signed [ HIGH_MUL_W-1:0] high_r       [    4];
+  logic signed [      MUL_W-1:0] prod_r       [    4];
+  logic        [   CMUL_LAT-1:0] mul_valid_r;
+  logic signed [     PROD_W-1:0] mul_re_r;
+  logic signed [     PROD_W-1:0] mul_im_r;
   logic                          mul_valid;
-  logic signed [     PROD_W-1:0] mul_re;
-  logic signed [     PROD_W-1:0] mul_im;
 
   logic                          done_r;
   logic                          open_r;
@@ -63,11 +74,13 @@ module oui_trk_corr
       sel_valid_r  <= 1'b0;
       pair_valid_r <= 1'b0;
       exp_valid_r  <= 1'b0;
+      mul_valid_r  <= '0;
       done_r       <= 1'b0;
     end else begin
       sel_valid_r  <= i_valid;
       pair_valid_r <= sel_valid_r;
       exp_valid_r  <= pair_valid_r;
+      mul_valid_r  <= {mul_valid_r[CMUL_LAT-2:0], exp_valid_r};
       done_r       <= mul_valid && mul_last_r[CMUL_LAT-1];
     end
   end
@@ -126,23 +139,33 @@ module oui_trk_corr
     end
   end
 
-  // multiply the received pilot by the conjugate of the expected one
-  oui_cmul #(
-      .A_W(Y_W),
-      .B_W(X_W)
-  ) u_cmul (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (exp_valid_r),
-      .i_a_re  (exp_y_r.re),
-      .i_a_im  (exp_y_r.im),
-      .i_b_re  (exp_re_r),
-      .i_b_im  (exp_im_r),
-      .i_conj_b(1'b1),
-      .o_valid (mul_valid),
-      .o_p_re  (mul_re),
-      .o_p_im  (mul_im)
-  );
+  // multiply the received pilot by the conjugate of the expected one, in three stages
+  assign mul_a[0] = exp_y_r.re;
+  assign mul_b[0] = exp_re_r;
+  assign mul_a[1] = exp_y_r.im;
+  assign mul_b[1] = exp_im_r;
+  assign mul_a[2] = exp_y_r.re;
+  assign mul_b[2] = exp_im_r;
+  assign mul_a[3] = exp_y_r.im;
+  assign mul_b[3] = exp_re_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < 4; m++) begin
+      low_r[m]  <= mul_a[m] * $signed({1'b0, mul_b[m][LOW_W-1:0]});
+      high_r[m] <= mul_a[m] * $signed(mul_b[m][X_W-1:LOW_W]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < 4; m++) prod_r[m] <= (MUL_W'(high_r[m]) <<< LOW_W) + MUL_W'(low_r[m]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_re_r <= PROD_W'(prod_r[0]) + PROD_W'(prod_r[1]);
+    mul_im_r <= PROD_W'(prod_r[3]) - PROD_W'(prod_r[2]);
+  end
+
+  assign mul_valid = mul_valid_r[CMUL_LAT-1];
 
   always_ff @(posedge i_clk) begin
     mul_first_r <= {mul_first_r[CMUL_LAT-2:0], exp_first_r};
@@ -157,11 +180,11 @@ module oui_trk_corr
   always_ff @(posedge i_clk) begin
     if (mul_valid) begin
       if (mul_neg_r[CMUL_LAT-1]) begin
-        acc_re_r <= acc_re_base - ACC_W'(mul_re);
-        acc_im_r <= acc_im_base - ACC_W'(mul_im);
+        acc_re_r <= acc_re_base - ACC_W'(mul_re_r);
+        acc_im_r <= acc_im_base - ACC_W'(mul_im_r);
       end else begin
-        acc_re_r <= acc_re_base + ACC_W'(mul_re);
-        acc_im_r <= acc_im_base + ACC_W'(mul_im);
+        acc_re_r <= acc_re_base + ACC_W'(mul_re_r);
+        acc_im_r <= acc_im_base + ACC_W'(mul_im_r);
       end
     end
   end

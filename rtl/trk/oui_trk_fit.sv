@@ -33,6 +33,11 @@ module oui_trk_fit
   localparam int B_Q_W = B_PROD_W - B_SHIFT;
   localparam int SUM_W = ANGLE_W + 1;
   localparam int WIDE_W = 32;
+  localparam int LOW_W = 16;
+  localparam int A_LOW_W = LOW_W + WEIGHT_W + 2;
+  localparam int B_LOW_W = LOW_W + WEIGHT_W + 2;
+  localparam int A_HIGH_W = SR_W - LOW_W + WEIGHT_W + 1;
+  localparam int B_HIGH_W = SK_W - LOW_W + WEIGHT_W + 1;
 
   // predicted tone phase
   logic                       tilt_valid_r;
@@ -69,7 +74,12 @@ module oui_trk_fit
   logic signed [    SR_W-1:0] sum_r_base;
   logic signed [    SK_W-1:0] sum_k_base;
 
-  // weights
+  // weights, low and high parts of the sums first
+  logic                       part_valid_r;
+  logic signed [ A_LOW_W-1:0] low_a_r;
+  logic signed [ B_LOW_W-1:0] low_b_r;
+  logic signed [A_HIGH_W-1:0] high_a_r;
+  logic signed [B_HIGH_W-1:0] high_b_r;
   logic                       wgt_valid_r;
   logic signed [A_PROD_W-1:0] wgt_a_r;
   logic signed [B_PROD_W-1:0] wgt_b_r;
@@ -106,6 +116,7 @@ module oui_trk_fit
       res_valid_r  <= 1'b0;
       mom_valid_r  <= 1'b0;
       sum_done_r   <= 1'b0;
+      part_valid_r <= 1'b0;
       wgt_valid_r  <= 1'b0;
       rnd_valid_r  <= 1'b0;
       out_valid_r  <= 1'b0;
@@ -115,7 +126,8 @@ module oui_trk_fit
       res_valid_r  <= pred_valid_r;
       mom_valid_r  <= res_valid_r;
       sum_done_r   <= mom_valid_r && mom_last_r;
-      wgt_valid_r  <= sum_done_r;
+      part_valid_r <= sum_done_r;
+      wgt_valid_r  <= part_valid_r;
       rnd_valid_r  <= wgt_valid_r;
       out_valid_r  <= rnd_valid_r;
     end
@@ -171,8 +183,18 @@ module oui_trk_fit
 
   always_ff @(posedge i_clk) begin
     if (sum_done_r) begin
-      wgt_a_r <= sum_r_r * $signed({1'b0, weight_a});
-      wgt_b_r <= sum_k_r * $signed({1'b0, weight_b});
+      low_a_r  <= $signed({1'b0, sum_r_r[LOW_W-1:0]}) * $signed({1'b0, weight_a});
+      low_b_r  <= $signed({1'b0, sum_k_r[LOW_W-1:0]}) * $signed({1'b0, weight_b});
+      high_a_r <= $signed(sum_r_r[SR_W-1:LOW_W]) * $signed({1'b0, weight_a});
+      high_b_r <= $signed(sum_k_r[SK_W-1:LOW_W]) * $signed({1'b0, weight_b});
+    end
+  end
+
+  // add the partial products
+  always_ff @(posedge i_clk) begin
+    if (part_valid_r) begin
+      wgt_a_r <= (A_PROD_W'(high_a_r) <<< LOW_W) + A_PROD_W'(low_a_r);
+      wgt_b_r <= (B_PROD_W'(high_b_r) <<< LOW_W) + B_PROD_W'(low_b_r);
     end
   end
 
