@@ -96,7 +96,10 @@ tone and antenna. The 46-bit unsigned sum
 
    N = sum over u and a of (D[u][a].re^2 + D[u][a].im^2)
 
-is exact. Because ``D`` holds the noise of two symbols, ``N`` is about ``8 U sigma^2``, with
+is exact. Each square of an 18-bit component is formed from its low 16 bits and its two high
+bits, the square of the low part and the cross term in one stage and their sum in the next, so
+no stage holds a multiplier wider than 16 x 16 bits. Because ``D`` holds the noise of two
+symbols, ``N`` is about ``8 U sigma^2``, with
 ``U`` the number of used tones (114 or 56). The normalization is a multiplication by a
 constant
 

@@ -23,30 +23,63 @@ module oui_chest_noise
   localparam int PROD_W = PART_W + NORM_W;
   localparam int MID_W = PROD_W + PART_W + 1;
   localparam int FULL_W = NOISE_W + NORM_W;
-  localparam int SUM_STAGES = 4;
+  localparam int SUM_STAGES = 5;
+  localparam int LOW_W = 16;
+  localparam int HIGH_W = DIFF_W - LOW_W;
+  localparam int LSQ_W = 2 * LOW_W;
+  localparam int CROSS_W = HIGH_W + LOW_W + 1;
+  localparam int HSQ_W = SQ_W - LSQ_W;
 
-  logic [          NUM_ANT-1:0][       1:0][SQ_W-1:0] sq_r;
-  logic [          NUM_ANT-1:0][PAIR_W-1:0]           ant_r;
-  logic [                  1:0][QUAD_W-1:0]           half_r;
-  logic [           BEAT_W-1:0]                       beat_r;
-  logic [       SUM_STAGES-1:0]                       valid_r;
-  logic [          NOISE_W-1:0]                       sum_r;
-  logic [         SUM_STAGES:0]                       final_r;
-  logic [                  2:0][PROD_W-1:0]           part_r;
-  logic [            MID_W-1:0]                       mid_r;
-  logic [           PROD_W-1:0]                       top_r;
-  logic [FULL_W-NORM_SHIFT-1:0]                       full_r;
-  logic [                  2:0]                       norm_valid_r;
-  logic                                               valid_out_r;
-  logic [         SIGMA2_W-1:0]                       sigma2_r;
-  logic [           NORM_W-1:0]                       norm;
-  logic [FULL_W-NORM_SHIFT-1:0]                       scaled;
+  logic [          NUM_ANT-1:0][       1:0][  LOW_W-1:0] low;
+  logic [          NUM_ANT-1:0][       1:0][ HIGH_W-1:0] high;
+  logic [          NUM_ANT-1:0][       1:0][  LSQ_W-1:0] low_sq_r;
+  logic [          NUM_ANT-1:0][       1:0][  HSQ_W-1:0] high_sq_r;
+  logic [          NUM_ANT-1:0][       1:0][CROSS_W-1:0] cross_r;
+  logic [          NUM_ANT-1:0][       1:0][   SQ_W-1:0] sq_r;
+  logic [          NUM_ANT-1:0][PAIR_W-1:0]              ant_r;
+  logic [                  1:0][QUAD_W-1:0]              half_r;
+  logic [           BEAT_W-1:0]                          beat_r;
+  logic [       SUM_STAGES-1:0]                          valid_r;
+  logic [          NOISE_W-1:0]                          sum_r;
+  logic [         SUM_STAGES:0]                          final_r;
+  logic [                  2:0][PROD_W-1:0]              part_r;
+  logic [            MID_W-1:0]                          mid_r;
+  logic [           PROD_W-1:0]                          top_r;
+  logic [FULL_W-NORM_SHIFT-1:0]                          full_r;
+  logic [                  2:0]                          norm_valid_r;
+  logic                                                  valid_out_r;
+  logic [         SIGMA2_W-1:0]                          sigma2_r;
+  logic [           NORM_W-1:0]                          norm;
+  logic [FULL_W-NORM_SHIFT-1:0]                          scaled;
 
-  // square every component
+  // split every component into its unsigned low and signed high part
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      low[a][0]  = i_diff[a].re[LOW_W-1:0];
+      low[a][1]  = i_diff[a].im[LOW_W-1:0];
+      high[a][0] = i_diff[a].re[DIFF_W-1:LOW_W];
+      high[a][1] = i_diff[a].im[DIFF_W-1:LOW_W];
+    end
+  end
+
+  // square the parts and form their cross term
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      sq_r[a][0] <= SQ_W'(i_diff[a].re * i_diff[a].re);
-      sq_r[a][1] <= SQ_W'(i_diff[a].im * i_diff[a].im);
+      for (int c = 0; c < 2; c++) begin
+        low_sq_r[a][c]  <= low[a][c] * low[a][c];
+        high_sq_r[a][c] <= HSQ_W'($signed(high[a][c]) * $signed(high[a][c]));
+        cross_r[a][c]   <= CROSS_W'($signed(high[a][c]) * $signed({1'b0, low[a][c]}));
+      end
+    end
+  end
+
+  // add the doubled cross term, the low and high squares do not overlap
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        sq_r[a][c] <= {high_sq_r[a][c], low_sq_r[a][c]} +
+            (SQ_W'($signed(cross_r[a][c])) << (LOW_W + 1));
+      end
     end
   end
 
