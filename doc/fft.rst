@@ -359,7 +359,7 @@ timing. The figures below are in cycles and hold for the RTL as built.
    * - ``o_tb_sym_valid`` rises
      - one cycle after the last beat
 
-``LAT`` is 21. When sets are still waiting in the FIFO as the last set of a window arrives,
+``LAT`` is 23. When sets are still waiting in the FIFO as the last set of a window arrives,
 that set is read later, at one set every four cycles behind the backlog, and the flush follows
 it by the same margin. Tone-buffer reads return in ``t + 2`` for a request in cycle ``t``.
 
@@ -388,8 +388,11 @@ one adder or multiplier wider than 16 bits, and every RAM word is registered bef
      - Stages 2 to 7, delay lines in flops (shift registers), ``-j`` on even stages
      - 1 each
    * - ``oui_fft_twiddle``
-     - Twiddle lookup, ``oui_cmul`` (two cycles), then rounding and clamp
-     - 4 each
+     - Twiddle lookup, the complex product, then rounding and clamp. After stage 2 the product
+       is ``oui_cmul`` (two cycles). After stages 4 and 6 the level is wider than 16 bits, so
+       it is split at bit 16, the partial products are added in the next stage and the product
+       takes three cycles
+     - 4 after stage 2, 5 after stages 4 and 6
    * - ``oui_fft_out``
      - Rounding add, shift and clamp, gathering four antennas into a beat
      - 3
@@ -398,7 +401,7 @@ one adder or multiplier wider than 16 bits, and every RAM word is registered bef
      - 
 
 From the last window value (antenna 3 of set 127, pushed in cycle ``F - 1``) to beat 0 the
-path is 1 + 6 + 12 + 3 = 22 cycles, which gives ``LAT = 21`` after ``F``.
+path is 1 + 6 + 14 + 3 = 24 cycles, which gives ``LAT = 23`` after ``F``.
 
 Reset
 -----

@@ -423,7 +423,7 @@ packet. The trim is sent with
 where ``desc.win`` is the window start of symbol ``n+1`` and ``c'`` the slip requested at the
 same beat (0 when none). That is sample 8 of the guard interval of symbol ``n+2``, so the trim
 derived from symbol ``n`` lands in symbol ``n+2`` as ``doc/cfo.rst`` ("NCO") requires. The
-first beat of a symbol is on the tone stream about 42 cycles after the port strobe of the last
+first beat of a symbol is on the tone stream about 44 cycles after the port strobe of the last
 sample of its window (``doc/fft.rst``, Timing), and the trim and the slip request go out 3
 cycles after that beat. At the highest sample rate the trim is therefore about 8 samples ahead
 of its landing sample, and further ahead when samples are further apart. No trim is sent for
@@ -434,7 +434,7 @@ A slip request (``o_slip``) is held by ``oui_ctl`` and carried by the next data 
 presented after it (``doc/ctl.rst``). Because the request leaves at the first beat of symbol
 ``n+1``, after that symbol's descriptor and before the issue sample of symbol ``n+2``
 (``doc/ctl.rst``), the carrying symbol is always ``n+2``. The lead is small. With one sample
-every ten cycles the request comes 38 cycles before the descriptor of ``n+2`` is presented, so
+every ten cycles the request comes 36 cycles before the descriptor of ``n+2`` is presented, so
 added latency in ``oui_cfo`` or ``oui_fft`` would break it. ``a_slip_carrier`` checks it in
 every simulation. From the request until symbol ``n+2`` reaches the tracker the slip is
 outstanding (``Q``). The fit of symbol ``n+1`` in between is made without it, because its

@@ -19,6 +19,7 @@ module oui_fft_twiddle
 );
 
   localparam int P_W = W + TW_W + 1;
+  localparam int LOW_W = 16;
   localparam int M_LOG2 = FRAME_W - STAGE;
   localparam int N3_W = M_LOG2 - 2;
   localparam int IDX_W = BIN_W;
@@ -90,22 +91,76 @@ module oui_fft_twiddle
     tw_r    <= tw;
   end
 
-  oui_cmul #(
-      .A_W(W),
-      .B_W(TW_W)
-  ) u_cmul (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (op_valid_r),
-      .i_a_re  (op_re_r),
-      .i_a_im  (op_im_r),
-      .i_b_re  (tw_r.re),
-      .i_b_im  (tw_r.im),
-      .i_conj_b(1'b0),
-      .o_valid (prod_valid),
-      .o_p_re  (prod_re),
-      .o_p_im  (prod_im)
-  );
+  // a product wider than 16 x 16 bits is split at bit 16 of the level and takes one more stage
+  if (W > LOW_W) begin : g_split
+    localparam int HIGH_W = W - LOW_W;
+    localparam int LOW_MUL_W = LOW_W + TW_W + 1;
+    localparam int HIGH_MUL_W = HIGH_W + TW_W;
+    localparam int MUL_W = W + TW_W;
+
+    logic        [           2:0] mul_valid_r;
+    logic signed [         W-1:0] mul_a       [4];
+    logic signed [      TW_W-1:0] mul_b       [4];
+    logic signed [ LOW_MUL_W-1:0] low_r       [4];
+    logic signed [HIGH_MUL_W-1:0] high_r      [4];
+    logic signed [     MUL_W-1:0] part_r      [4];
+    logic signed [       P_W-1:0] p_re_r;
+    logic signed [       P_W-1:0] p_im_r;
+
+    assign mul_a[0] = op_re_r;
+    assign mul_b[0] = tw_r.re;
+    assign mul_a[1] = op_im_r;
+    assign mul_b[1] = tw_r.im;
+    assign mul_a[2] = op_re_r;
+    assign mul_b[2] = tw_r.im;
+    assign mul_a[3] = op_im_r;
+    assign mul_b[3] = tw_r.re;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) mul_valid_r <= '0;
+      else mul_valid_r <= {mul_valid_r[1:0], op_valid_r};
+    end
+
+    // multiply the low and high parts of the level
+    always_ff @(posedge i_clk) begin
+      for (int m = 0; m < 4; m++) begin
+        low_r[m]  <= $signed({1'b0, mul_a[m][LOW_W-1:0]}) * mul_b[m];
+        high_r[m] <= $signed(mul_a[m][W-1:LOW_W]) * mul_b[m];
+      end
+    end
+
+    // add the shifted partial products
+    always_ff @(posedge i_clk) begin
+      for (int m = 0; m < 4; m++) part_r[m] <= (MUL_W'(high_r[m]) <<< LOW_W) + MUL_W'(low_r[m]);
+    end
+
+    // form the complex product
+    always_ff @(posedge i_clk) begin
+      p_re_r <= P_W'(part_r[0]) - P_W'(part_r[1]);
+      p_im_r <= P_W'(part_r[3]) + P_W'(part_r[2]);
+    end
+
+    assign prod_valid = mul_valid_r[2];
+    assign prod_re    = p_re_r;
+    assign prod_im    = p_im_r;
+  end else begin : g_cmul
+    oui_cmul #(
+        .A_W(W),
+        .B_W(TW_W)
+    ) u_cmul (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_valid (op_valid_r),
+        .i_a_re  (op_re_r),
+        .i_a_im  (op_im_r),
+        .i_b_re  (tw_r.re),
+        .i_b_im  (tw_r.im),
+        .i_conj_b(1'b0),
+        .o_valid (prod_valid),
+        .o_p_re  (prod_re),
+        .o_p_im  (prod_im)
+    );
+  end
 
   // round, shift and saturate, a clamp that the level widths keep idle for 12-bit input
   assign round_re = (prod_re + HALF) >>> TW_FRAC;

@@ -28,7 +28,7 @@ constexpr int kKindLtf = 0;
 constexpr int kKindHdr = 1;
 constexpr int kKindMtf = 2;
 constexpr int kKindData = 3;
-constexpr int kBeatLat = 21;
+constexpr int kBeatLat = 23;
 constexpr int kFlushDelay = 8;
 constexpr int kDecoyIdx = 0xabc;
 
