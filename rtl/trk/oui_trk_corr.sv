@@ -18,6 +18,7 @@ module oui_trk_corr
 );
 
   localparam int PAIRS = MAX_STREAMS / 2;
+  localparam int EXP_LAT = 3;
   localparam int CMUL_LAT = 3;
   localparam int LOW_W = 16;
   localparam int HIGH_W = X_W - LOW_W;
@@ -25,41 +26,29 @@ module oui_trk_corr
   localparam int HIGH_MUL_W = Y_W + HIGH_W;
   localparam int MUL_W = Y_W + X_W;
 
-  logic                          sel_valid_r;
-  logic                          sel_first_r;
-  logic                          sel_last_r;
-  tone_t                         sel_y_r;
   h_t          [MAX_STREAMS-1:0] sel_h_r;
   logic        [MAX_STREAMS-1:0] sel_neg_r;
 
-  logic                          pair_valid_r;
-  logic                          pair_first_r;
-  logic                          pair_last_r;
-  tone_t                         pair_y_r;
-  logic signed [     PAIR_W-1:0] pair_re_r    [PAIRS];
-  logic signed [     PAIR_W-1:0] pair_im_r    [PAIRS];
-  logic                          pair_neg_r;
+  logic signed [     PAIR_W-1:0] pair_re_r   [PAIRS];
+  logic signed [     PAIR_W-1:0] pair_im_r   [PAIRS];
 
-  logic                          exp_valid_r;
-  logic                          exp_first_r;
-  logic                          exp_last_r;
-  tone_t                         exp_y_r;
   logic signed [        X_W-1:0] exp_re_r;
   logic signed [        X_W-1:0] exp_im_r;
-  logic                          exp_neg_r;
 
-  logic        [   CMUL_LAT-1:0] mul_first_r;
-  logic        [   CMUL_LAT-1:0] mul_last_r;
-  logic        [   CMUL_LAT-1:0] mul_neg_r;
-  logic signed [        Y_W-1:0] mul_a        [    4];
-  logic signed [        X_W-1:0] mul_b        [    4];
-  logic signed [  LOW_MUL_W-1:0] low_r        [    4];
-  logic signed [ HIGH_MUL_W-1:0] high_r       [    4];
-  logic signed [      MUL_W-1:0] prod_r       [    4];
+  logic signed [        Y_W-1:0] mul_a       [    4];
+  logic signed [        X_W-1:0] mul_b       [    4];
+  logic signed [  LOW_MUL_W-1:0] low_r       [    4];
+  logic signed [ HIGH_MUL_W-1:0] high_r      [    4];
+  logic signed [      MUL_W-1:0] prod_r      [    4];
   logic        [   CMUL_LAT-1:0] mul_valid_r;
   logic signed [     PROD_W-1:0] mul_re_r;
   logic signed [     PROD_W-1:0] mul_im_r;
   logic                          mul_valid;
+  logic                          mul_first;
+  logic                          mul_last;
+  logic                          mul_neg;
+  logic                          exp_valid;
+  tone_t                         exp_y;
 
   logic                          done_r;
   logic                          open_r;
@@ -68,38 +57,51 @@ module oui_trk_corr
   logic signed [      ACC_W-1:0] acc_re_base;
   logic signed [      ACC_W-1:0] acc_im_base;
 
+  // carry the received pilot until the expected one is formed
+  oui_delay #(
+      .WIDTH($bits(tone_t)),
+      .DEPTH(EXP_LAT)
+  ) u_y_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data (i_y),
+      .o_valid(exp_valid),
+      .o_data (exp_y)
+  );
+
+  // carry the term marks and the sign of stream 0 to the accumulator
+  oui_delay #(
+      .WIDTH(3),
+      .DEPTH(EXP_LAT + CMUL_LAT)
+  ) u_mark_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data ({i_first, i_last, i_neg[0]}),
+      .o_valid(),
+      .o_data ({mul_first, mul_last, mul_neg})
+  );
+
   // advance the valid pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sel_valid_r  <= 1'b0;
-      pair_valid_r <= 1'b0;
-      exp_valid_r  <= 1'b0;
-      mul_valid_r  <= '0;
-      done_r       <= 1'b0;
+      mul_valid_r <= '0;
+      done_r      <= 1'b0;
     end else begin
-      sel_valid_r  <= i_valid;
-      pair_valid_r <= sel_valid_r;
-      exp_valid_r  <= pair_valid_r;
-      mul_valid_r  <= {mul_valid_r[CMUL_LAT-2:0], exp_valid_r};
-      done_r       <= mul_valid && mul_last_r[CMUL_LAT-1];
+      mul_valid_r <= {mul_valid_r[CMUL_LAT-2:0], exp_valid};
+      done_r      <= mul_valid && mul_last;
     end
   end
 
   // register the selected pilot
   always_ff @(posedge i_clk) begin
-    sel_first_r <= i_first;
-    sel_last_r  <= i_last;
-    sel_y_r     <= i_y;
-    sel_h_r     <= i_h;
-    sel_neg_r   <= i_neg;
+    sel_h_r   <= i_h;
+    sel_neg_r <= i_neg;
   end
 
   // add the streams in pairs, sign relative to the first of each pair
   always_ff @(posedge i_clk) begin
-    pair_first_r <= sel_first_r;
-    pair_last_r  <= sel_last_r;
-    pair_y_r     <= sel_y_r;
-    pair_neg_r   <= sel_neg_r[0];
     for (int p = 0; p < PAIRS; p++) begin
       if (sel_neg_r[2*p] ^ sel_neg_r[2*p+1]) begin
         pair_re_r[p] <= PAIR_W'(sel_h_r[2*p].re) - PAIR_W'(sel_h_r[2*p+1].re);
@@ -112,13 +114,6 @@ module oui_trk_corr
   end
 
   // combine the pairs into the expected pilot, up to the sign of stream 0
-  always_ff @(posedge i_clk) begin
-    exp_first_r <= pair_first_r;
-    exp_last_r  <= pair_last_r;
-    exp_y_r     <= pair_y_r;
-    exp_neg_r   <= pair_neg_r;
-  end
-
   if (PAIRS == 1) begin : g_one_pair
     always_ff @(posedge i_clk) begin
       exp_re_r <= X_W'(pair_re_r[0]);
@@ -140,13 +135,13 @@ module oui_trk_corr
   end
 
   // multiply the received pilot by the conjugate of the expected one, in three stages
-  assign mul_a[0] = exp_y_r.re;
+  assign mul_a[0] = exp_y.re;
   assign mul_b[0] = exp_re_r;
-  assign mul_a[1] = exp_y_r.im;
+  assign mul_a[1] = exp_y.im;
   assign mul_b[1] = exp_im_r;
-  assign mul_a[2] = exp_y_r.re;
+  assign mul_a[2] = exp_y.re;
   assign mul_b[2] = exp_im_r;
-  assign mul_a[3] = exp_y_r.im;
+  assign mul_a[3] = exp_y.im;
   assign mul_b[3] = exp_re_r;
 
   always_ff @(posedge i_clk) begin
@@ -165,21 +160,15 @@ module oui_trk_corr
     mul_im_r <= PROD_W'(prod_r[3]) - PROD_W'(prod_r[2]);
   end
 
-  assign mul_valid = mul_valid_r[CMUL_LAT-1];
-
-  always_ff @(posedge i_clk) begin
-    mul_first_r <= {mul_first_r[CMUL_LAT-2:0], exp_first_r};
-    mul_last_r  <= {mul_last_r[CMUL_LAT-2:0], exp_last_r};
-    mul_neg_r   <= {mul_neg_r[CMUL_LAT-2:0], exp_neg_r};
-  end
+  assign mul_valid   = mul_valid_r[CMUL_LAT-1];
 
   // accumulate, restarting at the first term of a pilot
-  assign acc_re_base = mul_first_r[CMUL_LAT-1] ? '0 : acc_re_r;
-  assign acc_im_base = mul_first_r[CMUL_LAT-1] ? '0 : acc_im_r;
+  assign acc_re_base = mul_first ? '0 : acc_re_r;
+  assign acc_im_base = mul_first ? '0 : acc_im_r;
 
   always_ff @(posedge i_clk) begin
     if (mul_valid) begin
-      if (mul_neg_r[CMUL_LAT-1]) begin
+      if (mul_neg) begin
         acc_re_r <= acc_re_base - ACC_W'(mul_re_r);
         acc_im_r <= acc_im_base - ACC_W'(mul_im_r);
       end else begin
@@ -197,12 +186,11 @@ module oui_trk_corr
   // a pilot opens with its first term and closes with its last
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) open_r <= 1'b0;
-    else if (mul_valid) open_r <= !mul_last_r[CMUL_LAT-1];
+    else if (mul_valid) open_r <= !mul_last;
   end
 
   a_term_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mul_valid |-> (mul_first_r[CMUL_LAT-1] == !open_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid |-> (mul_first == !open_r));
 `endif
 
 endmodule

@@ -33,6 +33,9 @@ module oui_trk_fit
   localparam int B_Q_W = B_PROD_W - B_SHIFT;
   localparam int SUM_W = ANGLE_W + 1;
   localparam int WIDE_W = 32;
+  localparam int PRED_AT = 2;
+  localparam int RES_AT = 3;
+  localparam int MOM_AT = 4;
   localparam int LOW_W = 16;
   localparam int A_LOW_W = LOW_W + WEIGHT_W + 2;
   localparam int B_LOW_W = LOW_W + WEIGHT_W + 2;
@@ -40,30 +43,18 @@ module oui_trk_fit
   localparam int B_HIGH_W = SK_W - LOW_W + WEIGHT_W + 1;
 
   // predicted tone phase
-  logic                       tilt_valid_r;
-  logic                       tilt_first_r;
-  logic                       tilt_last_r;
-  logic signed [ ANGLE_W-1:0] tilt_angle_r;
-  logic signed [     K_W-1:0] tilt_tone_r;
+  logic signed [ ANGLE_W-1:0] pred_angle;
   logic signed [ ANGLE_W-1:0] tilt_r;
 
-  logic                       pred_valid_r;
-  logic                       pred_first_r;
-  logic                       pred_last_r;
-  logic signed [ ANGLE_W-1:0] pred_angle_r;
-  logic signed [     K_W-1:0] pred_tone_r;
   logic signed [ ANGLE_W-1:0] pred_r;
 
   // residual and its moment
-  logic                       res_valid_r;
-  logic                       res_first_r;
-  logic                       res_last_r;
-  logic signed [     K_W-1:0] res_tone_r;
+  logic signed [     K_W-1:0] res_tone;
+  logic                       mom_valid;
+  logic                       mom_first;
+  logic                       mom_last;
   logic signed [ ANGLE_W-1:0] res_r;
 
-  logic                       mom_valid_r;
-  logic                       mom_first_r;
-  logic                       mom_last_r;
   logic signed [ ANGLE_W-1:0] mom_res_r;
   logic signed [    KR_W-1:0] mom_kr_r;
 
@@ -111,21 +102,13 @@ module oui_trk_fit
   // advance the valid pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tilt_valid_r <= 1'b0;
-      pred_valid_r <= 1'b0;
-      res_valid_r  <= 1'b0;
-      mom_valid_r  <= 1'b0;
       sum_done_r   <= 1'b0;
       part_valid_r <= 1'b0;
       wgt_valid_r  <= 1'b0;
       rnd_valid_r  <= 1'b0;
       out_valid_r  <= 1'b0;
     end else begin
-      tilt_valid_r <= i_valid;
-      pred_valid_r <= tilt_valid_r;
-      res_valid_r  <= pred_valid_r;
-      mom_valid_r  <= res_valid_r;
-      sum_done_r   <= mom_valid_r && mom_last_r;
+      sum_done_r   <= mom_valid && mom_last;
       part_valid_r <= sum_done_r;
       wgt_valid_r  <= part_valid_r;
       rnd_valid_r  <= wgt_valid_r;
@@ -133,45 +116,69 @@ module oui_trk_fit
     end
   end
 
+  // carry the pilot marks to the sums, the angle and the tone to their stages
+  oui_delay #(
+      .WIDTH(2),
+      .DEPTH(MOM_AT)
+  ) u_mark_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data ({i_first, i_last}),
+      .o_valid(mom_valid),
+      .o_data ({mom_first, mom_last})
+  );
+
+  oui_delay #(
+      .WIDTH(ANGLE_W),
+      .DEPTH(PRED_AT)
+  ) u_angle_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (i_angle),
+      .o_valid(),
+      .o_data (pred_angle)
+  );
+
+  oui_delay #(
+      .WIDTH(K_W),
+      .DEPTH(RES_AT)
+  ) u_tone_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (i_tone),
+      .o_valid(),
+      .o_data (res_tone)
+  );
+
   // tilt the predicted phase to the pilot tone
   always_ff @(posedge i_clk) begin
-    tilt_first_r <= i_first;
-    tilt_last_r  <= i_last;
-    tilt_angle_r <= i_angle;
-    tilt_tone_r  <= i_tone;
-    tilt_r       <= ANGLE_W'(i_pred_slope * ANGLE_W'(i_tone));
+    tilt_r <= ANGLE_W'(i_pred_slope * ANGLE_W'(i_tone));
   end
 
   always_ff @(posedge i_clk) begin
-    pred_first_r <= tilt_first_r;
-    pred_last_r  <= tilt_last_r;
-    pred_angle_r <= tilt_angle_r;
-    pred_tone_r  <= tilt_tone_r;
-    pred_r       <= i_pred_phase + tilt_r;
+    pred_r <= i_pred_phase + tilt_r;
   end
 
   // remove the prediction, wrapping to a half turn
   always_ff @(posedge i_clk) begin
-    res_first_r <= pred_first_r;
-    res_last_r  <= pred_last_r;
-    res_tone_r  <= pred_tone_r;
-    res_r       <= pred_angle_r - pred_r;
+    res_r <= pred_angle - pred_r;
   end
 
   // weight the residual by its tone number
   always_ff @(posedge i_clk) begin
-    mom_first_r <= res_first_r;
-    mom_last_r  <= res_last_r;
-    mom_res_r   <= res_r;
-    mom_kr_r    <= res_r * res_tone_r;
+    mom_res_r <= res_r;
+    mom_kr_r  <= res_r * res_tone;
   end
 
   // sum over the pilots of the symbol
-  assign sum_r_base = mom_first_r ? '0 : sum_r_r;
-  assign sum_k_base = mom_first_r ? '0 : sum_k_r;
+  assign sum_r_base = mom_first ? '0 : sum_r_r;
+  assign sum_k_base = mom_first ? '0 : sum_k_r;
 
   always_ff @(posedge i_clk) begin
-    if (mom_valid_r) begin
+    if (mom_valid) begin
       sum_r_r <= sum_r_base + SR_W'(mom_res_r);
       sum_k_r <= sum_k_base + SK_W'(mom_kr_r);
     end
@@ -237,12 +244,11 @@ module oui_trk_fit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) open_r <= 1'b0;
-    else if (mom_valid_r) open_r <= !mom_last_r;
+    else if (mom_valid) open_r <= !mom_last;
   end
 
   a_pilot_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mom_valid_r |-> (mom_first_r == !open_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mom_valid |-> (mom_first == !open_r));
 `endif
 
 endmodule
