@@ -52,8 +52,7 @@ module oui_cfo
   logic        [  NUM_ANT-2:0] slot_r;
   logic                        mul_valid;
   logic        [    ANT_W-1:0] mul_ant;
-  logic        [    ANT_W-1:0] ant_d1_r;
-  logic        [    ANT_W-1:0] ant_d2_r;
+  logic        [    ANT_W-1:0] prod_ant;
   logic                        prod_valid;
   logic signed [   PROD_W-1:0] prod_re;
   logic signed [   PROD_W-1:0] prod_im;
@@ -170,26 +169,34 @@ module oui_cfo
       .o_p_im  (prod_im)
   );
 
-  always_ff @(posedge i_clk) begin
-    ant_d1_r <= mul_ant;
-    ant_d2_r <= ant_d1_r;
-  end
+  // carry the antenna alongside its product
+  oui_delay #(
+      .WIDTH(ANT_W),
+      .DEPTH(2)
+  ) u_ant_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (mul_ant),
+      .o_valid(),
+      .o_data (prod_ant)
+  );
 
   // round into the output set
   always_ff @(posedge i_clk) begin
     if (prod_valid) begin
-      rot_r[ant_d2_r].re <= round_rot(prod_re);
-      rot_r[ant_d2_r].im <= round_rot(prod_im);
+      rot_r[prod_ant].re <= round_rot(prod_re);
+      rot_r[prod_ant].im <= round_rot(prod_im);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rot_valid_r <= 1'b0;
-    else rot_valid_r <= prod_valid && (ant_d2_r == ANT_W'(NUM_ANT - 1));
+    else rot_valid_r <= prod_valid && (prod_ant == ANT_W'(NUM_ANT - 1));
   end
 
   always_ff @(posedge i_clk) begin
-    if (prod_valid && (ant_d2_r == ANT_W'(NUM_ANT - 1))) rot_idx_r <= idx_hold_r;
+    if (prod_valid && (prod_ant == ANT_W'(NUM_ANT - 1))) rot_idx_r <= idx_hold_r;
   end
 
   assign o_rot_valid = rot_valid_r;

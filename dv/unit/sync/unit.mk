@@ -1,7 +1,7 @@
 # Synchronizer and derotator unit test
 
 UNIT_SYNC_DIR   := $(BUILD)/unit-sync
-UNIT_SYNC_RTL   := rtl/oui_pkg.sv rtl/lib/oui_ram_1r1w.sv rtl/lib/oui_cmul.sv \
+UNIT_SYNC_RTL   := rtl/oui_pkg.sv rtl/lib/oui_ram_1r1w.sv rtl/lib/oui_cmul.sv rtl/lib/oui_delay.sv \
                    rtl/lib/oui_cordic.sv rtl/lib/oui_sincos.sv \
                    $(shell cat rtl/sync/sync.f rtl/cfo/cfo.f)
 UNIT_SYNC_VFLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -O2
