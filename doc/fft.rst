@@ -454,6 +454,11 @@ The assertions are compiled in simulation only (outside ``SYNTHESIS``).
    * - ``a_tb_release``
      - ``i_tb_release`` comes only in the Full state
 
+The cover property ``c_tone_while_read`` records a first beat of a header or data symbol that
+arrives in the Full state after the reader has started reading the held symbol, which drops
+the new symbol. It is counted only in a testbench built with Verilator's
+``--coverage-user``, which ``make coverage`` does not set yet.
+
 Measured results
 ----------------
 

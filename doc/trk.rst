@@ -490,3 +490,7 @@ Assertions
      - A slip request is -1 or +1
    * - ``a_pilot_order``
      - The fit of a symbol opens with its first angle and closes with its last
+
+The cover property ``c_slip_with_trim`` records a data symbol that carries a slip and sends a
+trim at its first beat. It is counted only in a testbench built with Verilator's
+``--coverage-user``, which ``make coverage`` does not set yet.

@@ -35,7 +35,7 @@ module oui_det
 
   localparam int ERR_LAT = 3;
 
-  // taps of the row control, in cycles after the read
+  // taps of the row control and their cycle after the read
   localparam int TAP_RD = 0;
   localparam int TAP_PHASE = 1;
   localparam int TAP_Z = 2;
