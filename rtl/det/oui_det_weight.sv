@@ -5,6 +5,7 @@ module oui_det_weight
   import oui_det_pkg::*;
 (
     input  logic                      i_clk,
+    input  logic                      i_rst_n,
     input  logic signed [    G_W-1:0] i_g,
     input  logic                      i_neg,
     input  logic                      i_odd,
@@ -26,12 +27,8 @@ module oui_det_weight
   logic        [    SH_W-1:0] down_by_r;
   logic        [     P_W-1:0] keep_mask_r;
 
-  logic signed [     P_W-1:0] prod_r;
-  logic                       sign_1_r;
-  logic                       sign_2_r;
-  logic                       sign_3_r;
-  logic                       sign_4_r;
-  logic                       sign_5_r;
+  logic signed [     P_W-1:0] prod;
+  logic                       sign;
   logic signed [     P_W-1:0] moved_r;
   logic                       over_r;
   logic signed [     P_W-1:0] round_r;
@@ -52,18 +49,35 @@ module oui_det_weight
     keep_mask_r <= (i_shift >= 0) ? ({P_W{1'b1}} << (L_W - 1 - int'(i_shift))) : '0;
   end
 
-  // weight by the SNR term
-  always_ff @(posedge i_clk) begin
-    prod_r   <= i_g * $signed({1'b0, i_c});
-    sign_1_r <= i_neg && i_odd;
-  end
+  // weight by the SNR term over two stages
+  oui_det_wide_mul #(
+      .A_W(G_W),
+      .B_W(C_W + 1)
+  ) u_mul (
+      .i_clk(i_clk),
+      .i_a  (i_g),
+      .i_b  ($signed({1'b0, i_c})),
+      .o_p  (prod)
+  );
+
+  // carry the sign of an odd bit to the last stage
+  oui_delay #(
+      .WIDTH(1),
+      .DEPTH(WEIGHT_LAT - 1)
+  ) u_sign_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b0),
+      .i_data (i_neg && i_odd),
+      .o_valid(),
+      .o_data (sign)
+  );
 
   // shift to six fractional bits, flagging an upward overflow
   always_ff @(posedge i_clk) begin
-    moved_r    <= up_r ? (prod_r <<< up_by_r) : (prod_r >>> down_by_r);
-    over_r     <= up_r && (((prod_r ^ {P_W{prod_r[P_W-1]}}) & keep_mask_r) != '0);
-    prod_neg_r <= prod_r[P_W-1];
-    sign_2_r   <= sign_1_r;
+    moved_r    <= up_r ? (prod <<< up_by_r) : (prod >>> down_by_r);
+    over_r     <= up_r && (((prod ^ {P_W{prod[P_W-1]}}) & keep_mask_r) != '0);
+    prod_neg_r <= prod[P_W-1];
   end
 
   // round a downward shift
@@ -71,7 +85,6 @@ module oui_det_weight
     round_r     <= up_r ? moved_r : ((moved_r + P_W'(1)) >>> 1);
     over_rr     <= over_r;
     prod_neg_rr <= prod_neg_r;
-    sign_3_r    <= sign_2_r;
   end
 
   // saturate to the raw LLR width
@@ -80,13 +93,11 @@ module oui_det_weight
     else if (round_r > L_MAX) llr_raw_r <= L_W'(L_MAX);
     else if (round_r < L_MIN) llr_raw_r <= L_W'(L_MIN);
     else llr_raw_r <= L_W'(round_r);
-    sign_4_r <= sign_3_r;
   end
 
   // apply the packet scale
   always_ff @(posedge i_clk) begin
     scaled_r <= llr_raw_r * $signed({1'b0, i_scale});
-    sign_5_r <= sign_4_r;
   end
 
   // round, saturate to six bits and restore the sign of an odd bit
@@ -99,7 +110,7 @@ module oui_det_weight
   end
 
   always_ff @(posedge i_clk) begin
-    llr_r <= sign_5_r ? -llr_mag : llr_mag;
+    llr_r <= sign ? -llr_mag : llr_mag;
   end
 
   assign o_llr = llr_r;
