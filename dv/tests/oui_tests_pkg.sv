@@ -1176,6 +1176,10 @@ package oui_tests_pkg;
     endtask
   endclass
 
+  `include "oui_tests_accuracy.svh"
+  `include "oui_tests_race.svh"
+  `include "oui_tests_review.svh"
+
   function automatic oui_test create(string name);
     oui_test_smoke smoke;
     oui_test_one_stream one_stream;
@@ -1203,6 +1207,8 @@ package oui_tests_pkg;
     oui_test_random random_test;
     oui_test_regs regs;
     oui_test_reset_points reset_points;
+    oui_test_accuracy accuracy;
+    oui_test_bank_window bank_window;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1307,6 +1313,14 @@ package oui_tests_pkg;
       "reset_points": begin
         reset_points = new;
         return reset_points;
+      end
+      "accuracy": begin
+        accuracy = new;
+        return accuracy;
+      end
+      "bank_window": begin
+        bank_window = new;
+        return bank_window;
       end
       default: return null;
     endcase

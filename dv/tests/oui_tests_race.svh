@@ -1,0 +1,1 @@
+// Register race tests
