@@ -331,6 +331,34 @@ LLR ``i`` belongs to bit ``b_i`` of the tone. An LLR is a two's complement value
 +31, positive where the bit is more likely a one. LLRs above the modulation's bit count are
 zero. The scale is set in ``doc/det.rst``.
 
+Post-detection SNR
+~~~~~~~~~~~~~~~~~~
+
+``ERR_ENERGYs`` holds the error energy ``E[s]`` of stream ``s`` over the data tones of the last
+symbol that ``oui_det`` finished, taken against the nearest constellation point in the squared
+units of 16 LSBs of the H word (``doc/det.rst``, Error energy). It changes when the last beat of
+a symbol enters the LLR buffer. With ``i_llr_tready`` held high you can therefore read it after
+the ``o_llr_tlast`` beat of a block has left and before that of the next block.
+
+The post-detection SNR of stream ``s`` over the data symbols of a packet is
+
+.. code-block:: text
+
+   SNR[s] = 10 log10( (sum of rg^2 / 256) / (sum of E[s]) )
+
+with ``E[s]`` summed over the data symbols and ``rg^2 / 256`` over the data tones of the same
+symbols. ``rg`` is the gain of the layer that carries stream ``s`` on the tone, ``r_diag[0]``
+for one stream and ``r_gain[l]`` with ``order[l] = s`` otherwise. Every constellation has unit
+mean energy, so ``rg^2`` is the mean energy of the scaled points that the error is measured
+against. The figure is the ratio of signal to decision error at the detector output, with each
+tone weighted by its layer gain. A wrong decision counts as a small error.
+
+The layer gains are not held in a register. ``make accuracy-rtl`` takes them from the reference
+model of the same sample stream and the error energies from the RTL over APB. The
+double-precision model forms the same figure from its unbiased outputs ``x`` and layer gains
+``g`` as the sum of ``g^2`` over the sum of ``g^2 |x - q(x)|^2``, where ``q(x)`` is the nearest
+constellation point.
+
 Errors and collisions
 ---------------------
 

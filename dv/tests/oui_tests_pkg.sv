@@ -1209,6 +1209,9 @@ package oui_tests_pkg;
     oui_test_reset_points reset_points;
     oui_test_accuracy accuracy;
     oui_test_bank_window bank_window;
+    oui_test_race_count_read race_count_read;
+    oui_test_race_status_read race_status_read;
+    oui_test_race_clear race_clear;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1321,6 +1324,18 @@ package oui_tests_pkg;
       "bank_window": begin
         bank_window = new;
         return bank_window;
+      end
+      "race_count_read": begin
+        race_count_read = new;
+        return race_count_read;
+      end
+      "race_status_read": begin
+        race_status_read = new;
+        return race_status_read;
+      end
+      "race_clear": begin
+        race_clear = new;
+        return race_clear;
       end
       default: return null;
     endcase

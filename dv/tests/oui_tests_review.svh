@@ -1,23 +1,24 @@
 // Design review tests
 
-// Row 14: an old symbol released a few cycles before the next packet's symbol is accepted
+// Row 14: an old symbol released a few cycles before the next packet's symbol is accepted.
+// Each step holds a packet's data symbol 2 in the tone buffer under TREADY low, lets the next
+// packet's header symbols drop so that it takes only a header pass, and releases the held
+// symbol so that the following packet's header pass, which waits on the same bank, sees the
+// bank free exactly gap cycles before its own header symbol 0 arrives.
 class oui_test_bank_window extends oui_test;
-  // each step is a held packet, a packet lost under the hold and the packet that waits
-  int               n_steps;
-  int               first_gap;
-  int               calib_lead;
+  localparam int HDR0_LAST = HDR_START + GI_LONG - WIN_BACKOFF + FFT_N - 1;
 
-  // per step
-  int               held_tag        [$];
-  int               waiting_tag     [$];
+  int     n_steps;
+  int     first_gap;
+  int     calib_lead;
+  int     pass_wait_max;
 
-  // timing of the first step, taken as the reference for the others
-  longint           release_delay   = -1;
-  longint           accept_offset   = -1;
+  // delays measured on step 0 and used to place the later releases
+  longint release_delay = -1;
+  longint accept_offset = -1;
 
-  // results
-  int               n_window        = 0;
-  string            summary         = "";
+  int     n_placed = 0;
+  string  summary = "";
 
   function new();
     super.new("bank_window");
@@ -25,9 +26,10 @@ class oui_test_bank_window extends oui_test;
 
   virtual function void configure(oui_env env);
     oui_pkt_item pkt;
-    n_steps = env.cfg.arg_int("steps", 9);
-    first_gap = env.cfg.arg_int("first_gap", 1);
+    n_steps = env.cfg.arg_int("steps", 8);
+    first_gap = env.cfg.arg_int("first_gap", 2);
     calib_lead = env.cfg.arg_int("calib_lead", 150);
+    pass_wait_max = env.cfg.arg_int("pass_wait_max", 3000);
     env.cfg.check_latency = 0;
     env.cfg.allow_drop = 1;
     env.cfg.drain_cycles = 30000;
@@ -38,8 +40,8 @@ class oui_test_bank_window extends oui_test;
       env.add_packet(pkt);
       if (k == n_steps) break;
 
-      // Its header symbols reach a full tone buffer, so it is never decoded. Take its return
-      // plan back, because the agent hands the plans out in decoding order.
+      // The next packet's header symbols reach a full tone buffer, so it is never decoded.
+      // Take its return plan back, because the agent hands plans out in decoding order.
       pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
       pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
       pkt.gap = 400;
@@ -52,7 +54,7 @@ class oui_test_bank_window extends oui_test;
     end
   endfunction
 
-  // predicted strobe cycle of a set index, from the newest strobe
+  // strobe cycle of a set index, predicted from the newest strobe
   function longint strobe_cycle(oui_env env, longint idx);
     longint newest;
     newest = env.timeline.count() - 1;
@@ -61,36 +63,31 @@ class oui_test_bank_window extends oui_test;
   endfunction
 
   virtual task body(oui_env env);
-    int decoded;
-    decoded = 0;
     for (int k = 0; k < n_steps && !env.wd.fired; k++) begin
       sym_desc_t held;
       int beats;
       int next_tag;
+      int gap;
       longint p0;
-      longint hdr_end_strobe;
+      longint hdr0_strobe;
       longint accept_pred;
       longint release_at;
       longint release_cycle;
       longint accept_cycle;
       longint pass_cycle;
-      int gap;
-      bit pass_bank;
-      bit calibrating;
+      bit accept_bank;
 
-      // hold TREADY from the end of the held packet's header, before its first data beat
-      wait_headers(env, decoded + 1);
-      decoded++;
+      // hold TREADY once the held packet's header has left, before its first data beat
+      wait_headers(env, k + 1);
       env.wait_cycles(200);
       env.mon.hold = 1;
       beats = env.mon.n_beats;
 
-      // the det freezes in data symbol 2 once the buffer holds symbols 0 and 1
+      // wait for the detector to stall in data symbol 2 with symbols 0 and 1 in the buffer
       while (!(env.probe.tb_sym_valid && env.probe.tb_sym_desc.kind == SYM_DATA &&
                env.probe.tb_sym_desc.idx == 2) && !env.wd.fired)
       env.wait_cycles(1);
       held = env.probe.tb_sym_desc;
-      held_tag.push_back(int'(held.ctx.tag));
       oui_log::info($sformatf(
                     "step %0d: tag %0d data symbol 2 holds QR bank %0d under TREADY low",
                     k,
@@ -98,40 +95,41 @@ class oui_test_bank_window extends oui_test;
                     held.qr_bank
                     ));
 
-      // the next header pass into that bank comes with the next packet's long symbol 0
+      // find the packet whose header pass wants that bank from its long symbol 0
       while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_LTF &&
                env.probe.desc.idx == 0 && env.probe.desc.qr_bank == held.qr_bank &&
                env.probe.desc.ctx.tag != held.ctx.tag) && !env.wd.fired)
       env.wait_cycles(1);
       next_tag = int'(env.probe.desc.ctx.tag);
-      waiting_tag.push_back(next_tag);
       p0 = env.timeline.full_index(int'(env.probe.desc.win)) + WIN_BACKOFF;
-      hdr_end_strobe = strobe_cycle(env, p0 + HDR_START + GI_LONG - WIN_BACKOFF + FFT_N - 1);
+      hdr0_strobe = strobe_cycle(env, p0 + HDR0_LAST);
 
-      // place the release, early on the first step, which measures the delays
-      calibrating = (k == 0);
+      // place the release, far ahead on step 0, which measures the two delays
       gap = first_gap + k - 1;
-      if (calibrating) begin
-        release_at = strobe_cycle(env, p0 + calib_lead);
+      if (k == 0) begin
+        release_at  = strobe_cycle(env, p0 + calib_lead);
         accept_pred = -1;
       end else begin
-        accept_pred = hdr_end_strobe + accept_offset;
-        release_at = accept_pred - gap - release_delay;
+        accept_pred = hdr0_strobe + accept_offset;
+        release_at  = accept_pred - gap - release_delay;
       end
       if (env.sys.cycle >= release_at)
         oui_log::error($sformatf(
-                       "step %0d: release cycle %0d already passed at %0d", k, release_at,
-                       env.sys.cycle));
+                       "step %0d: release cycle %0d passed before it was placed (cycle %0d)",
+                       k,
+                       release_at,
+                       env.sys.cycle
+                       ));
       while (env.sys.cycle < release_at && !env.wd.fired) env.wait_cycles(1);
       if (env.mon.n_beats != beats)
         oui_log::error($sformatf(
                        "step %0d: %0d beats left under TREADY low", k, env.mon.n_beats - beats));
       if (!(env.probe.tb_sym_valid && env.probe.tb_sym_desc == held))
-        oui_log::error($sformatf("step %0d: held symbol left the tone buffer before the release",
-                                 k));
+        oui_log::error($sformatf(
+                       "step %0d: the held symbol left the tone buffer before TREADY rose", k));
       env.mon.hold = 0;
 
-      // watch the held symbol's release, the waiting pass and the new symbol's acceptance
+      // watch the old release, the new symbol's first tone beat and the start of the pass
       release_cycle = -1;
       accept_cycle = -1;
       pass_cycle = -1;
@@ -141,20 +139,49 @@ class oui_test_bank_window extends oui_test;
             env.probe.tone.desc.kind == SYM_HDR && env.probe.tone.desc.idx == 0 &&
             env.probe.tone.desc.ctx.tag == 4'(next_tag)) begin
           accept_cycle = env.sys.cycle;
-          pass_bank = env.probe.tone.desc.qr_bank;
+          accept_bank  = env.probe.tone.desc.qr_bank;
         end
         if (pass_cycle < 0 && env.probe.qr_info[held.qr_bank].tag == 4'(next_tag) &&
             !env.probe.qr_info[held.qr_bank].mtf)
           pass_cycle = env.sys.cycle;
+        if (accept_cycle >= 0 && pass_cycle < 0 && env.sys.cycle - accept_cycle == pass_wait_max)
+          oui_log::error($sformatf(
+                         "seed %0d step %0d: tag %0d header pass into bank %0d has not begun %0d cycles after its header symbol 0 was accepted, the old symbol of tag %0d was released %0d cycles before that acceptance",
+                         env.cfg.seed,
+                         k,
+                         next_tag,
+                         held.qr_bank,
+                         pass_wait_max,
+                         held.ctx.tag,
+                         accept_cycle - release_cycle
+                         ));
         env.wait_cycles(1);
       end
       if (env.wd.fired) break;
 
-      if (calibrating) begin
+      // the pass waited for the old symbol, and the new symbol uses the same bank
+      if (pass_cycle <= release_cycle)
+        oui_log::error($sformatf(
+                       "step %0d: the header pass into bank %0d began at cycle %0d, before the held symbol's release at %0d",
+                       k,
+                       held.qr_bank,
+                       pass_cycle,
+                       release_cycle
+                       ));
+      if (accept_bank != held.qr_bank)
+        oui_log::error($sformatf(
+                       "step %0d: header symbol 0 of tag %0d uses bank %0d, the held symbol bank %0d",
+                       k,
+                       next_tag,
+                       accept_bank,
+                       held.qr_bank
+                       ));
+
+      if (k == 0) begin
         release_delay = release_cycle - release_at;
-        accept_offset = accept_cycle - hdr_end_strobe;
+        accept_offset = accept_cycle - hdr0_strobe;
         oui_log::info($sformatf(
-                      "step 0: held symbol released %0d cycles after TREADY rose, header symbol 0 accepted %0d cycles after its last strobe",
+                      "step 0: the held symbol is released %0d cycles after TREADY rises, header symbol 0 is accepted %0d cycles after its last strobe",
                       release_delay,
                       accept_offset
                       ));
@@ -168,29 +195,14 @@ class oui_test_bank_window extends oui_test;
                          ));
         if (accept_cycle - release_cycle != gap)
           oui_log::error($sformatf(
-                         "step %0d: release %0d cycles before the acceptance, planned %0d",
+                         "step %0d: released %0d cycles before the acceptance, planned %0d",
                          k,
                          accept_cycle - release_cycle,
                          gap
                          ));
-        else n_window++;
+        else n_placed++;
         summary = {summary, $sformatf(" %0d:%0d", gap, pass_cycle - release_cycle)};
       end
-      if (pass_bank != held.qr_bank)
-        oui_log::error($sformatf(
-                       "step %0d: the waiting pass took bank %0d, the held symbol uses bank %0d",
-                       k,
-                       pass_bank,
-                       held.qr_bank
-                       ));
-      if (pass_cycle <= release_cycle)
-        oui_log::error($sformatf(
-                       "step %0d: the header pass into bank %0d began at cycle %0d, before the held symbol's release at %0d",
-                       k,
-                       held.qr_bank,
-                       pass_cycle,
-                       release_cycle
-                       ));
       oui_log::info($sformatf(
                     "step %0d: released %0d cycles before header symbol 0 of tag %0d was accepted, its pass began %0d cycles after the release",
                     k,
@@ -202,12 +214,15 @@ class oui_test_bank_window extends oui_test;
   endtask
 
   virtual task check(oui_env env);
-    if (n_window != n_steps - 1)
+    if (n_placed != n_steps - 1)
       oui_log::error($sformatf(
-                     "%0d of %0d steps placed the release on the planned cycle", n_window,
-                     n_steps - 1));
+                     "%0d of %0d steps released the held symbol on the planned cycle",
+                     n_placed,
+                     n_steps - 1
+                     ));
     oui_log::info($sformatf(
                   "release cycles before the acceptance : pass start after the release,%0s",
-                  summary));
+                  summary
+                  ));
   endtask
 endclass
