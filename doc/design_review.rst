@@ -140,4 +140,6 @@ Cases of the second reading
      - High
      - A pass waits only until its bank has been free for one cycle since the request, because
        later busy bits can only come from its own packet.
-     - None yet, because the window is a few cycles wide. Listed in the README.
+     - ``bank_window``, with the old symbol released 2 to 8 cycles before the new symbol is
+       accepted and every LLR bit-exact, and ``bank_window_edge`` at 1 cycle, where the pass
+       never begins (listed in the README).
