@@ -146,14 +146,15 @@ class oui_test_bank_window extends oui_test;
           pass_cycle = env.sys.cycle;
         if (accept_cycle >= 0 && pass_cycle < 0 && env.sys.cycle - accept_cycle == pass_wait_max)
           oui_log::error($sformatf(
-                         "seed %0d step %0d: tag %0d header pass into bank %0d has not begun %0d cycles after its header symbol 0 was accepted, the old symbol of tag %0d was released %0d cycles before that acceptance",
+                         "seed %0d step %0d: tag %0d header pass into bank %0d has not begun %0d cycles after its header symbol 0 was accepted at cycle %0d, the old symbol of tag %0d was released at cycle %0d",
                          env.cfg.seed,
                          k,
                          next_tag,
                          held.qr_bank,
                          pass_wait_max,
+                         accept_cycle,
                          held.ctx.tag,
-                         accept_cycle - release_cycle
+                         release_cycle
                          ));
         env.wait_cycles(1);
       end

@@ -101,9 +101,15 @@ def model_packet(lib, pkt, snr_db, symbols):
         if not v[1]:
             err[v[2]] = list(v[3:7])
     gain = np.zeros(nss)
+    n_data = len(oui_float.Plan(pkt["bw40"]).data)
+    fixed_est = np.full((symbols, n_data, nss), np.nan, dtype=complex)
     for _, _, v in tones:
         if not v[1]:
             gain[v[4]] += float(v[7]) ** 2 / 256.0
+            if v[7] > 0:
+                fixed_est[v[2], v[3], v[4]] = (v[5] + 1j * v[6]) / v[7]
+    bits = truth["bits"].reshape(symbols, nss, n_data, -1).transpose(0, 2, 1, 3)
+    sent = oui_float.map_bits(bits, pkt["mod"])
 
     start = max(0, truth["stf"] - 200)
     receiver = oui_float.Receiver(bool(pkt["bw40"]), bool(pkt["gi_short"]),
@@ -111,7 +117,12 @@ def model_packet(lib, pkt, snr_db, symbols):
                                   plateau=max(scn.cfg.plateau_len, 1),
                                   loop_gain=scn.cfg.loop_gain, smooth=bool(pkt["smooth"]))
     out = receiver.run(samples[start:])
-    return err, gain, out
+
+    # the make accuracy figure of the C model, unbiased estimates against the sent points
+    power = np.sum(np.abs(sent) ** 2, axis=(0, 1))
+    sent_gap = (10 * np.log10(power / np.sum(np.abs(out["est"] - sent) ** 2, axis=(0, 1)))
+                - 10 * np.log10(power / np.sum(np.abs(fixed_est - sent) ** 2, axis=(0, 1))))
+    return err, gain, out, sent_gap
 
 
 def float_snr(out, modu, nss):
@@ -154,7 +165,9 @@ def main():
               % (args.packets, nss, "s" if nss > 1 else "", args.snr), flush=True)
         pkts = packet_set(nss, args.packets)
         snr_rtl, snr_float = [], []
-        over = 0
+        over = over_sent = 0
+        nss_worst_packet = 0.0
+        nss_worst_mean = 0.0
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             runs = [pool.submit(run_tb, args.tb, args.logs, p, args.symbols, args.timeout)
                     for p in pkts]
@@ -165,7 +178,7 @@ def main():
                     pkt["seed"], pkt["bw40"], pkt["gi_short"], nss, pkt["mod"], pkt["smooth"],
                     pkt["cfo"])
                 try:
-                    err, gain, out = model_packet(lib, pkt, args.snr, args.symbols)
+                    err, gain, out, sent_gap = model_packet(lib, pkt, args.snr, args.symbols)
                     snr_f = float_snr(out, pkt["mod"], nss)
                 except RuntimeError as exc:
                     run.result()
@@ -193,6 +206,8 @@ def main():
                 snr_rtl.append(snr_x)
                 snr_float.append(snr_f)
                 over += int(np.sum(np.abs(gap) > SNR_GAP_MAX_DB))
+                over_sent += int(np.sum(~(np.abs(sent_gap) <= SNR_GAP_MAX_DB)))
+                nss_worst_packet = max(nss_worst_packet, float(np.max(np.abs(gap))))
                 for s in range(nss):
                     if worst_packet is None or abs(gap[s]) > abs(worst_packet[0]):
                         worst_packet = (float(gap[s]), nss, s, pkt["seed"])
@@ -220,10 +235,16 @@ def main():
                      "ok" if ok else "FAIL"))
             passed += ok
             failed += not ok
+            nss_worst_mean = max(nss_worst_mean, abs(gap))
             if worst_mean is None or (np.isfinite(worst_mean[0]) and abs(gap) > abs(worst_mean[0])):
                 worst_mean = (gap, nss, s)
-        print("nss=%d: %d of %d packet-streams differ by more than %.1f dB in one packet"
-              % (nss, over, nss * len(snr_rtl), SNR_GAP_MAX_DB), flush=True)
+        print("nss=%d: worst mean gap %.2f dB, worst per-packet gap %.2f dB, %d of %d "
+              "packet-streams differ by more than %.1f dB in one packet"
+              % (nss, nss_worst_mean, nss_worst_packet, over, nss * len(snr_rtl),
+                 SNR_GAP_MAX_DB), flush=True)
+        print("nss=%d: against the sent points as make accuracy measures, %d of %d packet-streams "
+              "of the C model differ by more than %.1f dB" % (nss, over_sent, nss * len(snr_rtl),
+                                                              SNR_GAP_MAX_DB), flush=True)
 
     if worst_mean is not None:
         print("worst mean gap %+.2f dB (nss=%d stream %d), limit %.1f dB"
