@@ -19,7 +19,7 @@ class oui_test_accuracy extends oui_test;
     super.new("accuracy");
   endfunction
 
-  // the scenario of test_float.py for one packet, with the CFO in whole hertz
+  // build the scenario of test_float.py for one packet, with the CFO in whole hertz
   virtual function void configure(oui_env env);
     oui_pkt_item pkt;
     bw40 = arg_bw40(env);
@@ -95,7 +95,7 @@ class oui_test_accuracy extends oui_test;
     end
   endtask
 
-  // after every block wait for the error energy to settle, then read it
+  // read the error energy after every block, once it has settled
   virtual task body(oui_env env);
     int blocks;
     int hdr_blocks;
@@ -116,11 +116,10 @@ class oui_test_accuracy extends oui_test;
 
   virtual task check(oui_env env);
     if (n_data_read != len)
-      oui_log::error($sformatf(
-                     "accuracy: error energy read after %0d data symbols, the packet has %0d",
-                     n_data_read,
-                     len
-                     ));
+      oui_log::error(
+          $sformatf(
+          "accuracy: error energy read after %0d data symbols, the packet has %0d", n_data_read, len
+          ));
     oui_log::info($sformatf(
                   "accuracy: seed %0d nss %0d error energy per stream %0d %0d %0d %0d over %0d data symbols",
                   env.cfg.seed,

@@ -19,7 +19,7 @@ virtual class oui_test_race extends oui_test;
     super.new(name);
   endfunction
 
-  // one packet after a long quiet start, which the races use
+  // place one packet after a long quiet start, which the races use
   function void quiet_start(oui_env env, int gap);
     oui_pkt_item pkt;
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
@@ -44,8 +44,8 @@ virtual class oui_test_race extends oui_test;
   task place(oui_env env, oui_apb_op op_in, longint s, output oui_apb_op op);
     while (env.sys.cycle < s - lag && !env.wd.fired) env.wait_cycles(1);
     if (env.sys.cycle != s - lag)
-      oui_log::error($sformatf("APB access for setup cycle %0d queued late, at %0d", s,
-                               env.sys.cycle));
+      oui_log::error($sformatf(
+                     "APB access for setup cycle %0d queued late, at %0d", s, env.sys.cycle));
     env.apb.op_q.push_back(op_in);
     op = op_in;
   endtask
@@ -69,8 +69,7 @@ virtual class oui_test_race extends oui_test;
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
     if (op.aborted || op.slverr) oui_log::error($sformatf("%0s: APB access failed", what));
     if (op.done_cycle - 1 != s)
-      oui_log::error($sformatf(
-                     "%0s: setup cycle %0d, planned %0d", what, op.done_cycle - 1, s));
+      oui_log::error($sformatf("%0s: setup cycle %0d, planned %0d", what, op.done_cycle - 1, s));
   endtask
 
   task expect_value(string what, bit [31:0] got, bit [31:0] mask, bit [31:0] want);
@@ -101,7 +100,7 @@ class oui_test_race_count_read extends oui_test_race;
       int count;
       bit [31:0] want;
 
-      // a return that nothing awaits is discarded and counted in its own cycle h
+      // send a return that nothing awaits, which is discarded and counted in cycle h
       count = env.hdr.n_discard;
       h = env.sys.cycle + 20;
       s = h - offset;
@@ -109,13 +108,13 @@ class oui_test_race_count_read extends oui_test_race;
       place(env, new_op(0, DISCARD_ADDR, 0), s, op);
       wait_done(env, op, s, "DISCARD_CNT read");
 
-      // the read returns the count held in its setup cycle
+      // check the read returns the count held in its setup cycle
       want = (h <= s - 1) ? 32'(count + 1) : 32'(count);
-      expect_value({"DISCARD_CNT read with the increment in cycle ", rel("S", h - s)},
-                   op.rdata, 32'hffff, want);
+      expect_value({"DISCARD_CNT read with the increment in cycle ", rel("S", h - s)}, op.rdata,
+                   32'hffff, want);
       env.wait_cycles(8);
 
-      // and the increment is kept
+      // check the increment is kept
       s = env.sys.cycle + 4;
       place(env, new_op(0, DISCARD_ADDR, 0), s, op);
       wait_done(env, op, s, "DISCARD_CNT read after the race");
@@ -127,9 +126,9 @@ endclass
 
 // STATUS and LAST_HDR read with their setup cycles around a header acceptance
 class oui_test_race_status_read extends oui_test_race;
-  int        nss [5] = '{1, 2, 1, 2, 1};
-  int        modu[5] = '{1, 2, 3, 0, 1};
-  int        len [5] = '{2, 3, 2, 3, 2};
+  int nss [5] = '{1, 2, 1, 2, 1};
+  int modu[5] = '{1, 2, 3, 0, 1};
+  int len [5] = '{2, 3, 2, 3, 2};
 
   function new();
     super.new("race_status_read");
@@ -158,7 +157,7 @@ class oui_test_race_status_read extends oui_test_race;
       int tag;
       bit [31:0] after;
 
-      // the header is accepted in the cycle of its transfer, h
+      // find the cycle h of the header transfer, which accepts the header
       offset = i - 2;
       wait_headers(env, i + 1);
       h = -1;
@@ -173,13 +172,13 @@ class oui_test_race_status_read extends oui_test_race;
       end
       s = h - offset;
 
-      // STATUS in setup cycle s, LAST_HDR right behind it in s + 2
+      // read STATUS in setup cycle s and LAST_HDR right behind it in s + 2
       place(env, new_op(0, STATUS_ADDR, 0), s, status_op);
       hdr_op = env.apb.read(LAST_HDR_ADDR);
       wait_done(env, status_op, s, "STATUS read");
       wait_done(env, hdr_op, s + 2, "LAST_HDR read");
 
-      // HDR_WAIT falls and LAST_HDR changes in cycle h, BUSY stays high
+      // check HDR_WAIT falls and LAST_HDR changes in cycle h while BUSY stays high
       expect_value({"STATUS read with the header accepted in cycle ", rel("S", h - s)},
                    status_op.rdata, 32'h3, (h <= s - 1) ? 32'h1 : 32'h3);
       after = 32'h8000_0000 | (32'(tag) << 24) | (32'(len[i]) << 8) | (32'(modu[i]) << 4) |
@@ -213,13 +212,13 @@ class oui_test_race_clear extends oui_test_race;
       bit [31:0] want_now;
       bit [31:0] want_late;
 
-      // one discard well ahead, so the clear has something to clear
+      // count one discard well ahead, so the clear has something to clear
       a = env.sys.cycle + 40;
       h = a + offset;
       env.hdr.stray_return(a - 20);
       env.hdr.stray_return(h);
 
-      // the clear's access cycle is a, and a read follows with its setup cycle in a + 1
+      // clear with access cycle a, then read with setup cycle a + 1
       place(env, new_op(1, CNT_CLEAR_ADDR, CLEAR_DISCARD), a - 1, clear_op);
       read_op = env.apb.read(DISCARD_ADDR);
       wait_done(env, clear_op, a - 1, "CNT_CLEAR write");
@@ -229,15 +228,15 @@ class oui_test_race_clear extends oui_test_race;
       place(env, new_op(0, DISCARD_ADDR, 0), late_s, late_op);
       wait_done(env, late_op, late_s, "DISCARD_CNT read later");
 
-      // an increment in A counts after the clear, one in A + 1 shows from A + 2
+      // check an increment in A counts after the clear and one in A + 1 shows from A + 2
       want_now  = (h == a) ? 32'd1 : 32'd0;
       want_late = (h >= a) ? 32'd1 : 32'd0;
       expect_value({"DISCARD_CNT in cycle A+1, increment in cycle ", rel("A", h - a)},
                    read_op.rdata, 32'hffff, want_now);
-      expect_value({"DISCARD_CNT later, increment in cycle ", rel("A", h - a)},
-                   late_op.rdata, 32'hffff, want_late);
+      expect_value({"DISCARD_CNT later, increment in cycle ", rel("A", h - a)}, late_op.rdata,
+                   32'hffff, want_late);
 
-      // the final check compares the counter with the testbench's own count
+      // hand the expected count to the final check of DISCARD_CNT
       env.hdr.n_discard = int'(want_late);
       env.wait_cycles(20);
     end

@@ -1,10 +1,10 @@
 // Design review tests
 
 // Row 14: an old symbol released a few cycles before the next packet's symbol is accepted.
-// Each step holds a packet's data symbol 2 in the tone buffer under TREADY low, lets the next
-// packet's header symbols drop so that it takes only a header pass, and releases the held
-// symbol so that the following packet's header pass, which waits on the same bank, sees the
-// bank free exactly gap cycles before its own header symbol 0 arrives.
+// Each step holds a packet's data symbol 2 in the tone buffer under TREADY low and lets the
+// next packet's header symbols drop, so that packet takes only a header pass. The held symbol
+// is then released gap cycles before header symbol 0 of the packet after that is accepted,
+// whose header pass waits on the held symbol's bank.
 class oui_test_bank_window extends oui_test;
   localparam int HDR0_LAST = HDR_START + GI_LONG - WIN_BACKOFF + FFT_N - 1;
 
@@ -14,11 +14,11 @@ class oui_test_bank_window extends oui_test;
   int     pass_wait_max;
 
   // delays measured on step 0 and used to place the later releases
-  longint release_delay = -1;
-  longint accept_offset = -1;
+  longint release_delay  = -1;
+  longint accept_offset  = -1;
 
-  int     n_placed = 0;
-  string  summary = "";
+  int     n_placed       = 0;
+  string  summary        = "";
 
   function new();
     super.new("bank_window");
@@ -160,7 +160,7 @@ class oui_test_bank_window extends oui_test;
       end
       if (env.wd.fired) break;
 
-      // the pass waited for the old symbol, and the new symbol uses the same bank
+      // check the pass waited for the old symbol and the new symbol uses the same bank
       if (pass_cycle <= release_cycle)
         oui_log::error($sformatf(
                        "step %0d: the header pass into bank %0d began at cycle %0d, before the held symbol's release at %0d",
@@ -216,14 +216,11 @@ class oui_test_bank_window extends oui_test;
 
   virtual task check(oui_env env);
     if (n_placed != n_steps - 1)
-      oui_log::error($sformatf(
-                     "%0d of %0d steps released the held symbol on the planned cycle",
-                     n_placed,
-                     n_steps - 1
-                     ));
+      oui_log::error(
+          $sformatf(
+          "%0d of %0d steps released the held symbol on the planned cycle", n_placed, n_steps - 1));
     oui_log::info($sformatf(
-                  "release cycles before the acceptance : pass start after the release,%0s",
-                  summary
+                  "release cycles before the acceptance : pass start after the release,%0s", summary
                   ));
   endtask
 endclass
