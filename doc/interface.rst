@@ -334,11 +334,12 @@ zero. The scale is set in ``doc/det.rst``.
 Post-detection SNR
 ~~~~~~~~~~~~~~~~~~
 
-``ERR_ENERGYs`` holds the error energy ``E[s]`` of stream ``s`` over the data tones of the last
-symbol that ``oui_det`` finished, taken against the nearest constellation point in the squared
-units of 16 LSBs of the H word (``doc/det.rst``, Error energy). It changes when the last beat of
-a symbol enters the LLR buffer. With ``i_llr_tready`` held high you can therefore read it after
-the ``o_llr_tlast`` beat of a block has left and before that of the next block.
+``ERR_ENERGY0`` to ``ERR_ENERGY3`` hold the error energy ``E[s]`` of each stream ``s`` over the
+data tones of the last symbol that ``oui_det`` finished, taken against the nearest constellation
+point in the squared units of 16 LSBs of the H word (``doc/det.rst``, Error energy). They change
+when the last beat of a symbol enters the LLR buffer. With ``i_llr_tready`` held high you can
+therefore read them after the ``o_llr_tlast`` beat of a block has left and before that of the
+next block.
 
 The post-detection SNR of stream ``s`` over the data symbols of a packet is
 
@@ -357,7 +358,8 @@ The layer gains are not held in a register. ``make accuracy-rtl`` takes them fro
 model of the same sample stream and the error energies from the RTL over APB. The
 double-precision model forms the same figure from its unbiased outputs ``x`` and layer gains
 ``g`` as the sum of ``g^2`` over the sum of ``g^2 |x - q(x)|^2``, where ``q(x)`` is the nearest
-constellation point.
+constellation point. Note that ``make accuracy`` uses another measure on the C model, the
+unbiased estimate of each tone against the sent point, which no register gives.
 
 Errors and collisions
 ---------------------
