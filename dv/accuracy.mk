@@ -7,7 +7,8 @@ ACC_LOGS    ?= $(BUILD)/accuracy-rtl
 .PHONY: accuracy-rtl
 
 # the test files are included into the test package, so a change rebuilds both testbenches
-$(addprefix $(BUILD)/tb-,$(addsuffix /oui_tb,$(TB_BUILDS))): $(wildcard dv/tests/*.svh)
+$(addprefix $(BUILD)/tb-,$(addsuffix /oui_tb,$(TB_BUILDS))) $(BUILD)/cov/tb-default/oui_tb: \
+  $(wildcard dv/tests/*.svh)
 
 # 200 packets per stream count, each through the default testbench and the float model
 accuracy-rtl: $(BUILD)/tb-default/oui_tb $(MODEL_BUILD)/liboui_model.so
