@@ -1212,6 +1212,7 @@ package oui_tests_pkg;
     oui_test_race_count_read race_count_read;
     oui_test_race_status_read race_status_read;
     oui_test_race_clear race_clear;
+    oui_test_race_clear_sat race_clear_sat;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1336,6 +1337,10 @@ package oui_tests_pkg;
       "race_clear": begin
         race_clear = new;
         return race_clear;
+      end
+      "race_clear_sat": begin
+        race_clear_sat = new;
+        return race_clear_sat;
       end
       default: return null;
     endcase

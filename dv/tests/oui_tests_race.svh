@@ -242,3 +242,72 @@ class oui_test_race_clear extends oui_test_race;
     end
   endtask
 endclass
+
+// CNT_CLEAR of a saturated DISCARD_CNT with the write's access cycle around an increment
+class oui_test_race_clear_sat extends oui_test_race;
+  localparam int CNT_MAX = 65535;
+  localparam int BATCH = 200;
+
+  function new();
+    super.new("race_clear_sat");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    quiet_start(env, 24000);
+  endfunction
+
+  // discard a header return in every cycle until the counter must have saturated
+  task saturate(oui_env env);
+    oui_apb_op op;
+    longint s;
+    for (int sent = 0; sent < CNT_MAX + 100 && !env.wd.fired; sent += BATCH) begin
+      longint first;
+      first = env.sys.cycle + 4;
+      for (int i = 0; i < BATCH; i++) env.hdr.stray_return(first + i);
+      env.wait_cycles(BATCH + 4);
+    end
+    env.wait_cycles(8);
+    s = env.sys.cycle + 4;
+    place(env, new_op(0, DISCARD_ADDR, 0), s, op);
+    wait_done(env, op, s, "DISCARD_CNT read after saturation");
+    expect_value($sformatf("DISCARD_CNT after %0d discards", env.hdr.n_discard), op.rdata, 32'hffff,
+                 CNT_MAX);
+  endtask
+
+  virtual task body(oui_env env);
+    calibrate(env);
+    for (int offset = -1; offset <= 1; offset++) begin
+      oui_apb_op clear_op;
+      oui_apb_op read_op;
+      oui_apb_op late_op;
+      longint a;
+      longint h;
+      longint late_s;
+
+      saturate(env);
+
+      // clear with access cycle a, then read with setup cycle a + 1
+      a = env.sys.cycle + 40;
+      h = a + offset;
+      env.hdr.stray_return(h);
+      place(env, new_op(1, CNT_CLEAR_ADDR, CLEAR_DISCARD), a - 1, clear_op);
+      read_op = env.apb.read(DISCARD_ADDR);
+      wait_done(env, clear_op, a - 1, "CNT_CLEAR write");
+      wait_done(env, read_op, a + 1, "DISCARD_CNT read after the clear");
+      env.wait_cycles(10);
+      late_s = env.sys.cycle + 4;
+      place(env, new_op(0, DISCARD_ADDR, 0), late_s, late_op);
+      wait_done(env, late_op, late_s, "DISCARD_CNT read later");
+
+      // check an increment in A counts after the clear of the saturated counter
+      expect_value({"saturated DISCARD_CNT in cycle A+1, increment in cycle ", rel("A", h - a)},
+                   read_op.rdata, 32'hffff, (h == a) ? 32'd1 : 32'd0);
+      expect_value({"saturated DISCARD_CNT later, increment in cycle ", rel("A", h - a)},
+                   late_op.rdata, 32'hffff, (h >= a) ? 32'd1 : 32'd0);
+
+      // hand the expected count to the final check of DISCARD_CNT
+      env.hdr.n_discard = (h >= a) ? 1 : 0;
+      env.wait_cycles(20);
+    end
+  endtask
+endclass
