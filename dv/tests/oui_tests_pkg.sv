@@ -1177,6 +1177,9 @@ package oui_tests_pkg;
   endclass
 
   `include "oui_tests_cover.svh"
+  `include "oui_tests_accuracy.svh"
+  `include "oui_tests_race.svh"
+  `include "oui_tests_review.svh"
 
   function automatic oui_test create(string name);
     oui_test_smoke smoke;
@@ -1210,6 +1213,12 @@ package oui_tests_pkg;
     oui_test_cover_hdr cover_hdr;
     oui_test_cover_false_alarm cover_false_alarm;
     oui_test_cover_reset cover_reset;
+    oui_test_accuracy accuracy;
+    oui_test_bank_window bank_window;
+    oui_test_race_count_read race_count_read;
+    oui_test_race_status_read race_status_read;
+    oui_test_race_clear race_clear;
+    oui_test_race_clear_sat race_clear_sat;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1334,6 +1343,29 @@ package oui_tests_pkg;
       "cover_reset": begin
         cover_reset = new;
         return cover_reset;
+      "accuracy": begin
+        accuracy = new;
+        return accuracy;
+      end
+      "bank_window": begin
+        bank_window = new;
+        return bank_window;
+      end
+      "race_count_read": begin
+        race_count_read = new;
+        return race_count_read;
+      end
+      "race_status_read": begin
+        race_status_read = new;
+        return race_status_read;
+      end
+      "race_clear": begin
+        race_clear = new;
+        return race_clear;
+      end
+      "race_clear_sat": begin
+        race_clear_sat = new;
+        return race_clear_sat;
       end
       default: return null;
     endcase
