@@ -43,8 +43,7 @@ module oui_sqrd
   localparam int MS = MAX_STREAMS;
   localparam int META_W = $bits(meta_t);
   localparam int SINGLE_PAY_W = META_W + $bits(h_t) * NUM_ANT;
-  localparam int STEP_PAY_W = $bits(step_pay_t);
-  localparam int PAY_W = (SINGLE_PAY_W > STEP_PAY_W) ? SINGLE_PAY_W : STEP_PAY_W;
+  localparam int PAY_W = SINGLE_PAY_W;
   localparam int ID_W = 3;
   localparam int RS_TAG_W = ID_W + PAY_W;
   localparam logic [ID_W-1:0] ID_SIGMA = 3'd0;
@@ -133,7 +132,6 @@ module oui_sqrd
   side_t                          st_side         [      MS+1];
   logic        [          MS-1:0] st_rs_valid;
   logic        [      RS_X_W-1:0] st_rs_x         [        MS];
-  step_pay_t                      st_rs_pay       [        MS];
   logic        [          MS-1:0] st_layer_valid;
   meta_t                          st_layer_meta   [        MS];
   layer_t                         st_layer        [        MS];
@@ -188,7 +186,7 @@ module oui_sqrd
     for (int k = 0; k < MS; k++) begin
       if (st_rs_valid[k]) begin
         rs_in_x   = st_rs_x[k];
-        rs_in_tag = {ID_STEP + ID_W'(k), PAY_W'(st_rs_pay[k])};
+        rs_in_tag = {ID_STEP + ID_W'(k), PAY_W'(0)};
       end
     end
   end
@@ -433,9 +431,7 @@ module oui_sqrd
         .i_side       (st_side[k]),
         .o_rs_valid   (st_rs_valid[k]),
         .o_rs_x       (st_rs_x[k]),
-        .o_rs_pay     (st_rs_pay[k]),
         .i_rs_valid   (rs_valid && (rs_tag[RS_TAG_W-1-:ID_W] == ID_STEP + ID_W'(k))),
-        .i_rs_pay     (step_pay_t'(rs_tag[STEP_PAY_W-1:0])),
         .i_rs_m       (rs_m),
         .i_rs_j       (rs_j),
         .i_rs_y       (rs_y),

@@ -63,13 +63,9 @@ package oui_sqrd_pkg;
     rv_row_t [MAX_STREAMS-1:0]         rrow;
   } side_t;
 
-  // what a step sends through the shared reciprocal square root
-  typedef struct packed {
-    logic signed [MAX_STREAMS-1:0][1:0][P_W-1:0] p;
-    logic [SLOT_W-1:0]                           pivot;
-    logic [MAX_STREAMS-1:0]                      done;
-    logic                                        active;
-  } step_pay_t;
+  // correlations P of a tone with its pivot, re and im per slot
+  typedef logic signed [P_W-1:0] p_t;
+  typedef p_t [MAX_STREAMS-1:0][1:0] p_word_t;
 
   // one layer of the QR store
   typedef struct packed {
@@ -106,5 +102,25 @@ package oui_sqrd_pkg;
   endfunction
 
   localparam logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] SEED = seed_table();
+
+  // the slot that is not done with the smallest norm, the lowest slot on a tie, and slot 0 when
+  // every slot is done; all pairs are compared at once
+  function automatic logic [SLOT_W-1:0] pick_pivot(logic [MAX_STREAMS-1:0][NRM_W-1:0] norm,
+                                                   logic [MAX_STREAMS-1:0] done);
+    logic [MAX_STREAMS-1:0] best;
+    logic [SLOT_W-1:0] pick;
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      best[s] = !done[s];
+      for (int t = 0; t < MAX_STREAMS; t++) begin
+        if (t < s && !done[t] && norm[t] <= norm[s]) best[s] = 1'b0;
+        if (t > s && !done[t] && norm[t] < norm[s]) best[s] = 1'b0;
+      end
+    end
+    pick = '0;
+    for (int s = MAX_STREAMS - 1; s >= 0; s--) begin
+      if (best[s]) pick = SLOT_W'(s);
+    end
+    return pick;
+  endfunction
 
 endpackage

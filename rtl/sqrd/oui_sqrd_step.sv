@@ -1,4 +1,9 @@
 // Column step of the sorted QR
+//
+// Row r of a tone enters in cycle r and leaves in cycle r + 38. The last row is accumulated
+// into P in cycle 12, the shared unit is asked in cycle 13 and answers in cycle R = 30, and
+// each row then runs through the scaling of its pivot entry into g (R + 1 to R + 3), the
+// complex update (R + 4 to R + 6), the rounding (R + 7) and the subtraction (R + 8).
 
 module oui_sqrd_step
   import oui_pkg::*;
@@ -6,34 +11,32 @@ module oui_sqrd_step
 #(
     parameter int STEP = 0
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // pass constants
-    input  logic      [    NRM_W-1:0] i_floor_v,
-    input  logic      [   RS_Y_W-1:0] i_inv_m,
+    input  logic    [   NRM_W-1:0] i_floor_v,
+    input  logic    [  RS_Y_W-1:0] i_inv_m,
     // rows in
-    input  logic                      i_valid,
-    input  logic      [ROW_IDX_W-1:0] i_row_idx,
-    input  row_t                      i_row,
-    input  side_t                     i_side,
+    input  logic                   i_valid,
+    input  logic    [ROW_IDX_W-1:0] i_row_idx,
+    input  row_t                   i_row,
+    input  side_t                  i_side,
     // shared reciprocal square root
-    output logic                      o_rs_valid,
-    output logic      [   RS_X_W-1:0] o_rs_x,
-    output step_pay_t                 o_rs_pay,
-    input  logic                      i_rs_valid,
-    input  step_pay_t                 i_rs_pay,
-    input  logic      [   RS_M_W-1:0] i_rs_m,
-    input  logic      [   RS_J_W-1:0] i_rs_j,
-    input  logic      [   RS_Y_W-1:0] i_rs_y,
+    output logic                   o_rs_valid,
+    output logic    [  RS_X_W-1:0] o_rs_x,
+    input  logic                   i_rs_valid,
+    input  logic    [  RS_M_W-1:0] i_rs_m,
+    input  logic    [  RS_J_W-1:0] i_rs_j,
+    input  logic    [  RS_Y_W-1:0] i_rs_y,
     // rows out
-    output logic                      o_valid,
-    output logic      [ROW_IDX_W-1:0] o_row_idx,
-    output row_t                      o_row,
-    output side_t                     o_side,
+    output logic                   o_valid,
+    output logic    [ROW_IDX_W-1:0] o_row_idx,
+    output row_t                   o_row,
+    output side_t                  o_side,
     // layer of the QR store
-    output logic                      o_layer_valid,
-    output meta_t                     o_layer_meta,
-    output layer_t                    o_layer
+    output logic                   o_layer_valid,
+    output meta_t                  o_layer_meta,
+    output layer_t                 o_layer
 );
 
   localparam int MS = MAX_STREAMS;
@@ -41,132 +44,107 @@ module oui_sqrd_step
   localparam int CM_W = V_W + V_W + 1;
   localparam int BUF_DEPTH = 32;
   localparam int BUF_AW = 5;
-  localparam int BUF_DELAY = 29;
+  localparam int BUF_DELAY = 27;
   localparam int SIDE_DEPTH = 64;
   localparam int SIDE_AW = 6;
-  localparam int SIDE_DELAY = 30;
-  localparam int DLY = 33;
-  localparam int TAP_C1 = 31;
-  localparam int TAP_SIDE = 32;
-  localparam int C_W = P_W;
-  localparam int FJ_W = 24;
-  localparam int CY_W = C_W + RS_Y_W;
+  localparam int SIDE_DELAY = 33;
+  localparam int CMUL_LAT = 3;
+  localparam int TAP_R = 29;
   localparam int GP_W = V_W + RS_Y_W + 1;
   localparam int UPD_W = RV_W + G_W + 1;
   localparam int SQ_W = 2 * RV_W;
-  localparam int MY_W = RS_M_W + RS_Y_W;
-  localparam int SNRP_W = R_W + RS_Y_W;
   localparam int ROW_W = $bits(row_t);
   localparam int SIDE_W = $bits(side_t);
-
-  typedef logic signed [P_W-1:0] p_t;
-  typedef p_t [MS-1:0][1:0] p_word_t;
+  localparam int IR_W = ROW_IDX_W + ROW_W;
 
   // input register and accumulation
-  logic                                         a_valid_r;
-  logic        [  ROW_IDX_W-1:0]                a_idx_r;
-  row_t                                         a_row_r;
-  logic        [     SLOT_W-1:0]                a_pivot_r;
-  logic        [     SLOT_W-1:0]                pivot_hold_r;
-  logic        [     SLOT_W-1:0]                a_pivot;
-  logic        [         MS-1:0]                done_hold_r;
-  logic                                         active_hold_r;
-  logic        [         MS-1:0]                a_done;
-  logic                                         a_active;
-  side_t                                        side_in_r;
-  logic        [  ROW_IDX_W-1:0]                acc_idx_r      [1:2];
-  logic        [     SLOT_W-1:0]                acc_pivot_r    [1:2];
-  logic        [         MS-1:0]                acc_dmask_r    [1:2];
-  logic                                         acc_active_r   [1:2];
-  logic        [     SLOT_W-1:0]                tone_pivot_r;
-  logic        [         MS-1:0]                tone_done_r;
-  logic                                         tone_active_r;
-  logic        [         MS-1:0]                cm_valid;
-  logic signed [       CM_W-1:0]                cm_re          [ MS];
-  logic signed [       CM_W-1:0]                cm_im          [ MS];
-  p_word_t                                      acc_r;
-  logic                                         acc_done_r;
-  logic        [      NRM_W-1:0]                nf_r;
-  logic                                         rs_req_r;
-  step_pay_t                                    pay_r;
+  logic                                 a_valid_r;
+  logic        [ROW_IDX_W-1:0]          a_idx_r;
+  row_t                                 a_row_r;
+  logic        [   SLOT_W-1:0]          a_pivot_r;
+  logic        [   SLOT_W-1:0]          pivot_hold_r;
+  logic        [   SLOT_W-1:0]          a_pivot;
+  logic        [       MS-1:0]          done_hold_r;
+  logic                                 active_hold_r;
+  logic        [       MS-1:0]          a_done;
+  logic                                 a_active;
+  side_t                                side_in_r;
+  logic                                 cm_valid;
+  logic        [ROW_IDX_W-1:0]          cm_idx;
+  logic        [   SLOT_W-1:0]          cm_pivot;
+  logic        [       MS-1:0]          cm_done;
+  logic                                 cm_active;
+  logic signed [     CM_W-1:0]          cm_re          [MS];
+  logic signed [     CM_W-1:0]          cm_im          [MS];
+  logic        [   SLOT_W-1:0]          tone_pivot_r;
+  logic        [       MS-1:0]          tone_done_r;
+  logic                                 tone_active_r;
+  p_word_t                              acc_r;
+  logic                                 acc_done_r;
+
+  // per-tone terms
+  logic        [   SLOT_W-1:0]          r_pivot;
+  logic        [       MS-1:0]          r_done;
+  logic        [   SLOT_W-1:0]          order;
+  logic                                 layer_active;
+  rv_row_t                              rv;
+  logic        [      R_W-1:0]          r_diag;
+  logic        [      R_W-1:0]          r_gain;
+  logic        [    SNR_W-1:0]          snr;
+  logic        [       MS-1:0][ SQ_W:0] rsq;
 
   // buffers
-  logic        [     BUF_AW-1:0]                cnt_r;
-  logic        [    SIDE_AW-1:0]                side_cnt_r;
-  logic        [      ROW_W-1:0]                buf_data;
-  logic        [     SIDE_W-1:0]                side_data;
-  row_t                                         c0_row_r;
-  side_t                                        side_r;
-  logic        [        DLY-1:0]                dly_v_r;
-  logic        [        DLY-1:0][ROW_IDX_W-1:0] dly_idx_r;
-  logic                                         c_first;
-  logic                                         side_first;
-  logic        [         MS-1:0]                keep_out_r;
-  logic        [         MS-1:0]                keep;
+  logic        [   BUF_AW-1:0]          cnt_r;
+  logic        [  SIDE_AW-1:0]          side_cnt_r;
+  logic        [    ROW_W-1:0]          buf_data;
+  logic        [   SIDE_W-1:0]          side_data;
+  side_t                                side_r;
 
-  // per-tone results
-  logic        [     SLOT_W-1:0]                b_pivot_r      [1:3];
-  logic        [         MS-1:0]                b_done_r       [1:3];
-  logic                                         b_active_r     [1:3];
-  logic        [     RS_Y_W-1:0]                b_y_r          [1:2];
-  logic        [     RS_J_W-1:0]                b_j_r          [1:2];
-  logic signed [        C_W-1:0]                c_r            [ MS] [2];
-  logic        [       MY_W-1:0]                my_r;
-  logic signed [       CY_W-1:0]                cy_r           [ MS] [2];
-  logic        [        R_W-1:0]                r_diag_r;
-  logic        [       FJ_W-1:0]                fj_r;
-  logic        [FJ_W+RS_Y_W-1:0]                fy_r;
-  logic        [       FJ_W-1:0]                s2r_r;
-  logic        [        R_W-1:0]                gain_r;
-  rv_row_t                                      rv_r;
-  logic        [     SNRP_W-1:0]                snrp_r;
-  logic        [      SNR_W-1:0]                snr_r;
-  logic        [         MS-1:0][       SQ_W:0] rsq_r;
-  logic        [         MS-1:0][    NRM_W-1:0] norm_dd_r;
-  logic                                         dd_first_r;
-  logic        [            1:0][   SLOT_W-1:0] half_r;
-  logic        [            1:0]                half_done_r;
-  logic        [         MS-1:0]                done_next;
-  logic        [     SLOT_W-1:0]                next_pivot;
-  logic        [         MY_W:0]                r_round;
-  logic        [       SNRP_W:0]                snr_round;
-
-  // row update
-  logic        [     SLOT_W-1:0]                c_pivot_r;
-  logic        [         MS-1:0]                c_keep_r;
-  logic        [     RS_Y_W-1:0]                c_y_r;
-  logic        [     RS_J_W-1:0]                c_j_r;
-  rv_row_t                                      c_rv_r;
-  logic                                         c1_valid_r;
-  logic        [  ROW_IDX_W-1:0]                c1_idx_r;
-  row_t                                         c1_row_r;
-  logic signed [       GP_W-1:0]                gp_r           [  2];
-  logic                                         c2_valid_r;
-  logic        [  ROW_IDX_W-1:0]                c2_idx_r;
-  row_t                                         c2_row_r;
-  logic signed [        G_W-1:0]                g_r            [  2];
-  row_t                                         c3_row_r;
-  row_t                                         c4_row_r;
-  logic        [  ROW_IDX_W-1:0]                c3_idx_r;
-  logic        [  ROW_IDX_W-1:0]                c4_idx_r;
-  logic        [         MS-1:0]                upd_valid;
-  logic signed [      UPD_W-1:0]                upd_re         [ MS];
-  logic signed [      UPD_W-1:0]                upd_im         [ MS];
-  logic                                         c5_valid_r;
-  logic        [  ROW_IDX_W-1:0]                c5_idx_r;
-  row_t                                         c5_row_r;
-  logic signed [     UPD_W-16:0]                t_r            [ MS] [2];
-  logic                                         out_valid_r;
-  logic        [  ROW_IDX_W-1:0]                out_idx_r;
-  row_t                                         out_row_r;
-  side_t                                        out_side_r;
+  // rows through the update, stage k in cycle R + k for row 0
+  logic                                 s0_valid;
+  logic        [ROW_IDX_W-1:0]          s0_idx;
+  row_t                                 s0_row_r;
+  logic signed [     GP_W-1:0]          gp_r           [2];
+  logic        [   RS_Y_W-1:0]          s0_y;
+  logic        [SLOT_IDX_W-1:0]         s0_p;
+  logic signed [     GP_W+1:0]          gb_r           [2];
+  logic        [   RS_J_W-1:0]          gj_r;
+  logic                                 s3_valid;
+  logic        [ROW_IDX_W-1:0]          s3_idx;
+  row_t                                 s3_row;
+  logic signed [      G_W-1:0]          g_r            [2];
+  logic                                 s4_valid;
+  logic        [ROW_IDX_W-1:0]          s4_idx;
+  row_t                                 s4_row;
+  logic                                 s6_valid;
+  logic        [ROW_IDX_W-1:0]          s6_idx;
+  row_t                                 s6_row;
+  logic                                 s7_valid;
+  logic        [ROW_IDX_W-1:0]          s7_idx;
+  row_t                                 s7_row;
+  logic signed [    UPD_W-1:0]          upd_re         [MS];
+  logic signed [    UPD_W-1:0]          upd_im         [MS];
+  logic signed [   UPD_W-16:0]          t_r            [MS] [2];
+  logic        [   SLOT_W-1:0]          c_pivot_r;
+  logic        [       MS-1:0]          c_keep_r;
+  logic        [   RS_Y_W-1:0]          c_y_r;
+  logic        [   RS_J_W-1:0]          c_j_r;
+  rv_row_t                              c_rv_r;
+  logic        [       MS-1:0]          keep_out_r;
+  logic        [       MS-1:0]          keep;
+  logic        [       MS-1:0]          done_next;
+  logic        [       MS-1:0][NRM_W-1:0] norm_dd_r;
+  logic                                 side_first;
+  logic                                 out_valid_r;
+  logic        [ROW_IDX_W-1:0]          out_idx_r;
+  row_t                                 out_row_r;
+  side_t                                out_side_r;
 
   // layer
-  q_t          [    NUM_ANT-1:0]                q_col_r;
-  logic                                         layer_valid_r;
-  logic                                         upd_valid_d1_r;
-  layer_t                                       layer_r;
-  meta_t                                        layer_meta_r;
+  q_t          [  NUM_ANT-1:0]          q_col_r;
+  logic                                 layer_valid_r;
+  layer_t                               layer_r;
+  meta_t                                layer_meta_r;
 
   // pivot of the tone, taken with its first row
   assign a_pivot  = (a_idx_r == '0) ? a_pivot_r : pivot_hold_r;
@@ -199,80 +177,79 @@ module oui_sqrd_step
 
   // accumulate conj(a_p) a_s over the rows
   for (genvar s = 0; s < MS; s++) begin : g_acc
-    oui_cmul #(
-        .A_W(V_W),
-        .B_W(V_W)
+    oui_sqrd_cmul #(
+        .A_W (V_W),
+        .B_W (V_W),
+        .CONJ(1'b1)
     ) u_cmul (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (a_valid_r),
-        .i_a_re  (a_row_r[s].re),
-        .i_a_im  (a_row_r[s].im),
-        .i_b_re  (a_row_r[SLOT_IDX_W'(a_pivot)].re),
-        .i_b_im  (a_row_r[SLOT_IDX_W'(a_pivot)].im),
-        .i_conj_b(1'b1),
-        .o_valid (cm_valid[s]),
-        .o_p_re  (cm_re[s]),
-        .o_p_im  (cm_im[s])
+        .i_clk (i_clk),
+        .i_a_re(a_row_r[s].re),
+        .i_a_im(a_row_r[s].im),
+        .i_b_re(a_row_r[SLOT_IDX_W'(a_pivot)].re),
+        .i_b_im(a_row_r[SLOT_IDX_W'(a_pivot)].im),
+        .o_p_re(cm_re[s]),
+        .o_p_im(cm_im[s])
     );
   end
 
+  oui_delay #(
+      .WIDTH(ROW_IDX_W + SLOT_W + MS + 1),
+      .DEPTH(CMUL_LAT)
+  ) u_cm_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(a_valid_r),
+      .i_data ({a_idx_r, a_pivot, a_done, a_active}),
+      .o_valid(cm_valid),
+      .o_data ({cm_idx, cm_pivot, cm_done, cm_active})
+  );
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acc_done_r <= 1'b0;
-    end else begin
-      acc_done_r <= (&cm_valid) && (acc_idx_r[2] == ROW_IDX_W'(ROWS - 1));
-    end
+    if (!i_rst_n) acc_done_r <= 1'b0;
+    else acc_done_r <= cm_valid && (cm_idx == ROW_IDX_W'(ROWS - 1));
   end
 
   always_ff @(posedge i_clk) begin
-    acc_idx_r[1]    <= a_idx_r;
-    acc_idx_r[2]    <= acc_idx_r[1];
-    acc_pivot_r[1]  <= a_pivot;
-    acc_pivot_r[2]  <= acc_pivot_r[1];
-    acc_dmask_r[1]  <= a_done;
-    acc_dmask_r[2]  <= acc_dmask_r[1];
-    acc_active_r[1] <= a_active;
-    acc_active_r[2] <= acc_active_r[1];
-    if ((&cm_valid) && (acc_idx_r[2] == ROW_IDX_W'(ROWS - 1))) begin
-      tone_pivot_r  <= acc_pivot_r[2];
-      tone_done_r   <= acc_dmask_r[2];
-      tone_active_r <= acc_active_r[2];
+    if (cm_valid && (cm_idx == ROW_IDX_W'(ROWS - 1))) begin
+      tone_pivot_r  <= cm_pivot;
+      tone_done_r   <= cm_done;
+      tone_active_r <= cm_active;
     end
-    if (&cm_valid) begin
+    if (cm_valid) begin
       for (int s = 0; s < MS; s++) begin
-        acc_r[s][0] <= ((acc_idx_r[2] == '0) ? '0 : acc_r[s][0]) + {{(P_W - CM_W){cm_re[s][CM_W-1]}}, cm_re[s]};
-        acc_r[s][1] <= ((acc_idx_r[2] == '0) ? '0 : acc_r[s][1]) + {{(P_W - CM_W){cm_im[s][CM_W-1]}}, cm_im[s]};
+        acc_r[s][0] <= ((cm_idx == '0) ? '0 : acc_r[s][0]) + {{(P_W - CM_W){cm_re[s][CM_W-1]}}, cm_re[s]};
+        acc_r[s][1] <= ((cm_idx == '0) ? '0 : acc_r[s][1]) + {{(P_W - CM_W){cm_im[s][CM_W-1]}}, cm_im[s]};
       end
     end
   end
 
-  // clamp the fresh pivot norm and send it with P to the shared unit
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rs_req_r <= 1'b0;
-    end else begin
-      rs_req_r <= acc_done_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (acc_done_r) begin
-      logic [NRM_W-1:0] fresh;
-      fresh = NRM_W'(acc_r[SLOT_IDX_W'(tone_pivot_r)][0]);
-      if (fresh < i_floor_v) fresh = i_floor_v;
-      if (fresh == '0) fresh = NRM_W'(1);
-      nf_r         <= fresh;
-      pay_r.p      <= acc_r;
-      pay_r.pivot  <= tone_pivot_r;
-      pay_r.done   <= tone_done_r;
-      pay_r.active <= tone_active_r;
-    end
-  end
-
-  assign o_rs_valid = rs_req_r;
-  assign o_rs_x     = nf_r;
-  assign o_rs_pay   = pay_r;
+  // the shared unit, the entries of R and the terms of the layer
+  oui_sqrd_coef u_coef (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_floor_v (i_floor_v),
+      .i_inv_m   (i_inv_m),
+      .i_valid   (acc_done_r),
+      .i_p       (acc_r),
+      .i_pivot   (tone_pivot_r),
+      .i_done    (tone_done_r),
+      .i_active  (tone_active_r),
+      .o_rs_valid(o_rs_valid),
+      .o_rs_x    (o_rs_x),
+      .i_rs_valid(i_rs_valid),
+      .i_rs_m    (i_rs_m),
+      .i_rs_j    (i_rs_j),
+      .i_rs_y    (i_rs_y),
+      .o_pivot   (r_pivot),
+      .o_done    (r_done),
+      .o_order       (order),
+      .o_layer_active(layer_active),
+      .o_rv      (rv),
+      .o_r_diag  (r_diag),
+      .o_r_gain  (r_gain),
+      .o_snr     (snr),
+      .o_rsq     (rsq)
+  );
 
   // rows wait for their update in a delay RAM
   always_ff @(posedge i_clk) begin
@@ -312,288 +289,209 @@ module oui_sqrd_step
   );
 
   always_ff @(posedge i_clk) begin
-    c0_row_r <= row_t'(buf_data);
+    s0_row_r <= row_t'(buf_data);
     side_r   <= side_t'(side_data);
   end
 
-  // row valid and index delayed by k cycles in entry k - 1
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dly_v_r <= '0;
-    end else begin
-      dly_v_r <= {dly_v_r[DLY-2:0], a_valid_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    dly_idx_r <= {dly_idx_r[DLY-2:0], a_idx_r};
-  end
-
-  assign c_first    = dly_v_r[TAP_C1-1] && (dly_idx_r[TAP_C1-1] == '0);
-  assign side_first = dly_v_r[TAP_SIDE-1] && (dly_idx_r[TAP_SIDE-1] == '0);
-
-  // entries of R and the downdated norms
-  always_ff @(posedge i_clk) begin
-    if (i_rs_valid) begin
-      for (int s = 0; s < MS; s++) begin
-        for (int c = 0; c < 2; c++) begin
-          c_r[s][c] <= round_shift_p(i_rs_pay.p[s][c], i_rs_j);
-        end
-      end
-      my_r          <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
-      fj_r          <= FJ_W'(round_shift_u(i_floor_v, i_rs_j));
-      b_y_r[1]      <= i_rs_y;
-      b_j_r[1]      <= i_rs_j;
-      b_pivot_r[1]  <= i_rs_pay.pivot;
-      b_done_r[1]   <= i_rs_pay.done;
-      b_active_r[1] <= i_rs_pay.active;
-    end
-  end
-
-  assign r_round = ((MY_W + 1)'(my_r) + ((MY_W + 1)'(1) << (30 - int'(b_j_r[1])))) >>
-                   (31 - int'(b_j_r[1]));
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MS; s++) begin
-      for (int c = 0; c < 2; c++) begin
-        cy_r[s][c] <= $signed({{(CY_W - C_W) {c_r[s][c][C_W-1]}}, c_r[s][c]}) *
-            $signed({{(CY_W - RS_Y_W) {1'b0}}, b_y_r[1]});
-      end
-    end
-    fy_r <= (FJ_W + RS_Y_W)'(fj_r) * (FJ_W + RS_Y_W)'(b_y_r[1]);
-    if (r_round == '0) r_diag_r <= R_W'(1);
-    else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r_diag_r <= {R_W{1'b1}};
-    else r_diag_r <= R_W'(r_round);
-    b_y_r[2]      <= b_y_r[1];
-    b_j_r[2]      <= b_j_r[1];
-    b_pivot_r[2]  <= b_pivot_r[1];
-    b_done_r[2]   <= b_done_r[1];
-    b_active_r[2] <= b_active_r[1];
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MS; s++) begin
-      if (b_done_r[2][s] || (SLOT_W'(s) == b_pivot_r[2])) begin
-        rv_r[s] <= '0;
-      end else begin
-        rv_r[s].re <= sat_rv(cy_r[s][0]);
-        rv_r[s].im <= sat_rv(cy_r[s][1]);
-      end
-    end
-    snrp_r        <= SNRP_W'(r_diag_r) * SNRP_W'(i_inv_m);
-    s2r_r         <= FJ_W'((fy_r + (FJ_W + RS_Y_W)'(1 << 16)) >> 17);
-    b_pivot_r[3]  <= b_pivot_r[2];
-    b_done_r[3]   <= b_done_r[2];
-    b_active_r[3] <= b_active_r[2];
-  end
-
-  assign snr_round = ((SNRP_W + 1)'(snrp_r) + (SNRP_W + 1)'(1 << 16)) >> 17;
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MS; s++) begin
-      rsq_r[s] <= (SQ_W + 1)'(SQ_W'(rv_r[s].re * rv_r[s].re)) +
-                  (SQ_W + 1)'(SQ_W'(rv_r[s].im * rv_r[s].im));
-    end
-    snr_r  <= (snr_round > (SNRP_W + 1)'({SNR_W{1'b1}})) ? {SNR_W{1'b1}} : SNR_W'(snr_round);
-    gain_r <= (FJ_W'(r_diag_r) > s2r_r) ? R_W'(FJ_W'(r_diag_r) - s2r_r) : '0;
-  end
-
-  // downdate with the norms that travelled with the tone
-  always_comb begin
-    done_next = b_done_r[3];
-    done_next[SLOT_IDX_W'(b_pivot_r[3])] = 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (side_first) begin
-      for (int s = 0; s < MS; s++) begin
-        if (NRM_W'(rsq_r[s]) >= side_r.norm[s]) norm_dd_r[s] <= '0;
-        else norm_dd_r[s] <= side_r.norm[s] - NRM_W'(rsq_r[s]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) dd_first_r <= 1'b0;
-    else dd_first_r <= side_first;
-  end
-
-  // pick the next pivot, the lowest slot on a tie
-  always_ff @(posedge i_clk) begin
-    if (dd_first_r) begin
-      for (int h = 0; h < (MS + 1) / 2; h++) begin
-        if (2 * h + 1 >= MS || done_next[2*h+1] ||
-          (!done_next[2*h] && norm_dd_r[2*h] <= norm_dd_r[2*h+1])) begin
-          half_r[h]      <= SLOT_W'(2 * h);
-          half_done_r[h] <= done_next[2*h];
-        end else begin
-          half_r[h]      <= SLOT_W'(2 * h + 1);
-          half_done_r[h] <= 1'b0;
-        end
-      end
-      if (MS < 3) begin
-        half_r[1]      <= '0;
-        half_done_r[1] <= 1'b1;
-      end
-    end
-  end
-
-  assign next_pivot = (half_done_r[1] || (!half_done_r[0] &&
-                       norm_dd_r[SLOT_IDX_W'(half_r[0])] <= norm_dd_r[SLOT_IDX_W'(half_r[1])])) ? half_r[0]
-                                                                                : half_r[1];
+  // row valid and index from the input to the answer of the shared unit
+  oui_delay #(
+      .WIDTH(ROW_IDX_W),
+      .DEPTH(TAP_R)
+  ) u_r_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(a_valid_r),
+      .i_data (a_idx_r),
+      .o_valid(s0_valid),
+      .o_data (s0_idx)
+  );
 
   // update parameters of the tone, latched with its first row
+  always_comb begin
+    done_next = r_done;
+    done_next[SLOT_IDX_W'(r_pivot)] = 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (c_first) begin
-      c_pivot_r <= b_pivot_r[3];
+    if (s0_valid && (s0_idx == '0)) begin
+      c_pivot_r <= r_pivot;
       c_keep_r  <= ~done_next;
-      c_y_r     <= b_y_r[2];
-      c_j_r     <= b_j_r[2];
+      c_y_r     <= i_rs_y;
+      c_j_r     <= i_rs_j;
     end
-    if (c2_valid_r && (c2_idx_r == '0)) c_rv_r <= rv_r;
+    if (s3_valid && (s3_idx == '0)) c_rv_r <= rv;
   end
 
-  // scale the pivot entry into q
+  // R + 1: the pivot entry times y
+  assign s0_p = SLOT_IDX_W'((s0_idx == '0) ? r_pivot : c_pivot_r);
+  assign s0_y = (s0_idx == '0) ? i_rs_y : c_y_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c1_valid_r <= 1'b0;
-      c2_valid_r <= 1'b0;
-    end else begin
-      c1_valid_r <= dly_v_r[TAP_C1-1];
-      c2_valid_r <= c1_valid_r;
+    gp_r[0] <= GP_W'(s0_row_r[s0_p].re) * $signed(GP_W'(s0_y));
+    gp_r[1] <= GP_W'(s0_row_r[s0_p].im) * $signed(GP_W'(s0_y));
+  end
+
+  // R + 2 and R + 3: g = sat(rs(2 gp, j), 18), the bias first, the shift and clamp next
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < 2; c++) begin
+      gb_r[c] <= ((GP_W + 2)'(gp_r[c]) <<< 1) +
+                 ((c_j_r == '0) ? '0 : ((GP_W + 2)'(1) <<< (c_j_r - 1'b1)));
     end
+    gj_r <= c_j_r;
   end
 
   always_ff @(posedge i_clk) begin
-    logic [SLOT_IDX_W-1:0] p;
-    p = SLOT_IDX_W'((dly_idx_r[TAP_C1-1] == '0) ? b_pivot_r[3] : c_pivot_r);
-    c1_idx_r <= dly_idx_r[TAP_C1-1];
-    c1_row_r <= c0_row_r;
-    gp_r[0] <= GP_W'(c0_row_r[p].re) * $signed(
-        GP_W'((dly_idx_r[TAP_C1-1] == '0) ? b_y_r[2] : c_y_r)
-    );
-    gp_r[1] <= GP_W'(c0_row_r[p].im) * $signed(
-        GP_W'((dly_idx_r[TAP_C1-1] == '0) ? b_y_r[2] : c_y_r)
-    );
+    for (int c = 0; c < 2; c++) g_r[c] <= sat_g(gb_r[c] >>> gj_r);
   end
 
-  always_ff @(posedge i_clk) begin
-    c2_idx_r <= c1_idx_r;
-    c2_row_r <= c1_row_r;
-    for (int c = 0; c < 2; c++) g_r[c] <= sat_g(gp_r[c], c_j_r);
-  end
+  oui_delay #(
+      .WIDTH(IR_W),
+      .DEPTH(3)
+  ) u_s3_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s0_valid),
+      .i_data ({s0_idx, s0_row_r}),
+      .o_valid(s3_valid),
+      .o_data ({s3_idx, s3_row})
+  );
 
-  // subtract r q from every remaining slot
+  // R + 4 to R + 6: subtract r q from every remaining slot
   for (genvar s = 0; s < MS; s++) begin : g_upd
-    oui_cmul #(
-        .A_W(RV_W),
-        .B_W(G_W)
+    oui_sqrd_cmul #(
+        .A_W (RV_W),
+        .B_W (G_W),
+        .CONJ(1'b0)
     ) u_cmul (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (c2_valid_r),
-        .i_a_re  ((c2_idx_r == '0) ? rv_r[s].re : c_rv_r[s].re),
-        .i_a_im  ((c2_idx_r == '0) ? rv_r[s].im : c_rv_r[s].im),
-        .i_b_re  (g_r[0]),
-        .i_b_im  (g_r[1]),
-        .i_conj_b(1'b0),
-        .o_valid (upd_valid[s]),
-        .o_p_re  (upd_re[s]),
-        .o_p_im  (upd_im[s])
+        .i_clk (i_clk),
+        .i_a_re((s3_idx == '0) ? rv[s].re : c_rv_r[s].re),
+        .i_a_im((s3_idx == '0) ? rv[s].im : c_rv_r[s].im),
+        .i_b_re(g_r[0]),
+        .i_b_im(g_r[1]),
+        .o_p_re(upd_re[s]),
+        .o_p_im(upd_im[s])
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    c3_row_r <= c2_row_r;
-    c3_idx_r <= c2_idx_r;
-    c4_row_r <= c3_row_r;
-    c4_idx_r <= c3_idx_r;
-  end
+  oui_delay #(
+      .WIDTH(IR_W),
+      .DEPTH(1)
+  ) u_s4_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s3_valid),
+      .i_data ({s3_idx, s3_row}),
+      .o_valid(s4_valid),
+      .o_data ({s4_idx, s4_row})
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c5_valid_r  <= 1'b0;
-      out_valid_r <= 1'b0;
-    end else begin
-      c5_valid_r  <= &upd_valid;
-      out_valid_r <= c5_valid_r;
-    end
-  end
+  oui_delay #(
+      .WIDTH(IR_W),
+      .DEPTH(CMUL_LAT - 1)
+  ) u_s6_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s4_valid),
+      .i_data ({s4_idx, s4_row}),
+      .o_valid(s6_valid),
+      .o_data ({s6_idx, s6_row})
+  );
 
+  oui_delay #(
+      .WIDTH(IR_W),
+      .DEPTH(1)
+  ) u_s7_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s6_valid),
+      .i_data ({s6_idx, s6_row}),
+      .o_valid(s7_valid),
+      .o_data ({s7_idx, s7_row})
+  );
+
+  // R + 7: round the products
   always_ff @(posedge i_clk) begin
-    c5_idx_r <= c4_idx_r;
-    c5_row_r <= c4_row_r;
     for (int s = 0; s < MS; s++) begin
       t_r[s][0] <= (UPD_W - 15)'((upd_re[s] + UPD_W'(1 << 15)) >>> 16);
       t_r[s][1] <= (UPD_W - 15)'((upd_im[s] + UPD_W'(1 << 15)) >>> 16);
     end
   end
 
+  // R + 8: subtract
   always_ff @(posedge i_clk) begin
-    out_idx_r <= c5_idx_r;
+    if (!i_rst_n) out_valid_r <= 1'b0;
+    else out_valid_r <= s7_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_idx_r <= s7_idx;
     for (int s = 0; s < MS; s++) begin
       if (keep[s]) begin
-        out_row_r[s].re <= sat_v((V_W + 2)'(c5_row_r[s].re) - (V_W + 2)'(t_r[s][0]));
-        out_row_r[s].im <= sat_v((V_W + 2)'(c5_row_r[s].im) - (V_W + 2)'(t_r[s][1]));
+        out_row_r[s].re <= sat_v((V_W + 2)'(s7_row[s].re) - (V_W + 2)'(t_r[s][0]));
+        out_row_r[s].im <= sat_v((V_W + 2)'(s7_row[s].im) - (V_W + 2)'(t_r[s][1]));
       end else begin
         out_row_r[s] <= '0;
       end
     end
   end
 
-  assign keep = (c5_idx_r == '0) ? c_keep_r : keep_out_r;
+  assign keep = (s7_idx == '0) ? c_keep_r : keep_out_r;
 
   always_ff @(posedge i_clk) begin
-    if (c5_valid_r && (c5_idx_r == '0)) keep_out_r <= c_keep_r;
+    if (s7_valid && (s7_idx == '0)) keep_out_r <= c_keep_r;
   end
 
-  // travelling state for the next step
+  // R + 6: downdate with the norms that travelled with the tone
+  assign side_first = s6_valid && (s6_idx == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (side_first) begin
+      for (int s = 0; s < MS; s++) begin
+        if (NRM_W'(rsq[s]) >= side_r.norm[s]) norm_dd_r[s] <= '0;
+        else norm_dd_r[s] <= side_r.norm[s] - NRM_W'(rsq[s]);
+      end
+    end
+  end
+
+  // travelling state for the next step, with the next pivot picked at R + 7
   always_ff @(posedge i_clk) begin
     if (side_first) begin
       out_side_r            <= side_r;
-      out_side_r.rrow[STEP] <= rv_r;
+      out_side_r.rrow[STEP] <= rv;
     end
-    if (c5_valid_r && (c5_idx_r == '0)) begin
+    if (s7_valid && (s7_idx == '0)) begin
       out_side_r.norm  <= norm_dd_r;
       out_side_r.done  <= c_keep_r ^ {MS{1'b1}};
-      out_side_r.pivot <= next_pivot;
+      out_side_r.pivot <= pick_pivot(norm_dd_r, c_keep_r ^ {MS{1'b1}});
     end
   end
 
   // layer of this step, written once the antenna rows of q are known
   always_ff @(posedge i_clk) begin
-    if (c2_valid_r && (c2_idx_r < ROW_IDX_W'(NUM_ANT))) begin
-      q_col_r[c2_idx_r[1:0]].re <= Q_W'(sat_q14(g_r[0]));
-      q_col_r[c2_idx_r[1:0]].im <= Q_W'(sat_q14(g_r[1]));
+    if (s3_valid && (s3_idx < ROW_IDX_W'(NUM_ANT))) begin
+      q_col_r[s3_idx[1:0]].re <= Q_W'(sat_q14(g_r[0]));
+      q_col_r[s3_idx[1:0]].im <= Q_W'(sat_q14(g_r[1]));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      layer_valid_r <= 1'b0;
-    end else begin
-      layer_valid_r <= c3_idx_r == ROW_IDX_W'(NUM_ANT - 1) && upd_valid_d1_r;
-    end
+    if (!i_rst_n) layer_valid_r <= 1'b0;
+    else layer_valid_r <= s4_valid && (s4_idx == ROW_IDX_W'(NUM_ANT - 1));
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) upd_valid_d1_r <= 1'b0;
-    else upd_valid_d1_r <= c2_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (c3_idx_r == ROW_IDX_W'(NUM_ANT - 1) && upd_valid_d1_r) begin
+    if (s4_valid && (s4_idx == ROW_IDX_W'(NUM_ANT - 1))) begin
       layer_meta_r <= out_side_r.meta;
       layer_r      <= '0;
-      if (b_active_r[3]) begin
+      if (layer_active) begin
         layer_r.q      <= q_col_r;
-        layer_r.r_diag <= r_diag_r;
-        layer_r.r_gain <= gain_r;
-        layer_r.snr    <= snr_r;
-        layer_r.order  <= b_pivot_r[3];
+        layer_r.r_diag <= r_diag;
+        layer_r.r_gain <= r_gain;
+        layer_r.snr    <= snr;
+        layer_r.order  <= order;
         for (int l = 0; l < STEP; l++) begin
-          layer_r.r_col[l].re <= sat_r(out_side_r.rrow[l][SLOT_IDX_W'(b_pivot_r[3])].re);
-          layer_r.r_col[l].im <= sat_r(out_side_r.rrow[l][SLOT_IDX_W'(b_pivot_r[3])].im);
+          layer_r.r_col[l].re <= sat_r(out_side_r.rrow[l][SLOT_IDX_W'(order)].re);
+          layer_r.r_col[l].im <= sat_r(out_side_r.rrow[l][SLOT_IDX_W'(order)].im);
         end
       end else begin
         layer_r.order <= STREAM_W'(STEP);
@@ -609,34 +507,8 @@ module oui_sqrd_step
   assign o_layer_meta  = layer_meta_r;
   assign o_layer       = layer_r;
 
-  // house rounding of the floor by the square root exponent
-  function automatic logic [NRM_W-1:0] round_shift_u(logic [NRM_W-1:0] x, logic [RS_J_W-1:0] d);
-    if (d == '0) return x;
-    return NRM_W'(((NRM_W + 1)'(x) + ((NRM_W + 1)'(1) << (d - 1'b1))) >> d);
-  endfunction
-
-  // house rounding of P by the square root exponent
-  function automatic logic signed [P_W-1:0] round_shift_p(logic signed [P_W-1:0] x,
-                                                          logic [RS_J_W-1:0] d);
-    logic signed [P_W:0] biased;
-    if (d == '0) return x;
-    biased = (P_W + 1)'(x) + ((P_W + 1)'(1) <<< (d - 1'b1));
-    return P_W'(biased >>> d);
-  endfunction
-
-  function automatic logic signed [RV_W-1:0] sat_rv(logic signed [CY_W-1:0] x);
-    logic signed [CY_W-15:0] rounded;
-    rounded = (CY_W - 14)'((x + CY_W'(1 << 14)) >>> 15);
-    if (rounded > (CY_W - 14)'((1 <<< (RV_W - 1)) - 1)) return RV_W'((1 <<< (RV_W - 1)) - 1);
-    if (rounded < -(CY_W - 14)'(1 <<< (RV_W - 1))) return RV_W'(-(1 <<< (RV_W - 1)));
-    return RV_W'(rounded);
-  endfunction
-
-  function automatic logic signed [G_W-1:0] sat_g(logic signed [GP_W-1:0] x, logic [RS_J_W-1:0] d);
-    logic signed [GP_W+1:0] doubled;
-    logic signed [GP_W+1:0] rounded;
-    doubled = (GP_W + 2)'(x) <<< 1;
-    rounded = (d == '0) ? doubled : (doubled + ((GP_W + 2)'(1) <<< (d - 1'b1))) >>> d;
+  // saturation of g once rounded
+  function automatic logic signed [G_W-1:0] sat_g(logic signed [GP_W+1:0] rounded);
     if (rounded > (GP_W + 2)'((1 <<< (G_W - 1)) - 1)) return G_W'((1 <<< (G_W - 1)) - 1);
     if (rounded < -(GP_W + 2)'(1 <<< (G_W - 1))) return G_W'(-(1 <<< (G_W - 1)));
     return G_W'(rounded);
@@ -665,9 +537,10 @@ module oui_sqrd_step
   endfunction
 
 `ifndef SYNTHESIS
-  // the shared unit answers every request of this step
-  a_rsqrt_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rs_valid |-> ##(RS_LAT) i_rs_valid);
+  // the answer of the shared unit meets the first row of its tone
+  a_answer_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s0_valid && (s0_idx == '0)) |-> i_rs_valid);
 `endif
 
 endmodule

@@ -1,0 +1,50 @@
+// Two-stage product, one operand split into a low and a high part
+
+module oui_sqrd_mul #(
+    parameter  int A_W      = 16,
+    parameter  int B_W      = 16,
+    parameter  bit A_SIGNED = 1'b0,
+    parameter  bit B_SIGNED = 1'b0,
+    parameter  int LO_W     = B_W / 2,
+    localparam int P_W      = A_W + B_W
+) (
+    input  logic           i_clk,
+    input  logic [A_W-1:0] i_a,
+    input  logic [B_W-1:0] i_b,
+    output logic [P_W-1:0] o_p
+);
+
+  localparam int HI_W = B_W - LO_W;
+  localparam int PL_W = A_W + LO_W + 2;
+  localparam int PH_W = A_W + HI_W + 2;
+
+  logic signed [ A_W:0] a_ext;
+  logic signed [LO_W:0] b_lo;
+  logic signed [HI_W:0] b_hi;
+  logic signed [PL_W-1:0] lo_r;
+  logic signed [PH_W-1:0] hi_r;
+  logic        [ P_W-1:0] sum;
+
+  // operands as signed values one bit wider, the low part never negative
+  assign a_ext = A_SIGNED ? $signed({i_a[A_W-1], i_a}) : $signed({1'b0, i_a});
+  assign b_lo  = $signed({1'b0, i_b[LO_W-1:0]});
+  assign b_hi  = B_SIGNED ? $signed({i_b[B_W-1], i_b[B_W-1:LO_W]}) : $signed({1'b0, i_b[B_W-1:LO_W]});
+
+  // stage 1, the two partial products
+  always_ff @(posedge i_clk) begin
+    lo_r <= PL_W'(a_ext) * PL_W'(b_lo);
+    hi_r <= PH_W'(a_ext) * PH_W'(b_hi);
+  end
+
+  // stage 2, the shifted sum, exact in P_W bits
+  assign sum = (P_W'(hi_r) << LO_W) + P_W'(lo_r);
+
+  always_ff @(posedge i_clk) o_p <= sum;
+
+`ifndef SYNTHESIS
+  initial begin
+    a_split : assert (LO_W >= 1 && LO_W < B_W);
+  end
+`endif
+
+endmodule
