@@ -215,7 +215,7 @@ counts whole H-word units squared, so ``16 * floor`` is the floor in the units o
 ``i_sigma2``. The floor keeps ``1/sigma^2`` finite for a noise-free input and bounds the LLR
 weight of the strongest tones. For the sorted QR it also bounds every ``r_kk`` from below, so
 a rank-deficient channel still gives finite LLRs. The reset value of 16 (a noise amplitude of
-4 LSB, about 72 dB below a full-scale H entry) leaves every realistic noise level untouched. The terms are ready 21 cycles after ``i_sigma2_valid``, and they stay in use
+4 LSB, about 72 dB below a full-scale H entry) leaves every realistic noise level untouched. The terms are ready 22 cycles after ``i_sigma2_valid``, and they stay in use
 for every pass until the next ``i_sigma2_valid``. A header pass request marks them stale until
 the noise variance of its packet has been converted, so the header pass waits for them.
 
@@ -256,8 +256,8 @@ In the cycle after it begins, ``o_qr_ready`` of the bank falls and ``o_qr_info``
 is loaded with the tag, ``mtf``, ``nss_m1``, ``h_expo = i_pass_expo`` and ``snr_shift``. The
 pass then reads the tones in the ready order, writes each result to the bank at address
 ``u``, and raises ``o_qr_ready`` and ``o_qr_done`` in the cycle after its last write. A
-one-stream result is written 33 cycles after its read is issued, so the one-stream pass at
-40 MHz takes at least 4 x 113 + 34 = 486 cycles from its first read. A new pass request must
+one-stream result is written 35 cycles after its read is issued, so the one-stream pass at
+40 MHz takes at least 4 x 113 + 36 = 488 cycles from its first read. A new pass request must
 not arrive before the previous pass has completed.
 
 Sorted QR
@@ -348,10 +348,78 @@ small 1R1W RAM in each step. A step passes row ``r`` on 38 cycles after it took 
 of the tone slot. Each step writes its own layer of the QR store, whose words are split into
 one RAM per layer and read in parallel, so the read port stays as stated under QR store.
 
-A tone's last layer is written 169 cycles after its read (93 in the two-stream build). In the ready order the
-last of 114 tones is read about 1,210 cycles after the last training sample, so the pass ends
-at about 1,385 cycles, before the first data symbol leaves the FFT at about 1,460 cycles with
-the 0.4 us GI.
+A tone's last layer is written 168 cycles after its read (92 in the two-stream build). In the
+ready order the last of 114 tones is read about 1,210 cycles after the last training sample, so
+the pass ends at about 1,385 cycles, before the first data symbol leaves the FFT at about 1,460
+cycles with the 0.4 us GI.
+
+Pipeline
+~~~~~~~~
+
+For 400 MHz every register stage of the unit holds at most one multiplier or one adder wider
+than 16 bits. A product wider than 16 by 16 bits is split over two stages, the partial
+products of the low and high half of one operand in the first and their shifted sum in the
+second (``oui_sqrd_mul``), and a complex product takes three stages, the partial products,
+the four real products and the two sums (``oui_sqrd_cmul``). A variable shift, rounding or
+clamp that follows a product has its own stage, and a rounding ``rs(x, d)`` with a variable
+``d`` is split into the bias ``x + 2^(d-1)`` and the shift. Every result is exact before its
+rounding, as stated above, so the pipeline changes no bit of any result. Valid and payload
+delay lines are built from ``oui_delay``.
+
+In a column step, with row 0 entering in cycle 0, the paths are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Path
+     - Stages
+     - Stages in order
+   * - ``conj(a[r][p]) a[r][s]`` and ``P``
+     - 4
+     - partial products, products, sums, accumulation; ``P`` is complete in cycle 12
+   * - request of the shared unit
+     - 1
+     - clamp of the pivot norm by ``floor_v``; asked in cycle 13, answer ``R`` in cycle 30
+   * - ``c = rs(P, j)``, ``rs(floor_v, j)``
+     - 3
+     - ``j`` from the leading one (as in the shared unit), bias, shift; done in cycle 16,
+       while the shared unit runs, and held in a two-entry buffer until ``R``
+   * - ``rv``
+     - 3
+     - partial products and product ``c y`` (44 by 16), rounding and saturation; ``R + 3``
+   * - ``r_diag``
+     - 3
+     - ``m y``, bias, shift and clamp; ``R + 3``
+   * - ``r_gain``
+     - 4
+     - partial products and product ``rs(floor_v, j) y`` (24 by 16), rounding, difference
+   * - ``snr``
+     - 3 after ``r_diag``
+     - partial products and product ``r_diag inv_m`` (18 by 16), rounding and clamp; ``R + 6``
+   * - downdate and next pivot
+     - 3 after ``rv``, then 2
+     - partial products and squares of ``rv`` (23 by 23), sum, then the downdate in ``R + 6``
+       and the next pivot, all pairs of slots compared at once, in ``R + 7``
+   * - ``g``
+     - 3
+     - ``a[r][p] y`` (20 by 16), bias, shift and saturation; ``R + 1`` to ``R + 3`` for row 0
+   * - row update
+     - 5
+     - partial products, products, sums (23 by 18), rounding, subtraction and saturation;
+       row 0 leaves in cycle ``R + 8 = 38``
+
+The rounding of ``P`` by ``j`` runs while the shared unit computes ``y`` rather than after its
+answer, so the added stages leave the step latency at 38 cycles. The norm stage squares every
+entry and adds the squares in separate stages, forms ``sigma_v^2`` (20 by 20) over two stages,
+and picks the first pivot with all pairs compared at once, in 6 cycles as before. The
+one-stream path takes 6 cycles after the answer of the shared unit: ``h y`` and ``m y``, the
+rounding biases, the shifts and clamps of ``q`` and ``r_diag``, and the product ``r_diag
+inv_m`` over two stages and its rounding and clamp. The noise terms take 3 cycles after the
+answer: ``y^2`` and ``m y``, the biases, the shifts and clamps. ``sigma_v`` and ``floor_v``
+take 3 cycles from a change of the noise terms or the pass exponent: the exponent difference,
+the shifts up and the biases, the shifts down and the clamps. The shared unit keeps its 17
+cycles, each of its stages already holding one multiplier or one adder.
 
 Accuracy
 --------

@@ -122,6 +122,12 @@ module oui_sqrd
   logic        [         V_W-1:0] sigma_v_r;
   logic        [       NRM_W-1:0] floor_v_r;
   logic signed [             6:0] expo_diff;
+  logic signed [             6:0] ed1_r;
+  logic signed [             6:0] ed2_r;
+  logic        [ V_W+SIGMA_W-1:0] sig_up_r;
+  logic        [     SIGMA_W:0]   sig_b_r;
+  logic        [   2*NRM_W-1:0]   flo_up_r;
+  logic        [      RS_X_W:0]   flo_b_r;
   logic                           norm_valid;
   logic        [   ROW_IDX_W-1:0] norm_idx;
   row_t                           norm_row;
@@ -376,24 +382,31 @@ module oui_sqrd
     else grid_r <= grid_r + 1'b1;
   end
 
-  // sigma and its floor in entry units at the exponent of the pass
+  // sigma and its floor in entry units at the exponent of the pass, over three stages: the
+  // exponent difference, the shifts up and the rounding biases, then the shifts down and the
+  // clamps; a pass reads its first tone well after either input changes
   assign expo_diff = 7'(signed'({1'b0, sigma_expo_r})) - 7'(signed'({1'b0, req_expo_r}));
 
   always_ff @(posedge i_clk) begin
-    if (expo_diff >= 7'sd2) begin
-      logic [V_W+SIGMA_W-1:0] up;
-      up = (V_W + SIGMA_W)'(sigma_r) << (expo_diff - 7'sd2);
-      sigma_v_r <= (up > (V_W + SIGMA_W)'((1 << (V_W - 1)) - 1)) ? V_W'((1 << (V_W - 1)) - 1)
-                                                                : V_W'(up);
+    ed1_r <= expo_diff;
+    ed2_r <= ed1_r;
+    sig_up_r <= (V_W + SIGMA_W)'(sigma_r) << (ed1_r - 7'sd2);
+    sig_b_r  <= (SIGMA_W + 1)'(sigma_r) + rs_bias_u(6'(7'sd2 - ed1_r));
+    flo_up_r <= (2 * NRM_W)'(sigma_x_r) << (2 * ed1_r);
+    flo_b_r  <= (RS_X_W + 1)'(sigma_x_r) + rs_bias_x(6'(-2 * ed1_r));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ed2_r >= 7'sd2) begin
+      sigma_v_r <= (sig_up_r > (V_W + SIGMA_W)'((1 << (V_W - 1)) - 1)) ? V_W'((1 << (V_W - 1)) - 1)
+                                                                       : V_W'(sig_up_r);
     end else begin
-      sigma_v_r <= V_W'(rs_u(SIGMA_W'(sigma_r), 6'(7'sd2 - expo_diff)));
+      sigma_v_r <= V_W'(SIGMA_W'(sig_b_r >> 6'(7'sd2 - ed2_r)));
     end
-    if (expo_diff >= 7'sd0) begin
-      logic [2*NRM_W-1:0] up;
-      up = (2 * NRM_W)'(sigma_x_r) << (2 * expo_diff);
-      floor_v_r <= (up > (2 * NRM_W)'({NRM_W{1'b1}})) ? {NRM_W{1'b1}} : NRM_W'(up);
+    if (ed2_r >= 7'sd0) begin
+      floor_v_r <= (flo_up_r > (2 * NRM_W)'({NRM_W{1'b1}})) ? {NRM_W{1'b1}} : NRM_W'(flo_up_r);
     end else begin
-      floor_v_r <= rs_x(sigma_x_r, 6'(-2 * expo_diff));
+      floor_v_r <= NRM_W'(flo_b_r >> 6'(-2 * ed2_r));
     end
   end
 
@@ -483,15 +496,15 @@ module oui_sqrd
       .o_done      (o_qr_done)
   );
 
-  // house rounding of unsigned values
-  function automatic logic [SIGMA_W-1:0] rs_u(logic [SIGMA_W-1:0] x, logic [5:0] d);
-    if (d == '0) return x;
-    return SIGMA_W'(((SIGMA_W + 1)'(x) + ((SIGMA_W + 1)'(1) << (d - 1'b1))) >> d);
+  // rounding biases of the house rounding of unsigned values by d
+  function automatic logic [SIGMA_W:0] rs_bias_u(logic [5:0] d);
+    if (d == '0) return '0;
+    return (SIGMA_W + 1)'(1) << (d - 1'b1);
   endfunction
 
-  function automatic logic [NRM_W-1:0] rs_x(logic [RS_X_W-1:0] x, logic [5:0] d);
-    if (d == '0) return NRM_W'(x);
-    return NRM_W'(((RS_X_W + 1)'(x) + ((RS_X_W + 1)'(1) << (d - 1'b1))) >> d);
+  function automatic logic [RS_X_W:0] rs_bias_x(logic [5:0] d);
+    if (d == '0) return '0;
+    return (RS_X_W + 1)'(1) << (d - 1'b1);
   endfunction
 
 `ifndef SYNTHESIS
@@ -533,6 +546,11 @@ module oui_sqrd
   a_write_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       res_valid |-> (state_r == PASS_READ) || (state_r == PASS_DRAIN));
+
+  // a pass request held off by the busy bit of its bank
+  c_pass_bank_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == PASS_WAIT) && i_bank_busy[req_bank_r] && !bank_freed_r);
 `endif
 
 endmodule

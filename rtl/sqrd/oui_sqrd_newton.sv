@@ -28,11 +28,18 @@ module oui_sqrd_newton
   localparam int YV_W = RS_Y_W + VN_W;
   localparam logic [U_W:0] THREE = (U_W + 1)'(3 << 14);
 
-  logic              valid_r [1:STAGES];
-  logic [ TAG_W-1:0] tag_r   [1:STAGES];
-  logic [RS_M_W-1:0] m_r     [1:STAGES];
-  logic [RS_J_W-1:0] j_r     [1:STAGES];
-  logic [RS_Y_W-1:0] y_r     [1:STAGES];
+  localparam int CARRY_W = TAG_W + RS_M_W + RS_J_W;
+
+  logic              v2;
+  logic [ TAG_W-1:0] tag2;
+  logic [RS_M_W-1:0] m2;
+  logic [RS_J_W-1:0] j2;
+  logic [RS_Y_W-1:0] y2;
+  logic              v5;
+  logic [ TAG_W-1:0] tag5;
+  logic [RS_M_W-1:0] m5;
+  logic [RS_J_W-1:0] j5;
+  logic [RS_Y_W-1:0] y5;
   logic [  YY_W-1:0] yy_r;
   logic [   T_W-1:0] t_r;
   logic [  MT_W-1:0] mt_r;
@@ -43,28 +50,42 @@ module oui_sqrd_newton
   logic [     U_W:0] diff;
   logic [ YV_W-15:0] y_next;
 
-  // carry the operands along
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 1; i <= STAGES; i++) valid_r[i] <= 1'b0;
-    end else begin
-      valid_r[1] <= i_valid;
-      for (int i = 2; i <= STAGES; i++) valid_r[i] <= valid_r[i-1];
-    end
-  end
+  // carry the operands along, m taken in stage 2 and y in stage 5
+  oui_delay #(
+      .WIDTH(CARRY_W + RS_Y_W),
+      .DEPTH(2)
+  ) u_dly2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data ({i_tag, i_m, i_j, i_y}),
+      .o_valid(v2),
+      .o_data ({tag2, m2, j2, y2})
+  );
 
-  always_ff @(posedge i_clk) begin
-    tag_r[1] <= i_tag;
-    m_r[1]   <= i_m;
-    j_r[1]   <= i_j;
-    y_r[1]   <= i_y;
-    for (int i = 2; i <= STAGES; i++) begin
-      tag_r[i] <= tag_r[i-1];
-      m_r[i]   <= m_r[i-1];
-      j_r[i]   <= j_r[i-1];
-      y_r[i]   <= y_r[i-1];
-    end
-  end
+  oui_delay #(
+      .WIDTH(CARRY_W + RS_Y_W),
+      .DEPTH(3)
+  ) u_dly5 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v2),
+      .i_data ({tag2, m2, j2, y2}),
+      .o_valid(v5),
+      .o_data ({tag5, m5, j5, y5})
+  );
+
+  oui_delay #(
+      .WIDTH(CARRY_W),
+      .DEPTH(STAGES - 5)
+  ) u_dly7 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v5),
+      .i_data ({tag5, m5, j5}),
+      .o_valid(o_valid),
+      .o_data ({o_tag, o_m, o_j})
+  );
 
   // square the estimate
   always_ff @(posedge i_clk) yy_r <= YY_W'(i_y) * YY_W'(i_y);
@@ -72,7 +93,7 @@ module oui_sqrd_newton
   always_ff @(posedge i_clk) t_r <= T_W'((yy_r + YY_W'(1 << 14)) >> 15);
 
   // times the input
-  always_ff @(posedge i_clk) mt_r <= MT_W'(m_r[2]) * MT_W'(t_r);
+  always_ff @(posedge i_clk) mt_r <= MT_W'(m2) * MT_W'(t_r);
 
   always_ff @(posedge i_clk) u_r <= U_W'((mt_r + MT_W'(1 << 14)) >> 15);
 
@@ -82,7 +103,7 @@ module oui_sqrd_newton
   always_ff @(posedge i_clk) v_r <= diff[U_W] ? '0 : VN_W'(diff);
 
   // times the estimate, halved
-  always_ff @(posedge i_clk) yv_r <= YV_W'(y_r[5]) * YV_W'(v_r);
+  always_ff @(posedge i_clk) yv_r <= YV_W'(y5) * YV_W'(v_r);
 
   assign y_next = (YV_W - 14)'((yv_r + YV_W'(1 << 14)) >> 15);
 
@@ -90,16 +111,12 @@ module oui_sqrd_newton
     y_out_r <= (y_next > (YV_W - 14)'({RS_Y_W{1'b1}})) ? {RS_Y_W{1'b1}} : RS_Y_W'(y_next);
   end
 
-  assign o_valid = valid_r[STAGES];
-  assign o_tag   = tag_r[STAGES];
-  assign o_m     = m_r[STAGES];
-  assign o_j     = j_r[STAGES];
-  assign o_y     = y_out_r;
+  assign o_y = y_out_r;
 
 `ifndef SYNTHESIS
   // the correction term stays positive for any seed of the table
   a_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[5] |-> !diff[U_W]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v5 |-> !diff[U_W]);
 `endif
 
 endmodule

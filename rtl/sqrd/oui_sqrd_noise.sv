@@ -17,46 +17,79 @@ module oui_sqrd_noise
 
   localparam int PROD_W = RS_M_W + RS_Y_W;
 
-  logic               valid_r;
+  logic               v1;
+  logic [ RS_J_W-1:0] j1;
+  logic               v2;
+  logic [ RS_J_W-1:0] j2;
   logic [ PROD_W-1:0] w_r;
   logic [ PROD_W-1:0] my_r;
-  logic [ RS_J_W-1:0] j_r;
+  logic               upper;
+  logic               upper_r;
+  logic [   PROD_W:0] ib_r;
+  logic [   PROD_W:0] sb_r;
+  logic [   PROD_W:0] inv_round;
+  logic [   PROD_W:0] sigma_round;
   logic               out_valid_r;
   logic [SIGMA_W-1:0] sigma_r;
   logic [ RS_Y_W-1:0] inv_m_r;
   logic [INV_E_W-1:0] inv_e_r;
-  logic               upper;
-  logic [   PROD_W:0] inv_round;
-  logic [   PROD_W:0] sigma_round;
 
-  // square of the estimate and the square root
+  // the exponent along the three stages
+  oui_delay #(
+      .WIDTH(RS_J_W),
+      .DEPTH(1)
+  ) u_dly1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data (i_j),
+      .o_valid(v1),
+      .o_data (j1)
+  );
+
+  oui_delay #(
+      .WIDTH(RS_J_W),
+      .DEPTH(1)
+  ) u_dly2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v1),
+      .i_data (j1),
+      .o_valid(v2),
+      .o_data (j2)
+  );
+
+  // stage 1, the square of the estimate and the square root
   always_ff @(posedge i_clk) begin
     w_r  <= PROD_W'(i_y) * PROD_W'(i_y);
     my_r <= PROD_W'(i_m) * PROD_W'(i_y);
-    j_r  <= i_j;
   end
 
-  // normalize 1/sigma^2 to a 16-bit mantissa
+  // stage 2, the rounding biases; 1/sigma^2 is normalized to a 16-bit mantissa
   assign upper = |w_r[PROD_W-1:PROD_W-3];
-  assign inv_round   = upper ? ((PROD_W + 1)'(w_r) + (PROD_W + 1)'(1 << 13)) >> 14
-                             : ((PROD_W + 1)'(w_r) + (PROD_W + 1)'(1 << 12)) >> 13;
-  assign sigma_round = ((PROD_W + 1)'(my_r) + ((PROD_W + 1)'(1) << (26 - int'(j_r)))) >>
-                       (27 - int'(j_r));
+
+  always_ff @(posedge i_clk) begin
+    upper_r <= upper;
+    ib_r    <= (PROD_W + 1)'(w_r) + (upper ? (PROD_W + 1)'(1 << 13) : (PROD_W + 1)'(1 << 12));
+    sb_r    <= (PROD_W + 1)'(my_r) + ((PROD_W + 1)'(1) << (26 - int'(j1)));
+  end
+
+  // stage 3, the shifts and clamps
+  assign inv_round   = upper_r ? ib_r >> 14 : ib_r >> 13;
+  assign sigma_round = sb_r >> (27 - int'(j2));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= 1'b0;
       out_valid_r <= 1'b0;
       sigma_r     <= '0;
       inv_m_r     <= '0;
       inv_e_r     <= '0;
     end else begin
-      valid_r     <= i_valid;
-      out_valid_r <= valid_r;
-      if (valid_r) begin
+      out_valid_r <= v2;
+      if (v2) begin
         inv_m_r <= (inv_round > (PROD_W + 1)'({RS_Y_W{1'b1}})) ? {RS_Y_W{1'b1}}
                                                                : RS_Y_W'(inv_round);
-        inv_e_r <= INV_E_W'(12 + 2 * int'(j_r) + (upper ? 0 : 1));
+        inv_e_r <= INV_E_W'(12 + 2 * int'(j2) + (upper_r ? 0 : 1));
         sigma_r <= (sigma_round > (PROD_W + 1)'({SIGMA_W{1'b1}})) ? {SIGMA_W{1'b1}}
                                                                   : SIGMA_W'(sigma_round);
       end
@@ -71,7 +104,7 @@ module oui_sqrd_noise
 `ifndef SYNTHESIS
   // sigma squared is at most 32 bits, so the square root exponent stays below 16
   a_exponent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> (j_r < RS_J_W'(16)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v1 |-> (j1 < RS_J_W'(16)));
 `endif
 
 endmodule

@@ -19,29 +19,41 @@ module oui_sqrd_norm
     output side_t                   o_side
 );
 
-  localparam int STAGES = 6;
-  localparam int SLOT_IDX_W = (MAX_STREAMS > 1) ? $clog2(MAX_STREAMS) : 1;
   localparam int SQ_W = 2 * H_W;
   localparam int SIG_SQ_W = 2 * V_W;
 
   typedef logic [MAX_STREAMS-1:0][NRM_W-1:0] norm_t;
 
-  logic                                             valid_r      [1:STAGES];
-  meta_t                                            meta_r       [1:STAGES];
-  logic    [      NSS_W-1:0]                        nss_r        [1:STAGES];
-  h_word_t                                          h_r          [1:STAGES];
-  logic    [        V_W-1:0]                        sig_r        [1:STAGES];
+  localparam int NTONE_W = $bits(meta_t) + NSS_W + $bits(h_word_t) + V_W;
+
+  // the tone, taken in stage 1, 3, 5 and 6
+  logic                                             v1;
+  meta_t                                            meta1;
+  logic    [      NSS_W-1:0]                        nss1;
+  h_word_t                                          h1;
+  logic    [        V_W-1:0]                        sig1;
+  logic                                             v3;
+  meta_t                                            meta3;
+  logic    [      NSS_W-1:0]                        nss3;
+  h_word_t                                          h3;
+  logic    [        V_W-1:0]                        sig3;
+  logic                                             v5;
+  meta_t                                            meta5;
+  logic    [      NSS_W-1:0]                        nss5;
+  h_word_t                                          h5;
+  logic    [        V_W-1:0]                        sig5;
+  logic                                             v6;
+  meta_t                                            meta6;
+  logic    [      NSS_W-1:0]                        nss6;
+  h_word_t                                          h6;
+  logic    [        V_W-1:0]                        sig6;
+  logic    [     H_COLS-1:0][NUM_ANT-1:0][1:0][SQ_W-1:0] sq_r;
   logic    [     H_COLS-1:0][NUM_ANT-1:0][  SQ_W:0] ant_r;
   logic    [     H_COLS-1:0][        1:0][SQ_W+1:0] pair_r;
   logic    [     H_COLS-1:0][   SQ_W+2:0]           col_r;
-  logic    [   SIG_SQ_W-1:0]                        sig_sq_r;
-  logic    [   SIG_SQ_W-1:0]                        sig_sq2_r;
-  logic    [   SIG_SQ_W-1:0]                        sig_sq3_r;
-  norm_t                                            norm5_r;
+  logic    [   SIG_SQ_W-1:0]                        sig_sq;
   norm_t                                            norm6_r;
   logic    [MAX_STREAMS-1:0]                        done;
-  logic    [            1:0][ SLOT_W-1:0]           half_r;
-  logic    [            1:0]                        half_done_r;
   logic    [     SLOT_W-1:0]                        pivot;
 
   // emission of the held tone
@@ -59,37 +71,70 @@ module oui_sqrd_norm
   side_t                                            out_side_r;
 
   // carry the tone through the norm
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 1; i <= STAGES; i++) valid_r[i] <= 1'b0;
-    end else begin
-      valid_r[1] <= i_valid;
-      for (int i = 2; i <= STAGES; i++) valid_r[i] <= valid_r[i-1];
-    end
-  end
+  oui_delay #(
+      .WIDTH(NTONE_W),
+      .DEPTH(1)
+  ) u_dly1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data ({i_meta, i_nss_m1, i_h, i_sigma_v}),
+      .o_valid(v1),
+      .o_data ({meta1, nss1, h1, sig1})
+  );
 
-  always_ff @(posedge i_clk) begin
-    meta_r[1] <= i_meta;
-    nss_r[1]  <= i_nss_m1;
-    h_r[1]    <= i_h;
-    sig_r[1]  <= i_sigma_v;
-    for (int i = 2; i <= STAGES; i++) begin
-      meta_r[i] <= meta_r[i-1];
-      nss_r[i]  <= nss_r[i-1];
-      h_r[i]    <= h_r[i-1];
-      sig_r[i]  <= sig_r[i-1];
-    end
-  end
+  oui_delay #(
+      .WIDTH(NTONE_W),
+      .DEPTH(2)
+  ) u_dly3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v1),
+      .i_data ({meta1, nss1, h1, sig1}),
+      .o_valid(v3),
+      .o_data ({meta3, nss3, h3, sig3})
+  );
+
+  oui_delay #(
+      .WIDTH(NTONE_W),
+      .DEPTH(2)
+  ) u_dly5 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v3),
+      .i_data ({meta3, nss3, h3, sig3}),
+      .o_valid(v5),
+      .o_data ({meta5, nss5, h5, sig5})
+  );
+
+  oui_delay #(
+      .WIDTH(NTONE_W),
+      .DEPTH(1)
+  ) u_dly6 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v5),
+      .i_data ({meta5, nss5, h5, sig5}),
+      .o_valid(v6),
+      .o_data ({meta6, nss6, h6, sig6})
+  );
 
   // square every entry
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        ant_r[s][a] <= (SQ_W + 1)'(SQ_W'(h_r[1][s][a].re * h_r[1][s][a].re)) +
-                       (SQ_W + 1)'(SQ_W'(h_r[1][s][a].im * h_r[1][s][a].im));
+        sq_r[s][a][0] <= SQ_W'(h1[s][a].re * h1[s][a].re);
+        sq_r[s][a][1] <= SQ_W'(h1[s][a].im * h1[s][a].im);
       end
     end
-    sig_sq_r <= SIG_SQ_W'(sig_r[1]) * SIG_SQ_W'(sig_r[1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < H_COLS; s++) begin
+      for (int a = 0; a < NUM_ANT; a++) begin
+        ant_r[s][a] <= (SQ_W + 1)'(sq_r[s][a][0]) + (SQ_W + 1)'(sq_r[s][a][1]);
+      end
+    end
   end
 
   // add up each column
@@ -98,56 +143,41 @@ module oui_sqrd_norm
       pair_r[s][0] <= (SQ_W + 2)'(ant_r[s][0]) + (SQ_W + 2)'(ant_r[s][1]);
       pair_r[s][1] <= (SQ_W + 2)'(ant_r[s][2]) + (SQ_W + 2)'(ant_r[s][3]);
     end
-    sig_sq2_r <= sig_sq_r;
   end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++)
     col_r[s] <= (SQ_W + 3)'(pair_r[s][0]) + (SQ_W + 3)'(pair_r[s][1]);
-    sig_sq3_r <= sig_sq2_r;
   end
+
+  // sigma^2 over two stages, from stage 3 to stage 5
+  oui_sqrd_mul #(
+      .A_W(V_W), .B_W(V_W), .A_SIGNED(1'b0), .B_SIGNED(1'b0)
+  ) u_sig_sq (
+      .i_clk(i_clk), .i_a(sig3), .i_b(sig3), .o_p(sig_sq)
+  );
 
   // sixteen times the column norm of H, plus sigma^2 in the active slots
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MAX_STREAMS; s++) begin
-      if (s <= int'(nss_r[4])) norm5_r[s] <= (NRM_W'(col_r[s]) << 4) + NRM_W'(sig_sq3_r);
-      else norm5_r[s] <= '0;
+      if (s <= int'(nss5)) norm6_r[s] <= (NRM_W'(col_r[s]) << 4) + NRM_W'(sig_sq);
+      else norm6_r[s] <= '0;
     end
   end
 
   // pick the first pivot, the lowest slot on a tie
   always_comb begin
-    for (int s = 0; s < MAX_STREAMS; s++) done[s] = (s > int'(nss_r[5]));
+    for (int s = 0; s < MAX_STREAMS; s++) done[s] = (s > int'(nss6));
   end
 
-  always_ff @(posedge i_clk) begin
-    norm6_r <= norm5_r;
-    for (int h = 0; h < (MAX_STREAMS + 1) / 2; h++) begin
-      if (2 * h + 1 >= MAX_STREAMS || done[2*h+1] ||
-          (!done[2*h] && norm5_r[2*h] <= norm5_r[2*h+1])) begin
-        half_r[h]      <= SLOT_W'(2 * h);
-        half_done_r[h] <= done[2*h];
-      end else begin
-        half_r[h]      <= SLOT_W'(2 * h + 1);
-        half_done_r[h] <= 1'b0;
-      end
-    end
-    if (MAX_STREAMS < 3) begin
-      half_r[1]      <= '0;
-      half_done_r[1] <= 1'b1;
-    end
-  end
-
-  assign pivot = (half_done_r[1] ||
-                  (!half_done_r[0] && norm6_r[SLOT_IDX_W'(half_r[0])] <= norm6_r[SLOT_IDX_W'(half_r[1])])) ? half_r[0]
-                                                                                 : half_r[1];
+  assign pivot = pick_pivot(norm6_r, done);
 
   // hold the tone while its eight rows leave
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       emit_r     <= 1'b0;
       emit_idx_r <= '0;
-    end else if (valid_r[STAGES]) begin
+    end else if (v6) begin
       emit_r     <= 1'b1;
       emit_idx_r <= '0;
     end else if (emit_r) begin
@@ -157,11 +187,11 @@ module oui_sqrd_norm
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[STAGES]) begin
-      emit_meta_r  <= meta_r[STAGES];
-      emit_nss_r   <= nss_r[STAGES];
-      emit_h_r     <= h_r[STAGES];
-      emit_sig_r   <= sig_r[STAGES];
+    if (v6) begin
+      emit_meta_r  <= meta6;
+      emit_nss_r   <= nss6;
+      emit_h_r     <= h6;
+      emit_sig_r   <= sig6;
       emit_norm_r  <= norm6_r;
       emit_pivot_r <= pivot;
     end
@@ -209,7 +239,7 @@ module oui_sqrd_norm
   // tones arrive on the grid, never while the last one is still leaving
   a_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[STAGES] |-> !emit_r || (emit_idx_r == ROW_IDX_W'(ROWS - 1)));
+      v6 |-> !emit_r || (emit_idx_r == ROW_IDX_W'(ROWS - 1)));
 `endif
 
 endmodule

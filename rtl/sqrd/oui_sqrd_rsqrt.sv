@@ -19,10 +19,13 @@ module oui_sqrd_rsqrt
 
   localparam int POS_W = $clog2(RS_X_W);
 
-  logic              valid_r   [1:3];
-  logic [ TAG_W-1:0] tag_r     [1:3];
-  logic [RS_X_W-1:0] x1_r;
-  logic [RS_J_W-1:0] j_r       [1:3];
+  logic              v1;
+  logic [ TAG_W-1:0] tag1;
+  logic [RS_X_W-1:0] x1;
+  logic [RS_J_W-1:0] j1;
+  logic              v3;
+  logic [ TAG_W-1:0] tag3;
+  logic [RS_J_W-1:0] j3;
   logic [RS_M_W-1:0] m2_r;
   logic [RS_M_W-1:0] m3_r;
   logic [RS_Y_W-1:0] y3_r;
@@ -42,28 +45,33 @@ module oui_sqrd_rsqrt
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 1; i <= 3; i++) valid_r[i] <= 1'b0;
-    end else begin
-      valid_r[1] <= i_valid;
-      valid_r[2] <= valid_r[1];
-      valid_r[3] <= valid_r[2];
-    end
-  end
+  // stage 1 takes x and its exponent, and the tag and exponent go on to stage 3
+  oui_delay #(
+      .WIDTH(TAG_W + RS_X_W + RS_J_W),
+      .DEPTH(1)
+  ) u_dly1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data ({i_tag, i_x, RS_J_W'(lead >> 1)}),
+      .o_valid(v1),
+      .o_data ({tag1, x1, j1})
+  );
 
-  always_ff @(posedge i_clk) begin
-    tag_r[1] <= i_tag;
-    tag_r[2] <= tag_r[1];
-    tag_r[3] <= tag_r[2];
-    x1_r     <= i_x;
-    j_r[1]   <= RS_J_W'(lead >> 1);
-    j_r[2]   <= j_r[1];
-    j_r[3]   <= j_r[2];
-  end
+  oui_delay #(
+      .WIDTH(TAG_W + RS_J_W),
+      .DEPTH(2)
+  ) u_dly3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v1),
+      .i_data ({tag1, j1}),
+      .o_valid(v3),
+      .o_data ({tag3, j3})
+  );
 
   // normalize to [1, 4) in UQ2.14, truncating
-  assign m_norm = RS_M_W'({x1_r, {RS_M_W{1'b0}}} >> (2 * int'(j_r[1]) + RS_M_W - 14));
+  assign m_norm = RS_M_W'({x1, {RS_M_W{1'b0}}} >> (2 * int'(j1) + RS_M_W - 14));
 
   always_ff @(posedge i_clk) m2_r <= m_norm;
 
@@ -78,10 +86,10 @@ module oui_sqrd_rsqrt
   ) u_step1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_r[3]),
-      .i_tag  (tag_r[3]),
+      .i_valid(v3),
+      .i_tag  (tag3),
       .i_m    (m3_r),
-      .i_j    (j_r[3]),
+      .i_j    (j3),
       .i_y    (y3_r),
       .o_valid(mid_valid),
       .o_tag  (mid_tag),
@@ -114,7 +122,7 @@ module oui_sqrd_rsqrt
 
   // the normalized input lies in [1, 4)
   a_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] |-> m2_r[RS_M_W-1-:2] != 2'b00);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v1 |=> m2_r[RS_M_W-1-:2] != 2'b00);
 `endif
 
 endmodule

@@ -38,46 +38,49 @@ module oui_sqrd_single
   localparam int SNRP_W = R_W + RS_Y_W;
 
   typedef h_t [NUM_ANT-1:0] h_ant_t;
+  typedef logic signed [QP_W-1:0] qp_t;
+  typedef logic signed [QP_W:0] qb_t;
 
-  logic                                          valid_r   [1:NORM_STAGES];
-  logic        [ META_W-1:0]                     meta_r    [1:NORM_STAGES];
-  h_ant_t                                        h_r       [1:NORM_STAGES];
+  logic                                          n_valid;
+  logic        [ META_W-1:0]                     n_meta;
+  h_ant_t                                        n_h;
   logic        [NUM_ANT-1:0][     1:0][SQ_W-1:0] sq_r;
   logic        [NUM_ANT-1:0][  SQ_W:0]           ant_r;
   logic        [        1:0][SQ_W+1:0]           half_r;
   logic        [ RS_X_W-1:0]                     n2_r;
-  logic                                          b_valid_r [          1:4];
-  logic        [ META_W-1:0]                     b_meta_r  [          1:4];
   h_ant_t                                        rs_h;
   logic        [ META_W-1:0]                     rs_meta;
-  logic signed [NUM_ANT-1:0][     1:0][QP_W-1:0] qp_r;
+  logic                                          v1;
+  logic        [ META_W-1:0]                     meta1;
+  logic        [ RS_J_W-1:0]                     j1;
+  logic                                          v2;
+  logic        [ META_W-1:0]                     meta2;
+  logic        [ RS_J_W-1:0]                     j2;
+  logic                                          v3;
+  logic        [ META_W-1:0]                     meta3;
+  qp_t         [NUM_ANT-1:0][     1:0]           qp_r;
+  qb_t         [NUM_ANT-1:0][     1:0]           qb_r;
   logic        [   MY_W-1:0]                     my_r;
-  logic        [ RS_J_W-1:0]                     j_r;
-  q_t          [NUM_ANT-1:0]                     q_r       [          2:4];
-  logic        [    R_W-1:0]                     r_r       [          2:4];
-  logic        [ SNRP_W-1:0]                     snrp_r;
-  logic        [  SNR_W-1:0]                     snr_r;
+  logic        [     MY_W:0]                     rb_r;
   logic        [     MY_W:0]                     r_round;
+  q_t          [NUM_ANT-1:0]                     q3_r;
+  logic        [    R_W-1:0]                     r3_r;
+  logic        [ SNRP_W-1:0]                     snrp;
   logic        [   SNRP_W:0]                     snr_round;
+  logic        [  SNR_W-1:0]                     snr_r;
 
   // valid and side data through the norm
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 1; i <= NORM_STAGES; i++) valid_r[i] <= 1'b0;
-    end else begin
-      valid_r[1] <= i_valid;
-      for (int i = 2; i <= NORM_STAGES; i++) valid_r[i] <= valid_r[i-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    meta_r[1] <= i_meta;
-    h_r[1]    <= i_h;
-    for (int i = 2; i <= NORM_STAGES; i++) begin
-      meta_r[i] <= meta_r[i-1];
-      h_r[i]    <= h_r[i-1];
-    end
-  end
+  oui_delay #(
+      .WIDTH(META_W + $bits(h_ant_t)),
+      .DEPTH(NORM_STAGES)
+  ) u_norm_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data ({i_meta, i_h}),
+      .o_valid(n_valid),
+      .o_data ({n_meta, n_h})
+  );
 
   // squared norm of the column
   always_ff @(posedge i_clk) begin
@@ -100,73 +103,110 @@ module oui_sqrd_single
   always_ff @(posedge i_clk) n2_r <= RS_X_W'(half_r[0]) + RS_X_W'(half_r[1]);
 
   // reciprocal square root of max(n2, 1)
-  assign o_rs_valid      = valid_r[NORM_STAGES];
+  assign o_rs_valid      = n_valid;
   assign o_rs_x          = {n2_r[RS_X_W-1:1], n2_r[0] | (n2_r == '0)};
-  assign o_rs_tag        = {meta_r[NORM_STAGES], h_r[NORM_STAGES]};
+  assign o_rs_tag        = {n_meta, n_h};
   assign {rs_meta, rs_h} = i_rs_tag;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 1; i <= 4; i++) b_valid_r[i] <= 1'b0;
-    end else begin
-      b_valid_r[1] <= i_rs_valid;
-      for (int i = 2; i <= 4; i++) b_valid_r[i] <= b_valid_r[i-1];
-    end
-  end
+  // the tone and the exponent after the answer
+  oui_delay #(
+      .WIDTH(META_W + RS_J_W),
+      .DEPTH(1)
+  ) u_b1_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rs_valid),
+      .i_data ({rs_meta, i_rs_j}),
+      .o_valid(v1),
+      .o_data ({meta1, j1})
+  );
 
-  always_ff @(posedge i_clk) begin
-    b_meta_r[1] <= rs_meta;
-    for (int i = 2; i <= 4; i++) b_meta_r[i] <= b_meta_r[i-1];
-  end
+  oui_delay #(
+      .WIDTH(META_W + RS_J_W),
+      .DEPTH(1)
+  ) u_b2_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v1),
+      .i_data ({meta1, j1}),
+      .o_valid(v2),
+      .o_data ({meta2, j2})
+  );
 
-  // scale the column and the norm
+  oui_delay #(
+      .WIDTH(META_W),
+      .DEPTH(1)
+  ) u_b3_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v2),
+      .i_data (meta2),
+      .o_valid(v3),
+      .o_data (meta3)
+  );
+
+  // stage 1, scale the column and the norm
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       qp_r[a][0] <= QP_W'(rs_h[a].re) * $signed(QP_W'(i_rs_y));
       qp_r[a][1] <= QP_W'(rs_h[a].im) * $signed(QP_W'(i_rs_y));
     end
     my_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
-    j_r  <= i_rs_j;
   end
 
-  // round q to Q1.14 and r to an integer
-  assign r_round = ((MY_W + 1)'(my_r) + ((MY_W + 1)'(1) << (28 - int'(j_r)))) >> (29 - int'(j_r));
+  // stage 2, the rounding biases of q (Q1.14) and r (an integer)
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      for (int c = 0; c < 2; c++) qb_r[a][c] <= (QP_W + 1)'(qp_r[a][c]) + ((QP_W + 1)'(1) <<< j1);
+    end
+    rb_r <= (MY_W + 1)'(my_r) + ((MY_W + 1)'(1) << (28 - int'(j1)));
+  end
+
+  // stage 3, the shifts and clamps
+  assign r_round = rb_r >> (29 - int'(j2));
 
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      q_r[2][a].re <= sat_q(qp_r[a][0], j_r);
-      q_r[2][a].im <= sat_q(qp_r[a][1], j_r);
+      q3_r[a].re <= sat_q(qb_r[a][0], j2);
+      q3_r[a].im <= sat_q(qb_r[a][1], j2);
     end
-    if (r_round == '0) r_r[2] <= R_W'(1);
-    else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r_r[2] <= {R_W{1'b1}};
-    else r_r[2] <= R_W'(r_round);
+    if (r_round == '0) r3_r <= R_W'(1);
+    else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r3_r <= {R_W{1'b1}};
+    else r3_r <= R_W'(r_round);
   end
 
-  // LLR weight r / sigma^2
+  // stages 4 to 6, LLR weight r / sigma^2
+  oui_sqrd_mul #(
+      .A_W(R_W), .B_W(RS_Y_W), .A_SIGNED(1'b0), .B_SIGNED(1'b0)
+  ) u_snrp (
+      .i_clk(i_clk), .i_a(r3_r), .i_b(i_inv_m), .o_p(snrp)
+  );
+
+  assign snr_round = ((SNRP_W + 1)'(snrp) + (SNRP_W + 1)'(1 << 16)) >> 17;
+
   always_ff @(posedge i_clk) begin
-    snrp_r <= SNRP_W'(r_r[2]) * SNRP_W'(i_inv_m);
-    q_r[3] <= q_r[2];
-    r_r[3] <= r_r[2];
+    snr_r <= (snr_round > (SNRP_W + 1)'({SNR_W{1'b1}})) ? {SNR_W{1'b1}} : SNR_W'(snr_round);
   end
 
-  assign snr_round = ((SNRP_W + 1)'(snrp_r) + (SNRP_W + 1)'(1 << 16)) >> 17;
+  oui_delay #(
+      .WIDTH(META_W + $bits(q_t) * NUM_ANT + R_W),
+      .DEPTH(3)
+  ) u_out_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(v3),
+      .i_data ({meta3, q3_r, r3_r}),
+      .o_valid(o_valid),
+      .o_data ({o_meta, o_q, o_r})
+  );
 
-  always_ff @(posedge i_clk) begin
-    snr_r  <= (snr_round > (SNRP_W + 1)'({SNR_W{1'b1}})) ? {SNR_W{1'b1}} : SNR_W'(snr_round);
-    q_r[4] <= q_r[3];
-    r_r[4] <= r_r[3];
-  end
+  assign o_snr = snr_r;
 
-  assign o_valid = b_valid_r[4];
-  assign o_meta  = b_meta_r[4];
-  assign o_q     = q_r[4];
-  assign o_r     = r_r[4];
-  assign o_snr   = snr_r;
-
-  // house rounding by j + 1 and saturation to Q_W bits
-  function automatic logic signed [Q_W-1:0] sat_q(logic signed [QP_W-1:0] p, logic [RS_J_W-1:0] j);
+  // saturation to Q_W bits of q rounded by j + 1
+  function automatic logic signed [Q_W-1:0] sat_q(logic signed [QP_W:0] biased,
+                                                  logic [RS_J_W-1:0] j);
     logic signed [QP_W:0] rounded;
-    rounded = ((QP_W + 1)'(p) + ((QP_W + 1)'(1) <<< j)) >>> (int'(j) + 1);
+    rounded = biased >>> (int'(j) + 1);
     if (rounded > (QP_W + 1)'((1 <<< (Q_W - 1)) - 1)) return Q_W'((1 <<< (Q_W - 1)) - 1);
     if (rounded < -(QP_W + 1)'(1 <<< (Q_W - 1))) return Q_W'(-(1 <<< (Q_W - 1)));
     return Q_W'(rounded);
