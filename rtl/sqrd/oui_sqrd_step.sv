@@ -50,7 +50,8 @@ module oui_sqrd_step
   localparam int SIDE_DELAY = 33;
   localparam int CMUL_LAT = 3;
   localparam int TAP_R = 29;
-  localparam int GP_W = V_W + RS_Y_W + 1;
+  localparam int GB_W = V_W + RS_Y_W + 3;
+  localparam int G_LO_W = 8;
   localparam int UPD_W = RV_W + G_W + 1;
   localparam int SQ_W = 2 * RV_W;
   localparam int ROW_W = $bits(row_t);
@@ -104,11 +105,13 @@ module oui_sqrd_step
   logic                                 s0_valid;
   logic        [ROW_IDX_W-1:0]          s0_idx;
   row_t                                 s0_row_r;
-  logic signed [     GP_W-1:0]          gp_r           [2];
   logic        [   RS_Y_W-1:0]          s0_y;
+  logic        [   RS_J_W-1:0]          s0_j;
   logic        [SLOT_IDX_W-1:0]         s0_p;
-  logic signed [     GP_W+1:0]          gb_r           [2];
-  logic        [   RS_J_W-1:0]          gj_r;
+  logic signed [     GB_W-1:0]          gl_r           [2];
+  logic signed [     GB_W-1:0]          gh_r           [2];
+  logic signed [     GB_W-1:0]          gb_r           [2];
+  logic        [   RS_J_W-1:0]          gj_r           [2];
   logic                                 s3_valid;
   logic        [ROW_IDX_W-1:0]          s3_idx;
   row_t                                 s3_row;
@@ -322,26 +325,34 @@ module oui_sqrd_step
     if (s3_valid && (s3_idx == '0)) c_rv_r <= rv;
   end
 
-  // R + 1: the pivot entry times y
+  // R + 1 to R + 3: g = sat(rs(2 a[r][p] y, j), 18). The partial products of a[r][p] and the
+  // low and high part of 2 y come first, the rounding bias riding on the low one, then their
+  // shifted sum, then the shift and the clamp.
   assign s0_p = SLOT_IDX_W'((s0_idx == '0) ? r_pivot : c_pivot_r);
   assign s0_y = (s0_idx == '0) ? i_rs_y : c_y_r;
+  assign s0_j = (s0_idx == '0) ? i_rs_j : c_j_r;
 
   always_ff @(posedge i_clk) begin
-    gp_r[0] <= GP_W'(s0_row_r[s0_p].re) * $signed(GP_W'(s0_y));
-    gp_r[1] <= GP_W'(s0_row_r[s0_p].im) * $signed(GP_W'(s0_y));
-  end
-
-  // R + 2 and R + 3: g = sat(rs(2 gp, j), 18), the bias first, the shift and clamp next
-  always_ff @(posedge i_clk) begin
+    logic signed [V_W-1:0] a[2];
+    logic [RS_Y_W:0] y2;
+    a[0] = s0_row_r[s0_p].re;
+    a[1] = s0_row_r[s0_p].im;
+    y2   = {s0_y, 1'b0};
     for (int c = 0; c < 2; c++) begin
-      gb_r[c] <= ((GP_W + 2)'(gp_r[c]) <<< 1) +
-                 ((c_j_r == '0) ? '0 : ((GP_W + 2)'(1) <<< (c_j_r - 1'b1)));
+      gl_r[c] <= GB_W'(a[c]) * $signed(GB_W'(y2[G_LO_W-1:0])) +
+                 ((s0_j == '0) ? '0 : (GB_W'(1) <<< (s0_j - 1'b1)));
+      gh_r[c] <= GB_W'(a[c]) * $signed(GB_W'(y2[RS_Y_W:G_LO_W]));
     end
-    gj_r <= c_j_r;
+    gj_r[0] <= s0_j;
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < 2; c++) g_r[c] <= sat_g(gb_r[c] >>> gj_r);
+    for (int c = 0; c < 2; c++) gb_r[c] <= (gh_r[c] <<< G_LO_W) + gl_r[c];
+    gj_r[1] <= gj_r[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < 2; c++) g_r[c] <= sat_g(gb_r[c] >>> gj_r[1]);
   end
 
   oui_delay #(
@@ -508,9 +519,9 @@ module oui_sqrd_step
   assign o_layer       = layer_r;
 
   // saturation of g once rounded
-  function automatic logic signed [G_W-1:0] sat_g(logic signed [GP_W+1:0] rounded);
-    if (rounded > (GP_W + 2)'((1 <<< (G_W - 1)) - 1)) return G_W'((1 <<< (G_W - 1)) - 1);
-    if (rounded < -(GP_W + 2)'(1 <<< (G_W - 1))) return G_W'(-(1 <<< (G_W - 1)));
+  function automatic logic signed [G_W-1:0] sat_g(logic signed [GB_W-1:0] rounded);
+    if (rounded > GB_W'((1 <<< (G_W - 1)) - 1)) return G_W'((1 <<< (G_W - 1)) - 1);
+    if (rounded < -GB_W'(1 <<< (G_W - 1))) return G_W'(-(1 <<< (G_W - 1)));
     return G_W'(rounded);
   endfunction
 
