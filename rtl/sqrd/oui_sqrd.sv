@@ -74,8 +74,9 @@ module oui_sqrd
   logic        [       GAP_W-1:0] gap_r;
   logic        [  USED_IDX_W-1:0] next_tone_r;
   logic                           issue;
-  meta_t                          rd_meta_r       [1:H_RD_LAT];
-  logic                           rd_valid_r      [1:H_RD_LAT];
+  meta_t                          rd_meta_in;
+  meta_t                          rd_meta;
+  logic                           rd_valid;
 
   // noise terms
   logic                           sigma_pending_r;
@@ -333,19 +334,19 @@ module oui_sqrd
   assign o_h_rd_tone = next_tone_r;
 
   // tag each read until its word returns
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 1; i <= H_RD_LAT; i++) rd_valid_r[i] <= 1'b0;
-    end else begin
-      rd_valid_r[1] <= issue;
-      for (int i = 2; i <= H_RD_LAT; i++) rd_valid_r[i] <= rd_valid_r[i-1];
-    end
-  end
+  oui_delay #(
+      .WIDTH(META_W),
+      .DEPTH(H_RD_LAT)
+  ) u_rd_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(issue),
+      .i_data (rd_meta_in),
+      .o_valid(rd_valid),
+      .o_data (rd_meta)
+  );
 
-  always_ff @(posedge i_clk) begin
-    rd_meta_r[1] <= '{bank: req_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
-    for (int i = 2; i <= H_RD_LAT; i++) rd_meta_r[i] <= rd_meta_r[i-1];
-  end
+  assign rd_meta_in = '{bank: req_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
 
   // column 0 of the word, the one-stream channel
   always_comb begin
@@ -357,8 +358,8 @@ module oui_sqrd
   ) u_single (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (rd_valid_r[H_RD_LAT] && !mgs_r),
-      .i_meta    (rd_meta_r[H_RD_LAT]),
+      .i_valid   (rd_valid && !mgs_r),
+      .i_meta    (rd_meta),
       .i_h       (col0),
       .o_rs_valid(tone_rs_valid),
       .o_rs_x    (tone_rs_x),
@@ -413,8 +414,8 @@ module oui_sqrd
   oui_sqrd_norm u_norm (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (rd_valid_r[H_RD_LAT] && mgs_r),
-      .i_meta   (rd_meta_r[H_RD_LAT]),
+      .i_valid  (rd_valid && mgs_r),
+      .i_meta   (rd_meta),
       .i_nss_m1 (req_nss_m1_r),
       .i_h      (i_h_rd_data),
       .i_sigma_v(sigma_v_r),
