@@ -126,22 +126,22 @@ module oui_sqrd
   logic signed [             6:0] ed1_r;
   logic signed [             6:0] ed2_r;
   logic        [ V_W+SIGMA_W-1:0] sig_up_r;
-  logic        [     SIGMA_W:0]   sig_b_r;
-  logic        [   2*NRM_W-1:0]   flo_up_r;
-  logic        [      RS_X_W:0]   flo_b_r;
+  logic        [       SIGMA_W:0] sig_b_r;
+  logic        [     2*NRM_W-1:0] flo_up_r;
+  logic        [        RS_X_W:0] flo_b_r;
   logic                           norm_valid;
   logic        [   ROW_IDX_W-1:0] norm_idx;
   row_t                           norm_row;
   side_t                          norm_side;
   logic        [            MS:0] st_valid;
-  logic        [   ROW_IDX_W-1:0] st_idx          [      MS+1];
-  row_t                           st_row          [      MS+1];
-  side_t                          st_side         [      MS+1];
+  logic        [   ROW_IDX_W-1:0] st_idx          [MS+1];
+  row_t                           st_row          [MS+1];
+  side_t                          st_side         [MS+1];
   logic        [          MS-1:0] st_rs_valid;
-  logic        [      RS_X_W-1:0] st_rs_x         [        MS];
+  logic        [      RS_X_W-1:0] st_rs_x         [  MS];
   logic        [          MS-1:0] st_layer_valid;
-  meta_t                          st_layer_meta   [        MS];
-  layer_t                         st_layer        [        MS];
+  meta_t                          st_layer_meta   [  MS];
+  layer_t                         st_layer        [  MS];
 
   // layer writes
   logic        [          MS-1:0] wr_en;
@@ -392,9 +392,9 @@ module oui_sqrd
     ed1_r <= expo_diff;
     ed2_r <= ed1_r;
     sig_up_r <= (V_W + SIGMA_W)'(sigma_r) << (ed1_r - 7'sd2);
-    sig_b_r  <= (SIGMA_W + 1)'(sigma_r) + rs_bias_u(6'(7'sd2 - ed1_r));
+    sig_b_r <= (SIGMA_W + 1)'(sigma_r) + rs_bias_u(6'(7'sd2 - ed1_r));
     flo_up_r <= (2 * NRM_W)'(sigma_x_r) << (2 * ed1_r);
-    flo_b_r  <= (RS_X_W + 1)'(sigma_x_r) + rs_bias_x(6'(-2 * ed1_r));
+    flo_b_r <= (RS_X_W + 1)'(sigma_x_r) + rs_bias_x(6'(-2 * ed1_r));
   end
 
   always_ff @(posedge i_clk) begin

@@ -27,27 +27,51 @@ module oui_sqrd_cmul #(
 
   // stages 1 and 2, the four real products, each over two stages
   oui_sqrd_mul #(
-      .A_W(A_W), .B_W(B_W), .A_SIGNED(1'b1), .B_SIGNED(1'b1)
+      .A_W(A_W),
+      .B_W(B_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b1)
   ) u_rr (
-      .i_clk(i_clk), .i_a(i_a_re), .i_b(i_b_re), .o_p(rr)
+      .i_clk(i_clk),
+      .i_a  (i_a_re),
+      .i_b  (i_b_re),
+      .o_p  (rr)
   );
 
   oui_sqrd_mul #(
-      .A_W(A_W), .B_W(B_W), .A_SIGNED(1'b1), .B_SIGNED(1'b1)
+      .A_W(A_W),
+      .B_W(B_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b1)
   ) u_ii (
-      .i_clk(i_clk), .i_a(i_a_im), .i_b(i_b_im), .o_p(ii)
+      .i_clk(i_clk),
+      .i_a  (i_a_im),
+      .i_b  (i_b_im),
+      .o_p  (ii)
   );
 
   oui_sqrd_mul #(
-      .A_W(A_W), .B_W(B_W), .A_SIGNED(1'b1), .B_SIGNED(1'b1)
+      .A_W(A_W),
+      .B_W(B_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b1)
   ) u_ri (
-      .i_clk(i_clk), .i_a(i_a_re), .i_b(i_b_im), .o_p(ri)
+      .i_clk(i_clk),
+      .i_a  (i_a_re),
+      .i_b  (i_b_im),
+      .o_p  (ri)
   );
 
   oui_sqrd_mul #(
-      .A_W(A_W), .B_W(B_W), .A_SIGNED(1'b1), .B_SIGNED(1'b1)
+      .A_W(A_W),
+      .B_W(B_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b1)
   ) u_ir (
-      .i_clk(i_clk), .i_a(i_a_im), .i_b(i_b_re), .o_p(ir)
+      .i_clk(i_clk),
+      .i_a  (i_a_im),
+      .i_b  (i_b_re),
+      .o_p  (ir)
   );
 
   // stage 3, the sums; a * conj(b) when CONJ is set
@@ -61,7 +85,7 @@ module oui_sqrd_cmul #(
     end
   end
 
-  assign o_p_re  = p_re_r;
-  assign o_p_im  = p_im_r;
+  assign o_p_re = p_re_r;
+  assign o_p_im = p_im_r;
 
 endmodule

@@ -11,34 +11,34 @@ module oui_sqrd_coef
   import oui_pkg::*;
   import oui_sqrd_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // pass constants
-    input  logic    [           NRM_W-1:0]   i_floor_v,
-    input  logic    [          RS_Y_W-1:0]   i_inv_m,
+    input  logic    [      NRM_W-1:0]           i_floor_v,
+    input  logic    [     RS_Y_W-1:0]           i_inv_m,
     // accumulated tone
-    input  logic                             i_valid,
-    input  p_word_t                          i_p,
-    input  logic    [          SLOT_W-1:0]   i_pivot,
-    input  logic    [     MAX_STREAMS-1:0]   i_done,
-    input  logic                             i_active,
+    input  logic                                i_valid,
+    input  p_word_t                             i_p,
+    input  logic    [     SLOT_W-1:0]           i_pivot,
+    input  logic    [MAX_STREAMS-1:0]           i_done,
+    input  logic                                i_active,
     // shared reciprocal square root
-    output logic                             o_rs_valid,
-    output logic    [          RS_X_W-1:0]   o_rs_x,
-    input  logic                             i_rs_valid,
-    input  logic    [          RS_M_W-1:0]   i_rs_m,
-    input  logic    [          RS_J_W-1:0]   i_rs_j,
-    input  logic    [          RS_Y_W-1:0]   i_rs_y,
+    output logic                                o_rs_valid,
+    output logic    [     RS_X_W-1:0]           o_rs_x,
+    input  logic                                i_rs_valid,
+    input  logic    [     RS_M_W-1:0]           i_rs_m,
+    input  logic    [     RS_J_W-1:0]           i_rs_j,
+    input  logic    [     RS_Y_W-1:0]           i_rs_y,
     // the tone at R
-    output logic    [          SLOT_W-1:0]   o_pivot,
-    output logic    [     MAX_STREAMS-1:0]   o_done,
+    output logic    [     SLOT_W-1:0]           o_pivot,
+    output logic    [MAX_STREAMS-1:0]           o_done,
     // results
-    output logic    [          SLOT_W-1:0]   o_order,
-    output logic                             o_layer_active,
-    output rv_row_t                          o_rv,
-    output logic    [             R_W-1:0]   o_r_diag,
-    output logic    [             R_W-1:0]   o_r_gain,
-    output logic    [           SNR_W-1:0]   o_snr,
+    output logic    [     SLOT_W-1:0]           o_order,
+    output logic                                o_layer_active,
+    output rv_row_t                             o_rv,
+    output logic    [        R_W-1:0]           o_r_diag,
+    output logic    [        R_W-1:0]           o_r_gain,
+    output logic    [      SNR_W-1:0]           o_snr,
     output logic    [MAX_STREAMS-1:0][2*RV_W:0] o_rsq
 );
 
@@ -58,50 +58,50 @@ module oui_sqrd_coef
     p_word_t            c;
     logic [FJ_W-1:0]    fj;
     logic [RS_J_W-1:0]  j;
-    logic [TINFO_W-1:0]  tone;
+    logic [TINFO_W-1:0] tone;
   } entry_t;
 
   // request and rounding by j
-  logic                               rs_req_r;
-  logic    [            NRM_W-1:0]    nf_r;
-  p_word_t                            p_r;
-  logic    [           TINFO_W-1:0]    tone_r;
-  logic    [            POS_W-1:0]    lead;
-  logic                               j_valid_r;
-  logic    [           RS_J_W-1:0]    j_r;
-  logic                               b_valid_r;
-  logic    [           RS_J_W-1:0]    bj_r;
-  pb_t         [MS-1:0][1:0]          pb_r;
-  logic    [              NRM_W:0]    fb_r;
-  entry_t                             entry_in;
-  entry_t                             buf_r          [2];
-  logic                               wr_ptr_r;
-  logic                               rd_ptr_r;
-  entry_t                             entry;
+  logic                                    rs_req_r;
+  logic    [  NRM_W-1:0]                   nf_r;
+  p_word_t                                 p_r;
+  logic    [TINFO_W-1:0]                   tone_r;
+  logic    [  POS_W-1:0]                   lead;
+  logic                                    j_valid_r;
+  logic    [ RS_J_W-1:0]                   j_r;
+  logic                                    b_valid_r;
+  logic    [ RS_J_W-1:0]                   bj_r;
+  pb_t     [     MS-1:0][   1:0]           pb_r;
+  logic    [    NRM_W:0]                   fb_r;
+  entry_t                                  entry_in;
+  entry_t                                  buf_r     [2];
+  logic                                    wr_ptr_r;
+  logic                                    rd_ptr_r;
+  entry_t                                  entry;
 
   // after the answer
-  logic                               v1;
-  logic    [          TINFO_W-1:0]    tone1;
-  logic    [           RS_J_W-1:0]    j1;
-  logic                               v2;
-  logic    [          TINFO_W-1:0]    tone2;
-  logic    [           RS_J_W-1:0]    j2;
-  logic    [           SLOT_W-1:0]    order_r;
-  logic                               active_r;
-  logic    [MS-1:0][1:0][CY_W-1:0]    cy;
-  logic    [             FY_W-1:0]    fy;
-  logic    [             MY_W-1:0]    my_r;
-  logic    [               MY_W:0]    rb_r;
-  logic    [               MY_W:0]    r_round;
-  logic    [              R_W-1:0]    r_diag_r;
-  logic    [             FJ_W-1:0]    s2r_r;
-  logic    [              R_W-1:0]    gain_r;
-  rv_row_t                            rv_r;
-  logic    [           SNRP_W-1:0]    snrp;
-  logic    [             SNRP_W:0]    snr_round;
-  logic    [            SNR_W-1:0]    snr_r;
-  logic    [MS-1:0][1:0][SQ_W-1:0]    sq;
-  logic    [MS-1:0][SQ_W:0]           rsq_r;
+  logic                                    v1;
+  logic    [TINFO_W-1:0]                   tone1;
+  logic    [ RS_J_W-1:0]                   j1;
+  logic                                    v2;
+  logic    [TINFO_W-1:0]                   tone2;
+  logic    [ RS_J_W-1:0]                   j2;
+  logic    [ SLOT_W-1:0]                   order_r;
+  logic                                    active_r;
+  logic    [     MS-1:0][   1:0][CY_W-1:0] cy;
+  logic    [   FY_W-1:0]                   fy;
+  logic    [   MY_W-1:0]                   my_r;
+  logic    [     MY_W:0]                   rb_r;
+  logic    [     MY_W:0]                   r_round;
+  logic    [    R_W-1:0]                   r_diag_r;
+  logic    [   FJ_W-1:0]                   s2r_r;
+  logic    [    R_W-1:0]                   gain_r;
+  rv_row_t                                 rv_r;
+  logic    [ SNRP_W-1:0]                   snrp;
+  logic    [   SNRP_W:0]                   snr_round;
+  logic    [  SNR_W-1:0]                   snr_r;
+  logic    [     MS-1:0][   1:0][SQ_W-1:0] sq;
+  logic    [     MS-1:0][SQ_W:0]           rsq_r;
 
   // clamp the fresh pivot norm and send it to the shared unit
   always_ff @(posedge i_clk) begin
@@ -148,8 +148,7 @@ module oui_sqrd_coef
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MS; s++) begin
       for (int c = 0; c < 2; c++) begin
-        pb_r[s][c] <= (P_W + 1)'(p_r[s][c]) +
-                      ((j_r == '0) ? '0 : ((P_W + 1)'(1) <<< (j_r - 1'b1)));
+        pb_r[s][c] <= (P_W + 1)'(p_r[s][c]) + ((j_r == '0) ? '0 : ((P_W + 1)'(1) <<< (j_r - 1'b1)));
       end
     end
     fb_r <= (NRM_W + 1)'(i_floor_v) + ((j_r == '0) ? '0 : ((NRM_W + 1)'(1) << (j_r - 1'b1)));
@@ -180,7 +179,7 @@ module oui_sqrd_coef
     if (b_valid_r) buf_r[wr_ptr_r] <= entry_in;
   end
 
-  assign entry = buf_r[rd_ptr_r];
+  assign entry   = buf_r[rd_ptr_r];
   assign o_pivot = entry.tone[TINFO_W-1-:SLOT_W];
   assign o_done  = entry.tone[MS:1];
 
@@ -188,17 +187,29 @@ module oui_sqrd_coef
   for (genvar s = 0; s < MS; s++) begin : g_cy
     for (genvar c = 0; c < 2; c++) begin : g_part
       oui_sqrd_mul #(
-          .A_W(P_W), .B_W(RS_Y_W), .A_SIGNED(1'b1), .B_SIGNED(1'b0)
+          .A_W(P_W),
+          .B_W(RS_Y_W),
+          .A_SIGNED(1'b1),
+          .B_SIGNED(1'b0)
       ) u_cy (
-          .i_clk(i_clk), .i_a(entry.c[s][c]), .i_b(i_rs_y), .o_p(cy[s][c])
+          .i_clk(i_clk),
+          .i_a  (entry.c[s][c]),
+          .i_b  (i_rs_y),
+          .o_p  (cy[s][c])
       );
     end
   end
 
   oui_sqrd_mul #(
-      .A_W(FJ_W), .B_W(RS_Y_W), .A_SIGNED(1'b0), .B_SIGNED(1'b0)
+      .A_W(FJ_W),
+      .B_W(RS_Y_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
   ) u_fy (
-      .i_clk(i_clk), .i_a(entry.fj), .i_b(i_rs_y), .o_p(fy)
+      .i_clk(i_clk),
+      .i_a  (entry.fj),
+      .i_b  (i_rs_y),
+      .o_p  (fy)
   );
 
   always_ff @(posedge i_clk) my_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
@@ -268,9 +279,15 @@ module oui_sqrd_coef
   end
 
   oui_sqrd_mul #(
-      .A_W(R_W), .B_W(RS_Y_W), .A_SIGNED(1'b0), .B_SIGNED(1'b0)
+      .A_W(R_W),
+      .B_W(RS_Y_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
   ) u_snrp (
-      .i_clk(i_clk), .i_a(r_diag_r), .i_b(i_inv_m), .o_p(snrp)
+      .i_clk(i_clk),
+      .i_a  (r_diag_r),
+      .i_b  (i_inv_m),
+      .o_p  (snrp)
   );
 
   assign snr_round = ((SNRP_W + 1)'(snrp) + (SNRP_W + 1)'(1 << 16)) >> 17;
@@ -281,15 +298,27 @@ module oui_sqrd_coef
 
   for (genvar s = 0; s < MS; s++) begin : g_sq
     oui_sqrd_mul #(
-        .A_W(RV_W), .B_W(RV_W), .A_SIGNED(1'b1), .B_SIGNED(1'b1)
+        .A_W(RV_W),
+        .B_W(RV_W),
+        .A_SIGNED(1'b1),
+        .B_SIGNED(1'b1)
     ) u_re (
-        .i_clk(i_clk), .i_a(rv_r[s].re), .i_b(rv_r[s].re), .o_p(sq[s][0])
+        .i_clk(i_clk),
+        .i_a  (rv_r[s].re),
+        .i_b  (rv_r[s].re),
+        .o_p  (sq[s][0])
     );
 
     oui_sqrd_mul #(
-        .A_W(RV_W), .B_W(RV_W), .A_SIGNED(1'b1), .B_SIGNED(1'b1)
+        .A_W(RV_W),
+        .B_W(RV_W),
+        .A_SIGNED(1'b1),
+        .B_SIGNED(1'b1)
     ) u_im (
-        .i_clk(i_clk), .i_a(rv_r[s].im), .i_b(rv_r[s].im), .o_p(sq[s][1])
+        .i_clk(i_clk),
+        .i_a  (rv_r[s].im),
+        .i_b  (rv_r[s].im),
+        .o_p  (sq[s][1])
     );
   end
 
@@ -299,11 +328,11 @@ module oui_sqrd_coef
 
   assign o_order        = order_r;
   assign o_layer_active = active_r;
-  assign o_rv     = rv_r;
-  assign o_r_diag = r_diag_r;
-  assign o_r_gain = gain_r;
-  assign o_snr    = snr_r;
-  assign o_rsq    = rsq_r;
+  assign o_rv           = rv_r;
+  assign o_r_diag       = r_diag_r;
+  assign o_r_gain       = gain_r;
+  assign o_snr          = snr_r;
+  assign o_rsq          = rsq_r;
 
   function automatic logic signed [RV_W-1:0] sat_rv(logic signed [CY_W-1:0] x);
     logic signed [CY_W-15:0] rounded;

@@ -18,17 +18,21 @@ module oui_sqrd_mul #(
   localparam int PL_W = A_W + LO_W + 2;
   localparam int PH_W = A_W + HI_W + 2;
 
-  logic signed [ A_W:0] a_ext;
-  logic signed [LO_W:0] b_lo;
-  logic signed [HI_W:0] b_hi;
+  logic signed [   A_W:0] a_ext;
+  logic signed [  LO_W:0] b_lo;
+  logic signed [  HI_W:0] b_hi;
   logic signed [PL_W-1:0] lo_r;
   logic signed [PH_W-1:0] hi_r;
   logic        [ P_W-1:0] sum;
 
   // operands as signed values one bit wider, the low part never negative
   assign a_ext = A_SIGNED ? $signed({i_a[A_W-1], i_a}) : $signed({1'b0, i_a});
-  assign b_lo  = $signed({1'b0, i_b[LO_W-1:0]});
-  assign b_hi  = B_SIGNED ? $signed({i_b[B_W-1], i_b[B_W-1:LO_W]}) : $signed({1'b0, i_b[B_W-1:LO_W]});
+  assign b_lo = $signed({1'b0, i_b[LO_W-1:0]});
+  assign b_hi = B_SIGNED ? $signed(
+      {i_b[B_W-1], i_b[B_W-1:LO_W]}
+  ) : $signed(
+      {1'b0, i_b[B_W-1:LO_W]}
+  );
 
   // stage 1, the two partial products
   always_ff @(posedge i_clk) begin

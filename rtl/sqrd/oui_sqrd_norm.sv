@@ -27,48 +27,48 @@ module oui_sqrd_norm
   localparam int NTONE_W = $bits(meta_t) + NSS_W + $bits(h_word_t) + V_W;
 
   // the tone, taken in stage 1, 3, 5 and 6
-  logic                                             v1;
-  meta_t                                            meta1;
-  logic    [      NSS_W-1:0]                        nss1;
-  h_word_t                                          h1;
-  logic    [        V_W-1:0]                        sig1;
-  logic                                             v3;
-  meta_t                                            meta3;
-  logic    [      NSS_W-1:0]                        nss3;
-  h_word_t                                          h3;
-  logic    [        V_W-1:0]                        sig3;
-  logic                                             v5;
-  meta_t                                            meta5;
-  logic    [      NSS_W-1:0]                        nss5;
-  h_word_t                                          h5;
-  logic    [        V_W-1:0]                        sig5;
-  logic                                             v6;
-  meta_t                                            meta6;
-  logic    [      NSS_W-1:0]                        nss6;
-  h_word_t                                          h6;
-  logic    [        V_W-1:0]                        sig6;
-  logic    [     H_COLS-1:0][NUM_ANT-1:0][1:0][SQ_W-1:0] sq_r;
-  logic    [     H_COLS-1:0][NUM_ANT-1:0][  SQ_W:0] ant_r;
-  logic    [     H_COLS-1:0][        1:0][SQ_W+1:0] pair_r;
-  logic    [     H_COLS-1:0][   SQ_W+2:0]           col_r;
-  logic    [   SIG_SQ_W-1:0]                        sig_sq;
-  norm_t                                            norm6_r;
-  logic    [MAX_STREAMS-1:0]                        done;
-  logic    [     SLOT_W-1:0]                        pivot;
+  logic                                                       v1;
+  meta_t                                                      meta1;
+  logic    [      NSS_W-1:0]                                  nss1;
+  h_word_t                                                    h1;
+  logic    [        V_W-1:0]                                  sig1;
+  logic                                                       v3;
+  meta_t                                                      meta3;
+  logic    [      NSS_W-1:0]                                  nss3;
+  h_word_t                                                    h3;
+  logic    [        V_W-1:0]                                  sig3;
+  logic                                                       v5;
+  meta_t                                                      meta5;
+  logic    [      NSS_W-1:0]                                  nss5;
+  h_word_t                                                    h5;
+  logic    [        V_W-1:0]                                  sig5;
+  logic                                                       v6;
+  meta_t                                                      meta6;
+  logic    [      NSS_W-1:0]                                  nss6;
+  h_word_t                                                    h6;
+  logic    [        V_W-1:0]                                  sig6;
+  logic    [     H_COLS-1:0][NUM_ANT-1:0][     1:0][SQ_W-1:0] sq_r;
+  logic    [     H_COLS-1:0][NUM_ANT-1:0][  SQ_W:0]           ant_r;
+  logic    [     H_COLS-1:0][        1:0][SQ_W+1:0]           pair_r;
+  logic    [     H_COLS-1:0][   SQ_W+2:0]                     col_r;
+  logic    [   SIG_SQ_W-1:0]                                  sig_sq;
+  norm_t                                                      norm6_r;
+  logic    [MAX_STREAMS-1:0]                                  done;
+  logic    [     SLOT_W-1:0]                                  pivot;
 
   // emission of the held tone
-  logic                                             emit_r;
-  logic    [  ROW_IDX_W-1:0]                        emit_idx_r;
-  meta_t                                            emit_meta_r;
-  logic    [      NSS_W-1:0]                        emit_nss_r;
-  h_word_t                                          emit_h_r;
-  logic    [        V_W-1:0]                        emit_sig_r;
-  norm_t                                            emit_norm_r;
-  logic    [     SLOT_W-1:0]                        emit_pivot_r;
-  logic                                             out_valid_r;
-  logic    [  ROW_IDX_W-1:0]                        out_idx_r;
-  row_t                                             out_row_r;
-  side_t                                            out_side_r;
+  logic                                                       emit_r;
+  logic    [  ROW_IDX_W-1:0]                                  emit_idx_r;
+  meta_t                                                      emit_meta_r;
+  logic    [      NSS_W-1:0]                                  emit_nss_r;
+  h_word_t                                                    emit_h_r;
+  logic    [        V_W-1:0]                                  emit_sig_r;
+  norm_t                                                      emit_norm_r;
+  logic    [     SLOT_W-1:0]                                  emit_pivot_r;
+  logic                                                       out_valid_r;
+  logic    [  ROW_IDX_W-1:0]                                  out_idx_r;
+  row_t                                                       out_row_r;
+  side_t                                                      out_side_r;
 
   // carry the tone through the norm
   oui_delay #(
@@ -152,9 +152,15 @@ module oui_sqrd_norm
 
   // sigma^2 over two stages, from stage 3 to stage 5
   oui_sqrd_mul #(
-      .A_W(V_W), .B_W(V_W), .A_SIGNED(1'b0), .B_SIGNED(1'b0)
+      .A_W(V_W),
+      .B_W(V_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
   ) u_sig_sq (
-      .i_clk(i_clk), .i_a(sig3), .i_b(sig3), .o_p(sig_sq)
+      .i_clk(i_clk),
+      .i_a  (sig3),
+      .i_b  (sig3),
+      .o_p  (sig_sq)
   );
 
   // sixteen times the column norm of H, plus sigma^2 in the active slots

@@ -41,33 +41,33 @@ module oui_sqrd_single
   typedef logic signed [QP_W-1:0] qp_t;
   typedef logic signed [QP_W:0] qb_t;
 
-  logic                                          n_valid;
-  logic        [ META_W-1:0]                     n_meta;
-  h_ant_t                                        n_h;
-  logic        [NUM_ANT-1:0][     1:0][SQ_W-1:0] sq_r;
-  logic        [NUM_ANT-1:0][  SQ_W:0]           ant_r;
-  logic        [        1:0][SQ_W+1:0]           half_r;
-  logic        [ RS_X_W-1:0]                     n2_r;
-  h_ant_t                                        rs_h;
-  logic        [ META_W-1:0]                     rs_meta;
-  logic                                          v1;
-  logic        [ META_W-1:0]                     meta1;
-  logic        [ RS_J_W-1:0]                     j1;
-  logic                                          v2;
-  logic        [ META_W-1:0]                     meta2;
-  logic        [ RS_J_W-1:0]                     j2;
-  logic                                          v3;
-  logic        [ META_W-1:0]                     meta3;
-  qp_t         [NUM_ANT-1:0][     1:0]           qp_r;
-  qb_t         [NUM_ANT-1:0][     1:0]           qb_r;
-  logic        [   MY_W-1:0]                     my_r;
-  logic        [     MY_W:0]                     rb_r;
-  logic        [     MY_W:0]                     r_round;
-  q_t          [NUM_ANT-1:0]                     q3_r;
-  logic        [    R_W-1:0]                     r3_r;
-  logic        [ SNRP_W-1:0]                     snrp;
-  logic        [   SNRP_W:0]                     snr_round;
-  logic        [  SNR_W-1:0]                     snr_r;
+  logic                                     n_valid;
+  logic   [ META_W-1:0]                     n_meta;
+  h_ant_t                                   n_h;
+  logic   [NUM_ANT-1:0][     1:0][SQ_W-1:0] sq_r;
+  logic   [NUM_ANT-1:0][  SQ_W:0]           ant_r;
+  logic   [        1:0][SQ_W+1:0]           half_r;
+  logic   [ RS_X_W-1:0]                     n2_r;
+  h_ant_t                                   rs_h;
+  logic   [ META_W-1:0]                     rs_meta;
+  logic                                     v1;
+  logic   [ META_W-1:0]                     meta1;
+  logic   [ RS_J_W-1:0]                     j1;
+  logic                                     v2;
+  logic   [ META_W-1:0]                     meta2;
+  logic   [ RS_J_W-1:0]                     j2;
+  logic                                     v3;
+  logic   [ META_W-1:0]                     meta3;
+  qp_t    [NUM_ANT-1:0][     1:0]           qp_r;
+  qb_t    [NUM_ANT-1:0][     1:0]           qb_r;
+  logic   [   MY_W-1:0]                     my_r;
+  logic   [     MY_W:0]                     rb_r;
+  logic   [     MY_W:0]                     r_round;
+  q_t     [NUM_ANT-1:0]                     q3_r;
+  logic   [    R_W-1:0]                     r3_r;
+  logic   [ SNRP_W-1:0]                     snrp;
+  logic   [   SNRP_W:0]                     snr_round;
+  logic   [  SNR_W-1:0]                     snr_r;
 
   // valid and side data through the norm
   oui_delay #(
@@ -177,9 +177,15 @@ module oui_sqrd_single
 
   // stages 4 to 6, LLR weight r / sigma^2
   oui_sqrd_mul #(
-      .A_W(R_W), .B_W(RS_Y_W), .A_SIGNED(1'b0), .B_SIGNED(1'b0)
+      .A_W(R_W),
+      .B_W(RS_Y_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
   ) u_snrp (
-      .i_clk(i_clk), .i_a(r3_r), .i_b(i_inv_m), .o_p(snrp)
+      .i_clk(i_clk),
+      .i_a  (r3_r),
+      .i_b  (i_inv_m),
+      .o_p  (snrp)
   );
 
   assign snr_round = ((SNRP_W + 1)'(snrp) + (SNRP_W + 1)'(1 << 16)) >> 17;

@@ -14,23 +14,23 @@ module oui_sqrd_step
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     // pass constants
-    input  logic    [   NRM_W-1:0] i_floor_v,
-    input  logic    [  RS_Y_W-1:0] i_inv_m,
+    input  logic   [    NRM_W-1:0] i_floor_v,
+    input  logic   [   RS_Y_W-1:0] i_inv_m,
     // rows in
     input  logic                   i_valid,
-    input  logic    [ROW_IDX_W-1:0] i_row_idx,
+    input  logic   [ROW_IDX_W-1:0] i_row_idx,
     input  row_t                   i_row,
     input  side_t                  i_side,
     // shared reciprocal square root
     output logic                   o_rs_valid,
-    output logic    [  RS_X_W-1:0] o_rs_x,
+    output logic   [   RS_X_W-1:0] o_rs_x,
     input  logic                   i_rs_valid,
-    input  logic    [  RS_M_W-1:0] i_rs_m,
-    input  logic    [  RS_J_W-1:0] i_rs_j,
-    input  logic    [  RS_Y_W-1:0] i_rs_y,
+    input  logic   [   RS_M_W-1:0] i_rs_m,
+    input  logic   [   RS_J_W-1:0] i_rs_j,
+    input  logic   [   RS_Y_W-1:0] i_rs_y,
     // rows out
     output logic                   o_valid,
-    output logic    [ROW_IDX_W-1:0] o_row_idx,
+    output logic   [ROW_IDX_W-1:0] o_row_idx,
     output row_t                   o_row,
     output side_t                  o_side,
     // layer of the QR store
@@ -59,95 +59,95 @@ module oui_sqrd_step
   localparam int IR_W = ROW_IDX_W + ROW_W;
 
   // input register and accumulation
-  logic                                 a_valid_r;
-  logic        [ROW_IDX_W-1:0]          a_idx_r;
-  row_t                                 a_row_r;
-  logic        [   SLOT_W-1:0]          a_pivot_r;
-  logic        [   SLOT_W-1:0]          pivot_hold_r;
-  logic        [   SLOT_W-1:0]          a_pivot;
-  logic        [       MS-1:0]          done_hold_r;
-  logic                                 active_hold_r;
-  logic        [       MS-1:0]          a_done;
-  logic                                 a_active;
-  side_t                                side_in_r;
-  logic                                 cm_valid;
-  logic        [ROW_IDX_W-1:0]          cm_idx;
-  logic        [   SLOT_W-1:0]          cm_pivot;
-  logic        [       MS-1:0]          cm_done;
-  logic                                 cm_active;
-  logic signed [     CM_W-1:0]          cm_re          [MS];
-  logic signed [     CM_W-1:0]          cm_im          [MS];
-  logic        [   SLOT_W-1:0]          tone_pivot_r;
-  logic        [       MS-1:0]          tone_done_r;
-  logic                                 tone_active_r;
-  p_word_t                              acc_r;
-  logic                                 acc_done_r;
+  logic                                    a_valid_r;
+  logic        [ ROW_IDX_W-1:0]            a_idx_r;
+  row_t                                    a_row_r;
+  logic        [    SLOT_W-1:0]            a_pivot_r;
+  logic        [    SLOT_W-1:0]            pivot_hold_r;
+  logic        [    SLOT_W-1:0]            a_pivot;
+  logic        [        MS-1:0]            done_hold_r;
+  logic                                    active_hold_r;
+  logic        [        MS-1:0]            a_done;
+  logic                                    a_active;
+  side_t                                   side_in_r;
+  logic                                    cm_valid;
+  logic        [ ROW_IDX_W-1:0]            cm_idx;
+  logic        [    SLOT_W-1:0]            cm_pivot;
+  logic        [        MS-1:0]            cm_done;
+  logic                                    cm_active;
+  logic signed [      CM_W-1:0]            cm_re         [MS];
+  logic signed [      CM_W-1:0]            cm_im         [MS];
+  logic        [    SLOT_W-1:0]            tone_pivot_r;
+  logic        [        MS-1:0]            tone_done_r;
+  logic                                    tone_active_r;
+  p_word_t                                 acc_r;
+  logic                                    acc_done_r;
 
   // per-tone terms
-  logic        [   SLOT_W-1:0]          r_pivot;
-  logic        [       MS-1:0]          r_done;
-  logic        [   SLOT_W-1:0]          order;
-  logic                                 layer_active;
-  rv_row_t                              rv;
-  logic        [      R_W-1:0]          r_diag;
-  logic        [      R_W-1:0]          r_gain;
-  logic        [    SNR_W-1:0]          snr;
-  logic        [       MS-1:0][ SQ_W:0] rsq;
+  logic        [    SLOT_W-1:0]            r_pivot;
+  logic        [        MS-1:0]            r_done;
+  logic        [    SLOT_W-1:0]            order;
+  logic                                    layer_active;
+  rv_row_t                                 rv;
+  logic        [       R_W-1:0]            r_diag;
+  logic        [       R_W-1:0]            r_gain;
+  logic        [     SNR_W-1:0]            snr;
+  logic        [        MS-1:0][   SQ_W:0] rsq;
 
   // buffers
-  logic        [   BUF_AW-1:0]          cnt_r;
-  logic        [  SIDE_AW-1:0]          side_cnt_r;
-  logic        [    ROW_W-1:0]          buf_data;
-  logic        [   SIDE_W-1:0]          side_data;
-  side_t                                side_r;
+  logic        [    BUF_AW-1:0]            cnt_r;
+  logic        [   SIDE_AW-1:0]            side_cnt_r;
+  logic        [     ROW_W-1:0]            buf_data;
+  logic        [    SIDE_W-1:0]            side_data;
+  side_t                                   side_r;
 
   // rows through the update, stage k in cycle R + k for row 0
-  logic                                 s0_valid;
-  logic        [ROW_IDX_W-1:0]          s0_idx;
-  row_t                                 s0_row_r;
-  logic        [   RS_Y_W-1:0]          s0_y;
-  logic        [   RS_J_W-1:0]          s0_j;
-  logic        [SLOT_IDX_W-1:0]         s0_p;
-  logic signed [     GB_W-1:0]          gl_r           [2];
-  logic signed [     GB_W-1:0]          gh_r           [2];
-  logic signed [     GB_W-1:0]          gb_r           [2];
-  logic        [   RS_J_W-1:0]          gj_r           [2];
-  logic                                 s3_valid;
-  logic        [ROW_IDX_W-1:0]          s3_idx;
-  row_t                                 s3_row;
-  logic signed [      G_W-1:0]          g_r            [2];
-  logic                                 s4_valid;
-  logic        [ROW_IDX_W-1:0]          s4_idx;
-  row_t                                 s4_row;
-  logic                                 s6_valid;
-  logic        [ROW_IDX_W-1:0]          s6_idx;
-  row_t                                 s6_row;
-  logic                                 s7_valid;
-  logic        [ROW_IDX_W-1:0]          s7_idx;
-  row_t                                 s7_row;
-  logic signed [    UPD_W-1:0]          upd_re         [MS];
-  logic signed [    UPD_W-1:0]          upd_im         [MS];
-  logic signed [   UPD_W-16:0]          t_r            [MS] [2];
-  logic        [   SLOT_W-1:0]          c_pivot_r;
-  logic        [       MS-1:0]          c_keep_r;
-  logic        [   RS_Y_W-1:0]          c_y_r;
-  logic        [   RS_J_W-1:0]          c_j_r;
-  rv_row_t                              c_rv_r;
-  logic        [       MS-1:0]          keep_out_r;
-  logic        [       MS-1:0]          keep;
-  logic        [       MS-1:0]          done_next;
-  logic        [       MS-1:0][NRM_W-1:0] norm_dd_r;
-  logic                                 side_first;
-  logic                                 out_valid_r;
-  logic        [ROW_IDX_W-1:0]          out_idx_r;
-  row_t                                 out_row_r;
-  side_t                                out_side_r;
+  logic                                    s0_valid;
+  logic        [ ROW_IDX_W-1:0]            s0_idx;
+  row_t                                    s0_row_r;
+  logic        [    RS_Y_W-1:0]            s0_y;
+  logic        [    RS_J_W-1:0]            s0_j;
+  logic        [SLOT_IDX_W-1:0]            s0_p;
+  logic signed [      GB_W-1:0]            gl_r          [ 2];
+  logic signed [      GB_W-1:0]            gh_r          [ 2];
+  logic signed [      GB_W-1:0]            gb_r          [ 2];
+  logic        [    RS_J_W-1:0]            gj_r          [ 2];
+  logic                                    s3_valid;
+  logic        [ ROW_IDX_W-1:0]            s3_idx;
+  row_t                                    s3_row;
+  logic signed [       G_W-1:0]            g_r           [ 2];
+  logic                                    s4_valid;
+  logic        [ ROW_IDX_W-1:0]            s4_idx;
+  row_t                                    s4_row;
+  logic                                    s6_valid;
+  logic        [ ROW_IDX_W-1:0]            s6_idx;
+  row_t                                    s6_row;
+  logic                                    s7_valid;
+  logic        [ ROW_IDX_W-1:0]            s7_idx;
+  row_t                                    s7_row;
+  logic signed [     UPD_W-1:0]            upd_re        [MS];
+  logic signed [     UPD_W-1:0]            upd_im        [MS];
+  logic signed [    UPD_W-16:0]            t_r           [MS] [2];
+  logic        [    SLOT_W-1:0]            c_pivot_r;
+  logic        [        MS-1:0]            c_keep_r;
+  logic        [    RS_Y_W-1:0]            c_y_r;
+  logic        [    RS_J_W-1:0]            c_j_r;
+  rv_row_t                                 c_rv_r;
+  logic        [        MS-1:0]            keep_out_r;
+  logic        [        MS-1:0]            keep;
+  logic        [        MS-1:0]            done_next;
+  logic        [        MS-1:0][NRM_W-1:0] norm_dd_r;
+  logic                                    side_first;
+  logic                                    out_valid_r;
+  logic        [ ROW_IDX_W-1:0]            out_idx_r;
+  row_t                                    out_row_r;
+  side_t                                   out_side_r;
 
   // layer
-  q_t          [  NUM_ANT-1:0]          q_col_r;
-  logic                                 layer_valid_r;
-  layer_t                               layer_r;
-  meta_t                                layer_meta_r;
+  q_t          [   NUM_ANT-1:0]            q_col_r;
+  logic                                    layer_valid_r;
+  layer_t                                  layer_r;
+  meta_t                                   layer_meta_r;
 
   // pivot of the tone, taken with its first row
   assign a_pivot  = (a_idx_r == '0) ? a_pivot_r : pivot_hold_r;
@@ -228,30 +228,30 @@ module oui_sqrd_step
 
   // the shared unit, the entries of R and the terms of the layer
   oui_sqrd_coef u_coef (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_floor_v (i_floor_v),
-      .i_inv_m   (i_inv_m),
-      .i_valid   (acc_done_r),
-      .i_p       (acc_r),
-      .i_pivot   (tone_pivot_r),
-      .i_done    (tone_done_r),
-      .i_active  (tone_active_r),
-      .o_rs_valid(o_rs_valid),
-      .o_rs_x    (o_rs_x),
-      .i_rs_valid(i_rs_valid),
-      .i_rs_m    (i_rs_m),
-      .i_rs_j    (i_rs_j),
-      .i_rs_y    (i_rs_y),
-      .o_pivot   (r_pivot),
-      .o_done    (r_done),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_floor_v     (i_floor_v),
+      .i_inv_m       (i_inv_m),
+      .i_valid       (acc_done_r),
+      .i_p           (acc_r),
+      .i_pivot       (tone_pivot_r),
+      .i_done        (tone_done_r),
+      .i_active      (tone_active_r),
+      .o_rs_valid    (o_rs_valid),
+      .o_rs_x        (o_rs_x),
+      .i_rs_valid    (i_rs_valid),
+      .i_rs_m        (i_rs_m),
+      .i_rs_j        (i_rs_j),
+      .i_rs_y        (i_rs_y),
+      .o_pivot       (r_pivot),
+      .o_done        (r_done),
       .o_order       (order),
       .o_layer_active(layer_active),
-      .o_rv      (rv),
-      .o_r_diag  (r_diag),
-      .o_r_gain  (r_gain),
-      .o_snr     (snr),
-      .o_rsq     (rsq)
+      .o_rv          (rv),
+      .o_r_diag      (r_diag),
+      .o_r_gain      (r_gain),
+      .o_snr         (snr),
+      .o_rsq         (rsq)
   );
 
   // rows wait for their update in a delay RAM
@@ -339,8 +339,9 @@ module oui_sqrd_step
     a[1] = s0_row_r[s0_p].im;
     y2   = {s0_y, 1'b0};
     for (int c = 0; c < 2; c++) begin
-      gl_r[c] <= GB_W'(a[c]) * $signed(GB_W'(y2[G_LO_W-1:0])) +
-                 ((s0_j == '0) ? '0 : (GB_W'(1) <<< (s0_j - 1'b1)));
+      gl_r[c] <= GB_W'(a[c]) * $signed(
+          GB_W'(y2[G_LO_W-1:0])
+      ) + ((s0_j == '0) ? '0 : (GB_W'(1) <<< (s0_j - 1'b1)));
       gh_r[c] <= GB_W'(a[c]) * $signed(GB_W'(y2[RS_Y_W:G_LO_W]));
     end
     gj_r[0] <= s0_j;
