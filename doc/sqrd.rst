@@ -364,7 +364,10 @@ the four real products and the two sums (``oui_sqrd_cmul``). A variable shift, r
 clamp that follows a product has its own stage, and a rounding ``rs(x, d)`` with a variable
 ``d`` is split into the bias ``x + 2^(d-1)`` and the shift. Every result is exact before its
 rounding, as stated above, so the pipeline changes no bit of any result. Valid and payload
-delay lines are built from ``oui_delay``.
+delay lines are built from ``oui_delay``. A column step is ``oui_sqrd_step``, which carries
+the rows, accumulates ``P`` and updates the rows, and ``oui_sqrd_coef``, which asks the shared
+unit and forms the per-tone terms ``rv``, ``r_diag``, ``r_gain``, ``snr`` and the squared
+entries of the downdate.
 
 In a column step, with row 0 entering in cycle 0, the paths are:
 
