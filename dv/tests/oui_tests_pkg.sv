@@ -1343,6 +1343,7 @@ package oui_tests_pkg;
       "cover_reset": begin
         cover_reset = new;
         return cover_reset;
+      end
       "accuracy": begin
         accuracy = new;
         return accuracy;
