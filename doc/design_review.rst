@@ -139,7 +139,18 @@ Cases of the second reading
        detector waits for the pass.
      - High
      - A pass waits only until its bank has been free for one cycle since the request, because
-       later busy bits can only come from its own packet.
+       later busy bits can only come from its own packet. Superseded by row 15.
      - ``bank_window``, with the old symbol released 2 to 8 cycles before the new symbol is
-       accepted and every LLR bit-exact, and ``bank_window_edge`` at 1 cycle, where the pass
-       never begins (listed in the README).
+       accepted and every LLR bit-exact
+   * - 15
+     - Under the rule of row 14, an older packet's symbol released in the cycle before the next
+       packet's header symbol 0 is accepted leaves the bank busy in every cycle, because the
+       detector's busy bit outlasts the release by one cycle and the tone buffer's starts one
+       cycle after the accept. The pass never begins and the detector waits for it.
+     - High
+     - The tone buffer and the detector each report the bank and packet tag of the symbol they
+       hold, and a pass waits only while a symbol with another tag holds its bank. The
+       assertion ``a_bank_free`` checks that no symbol of another packet holds the bank while
+       the pass writes it.
+     - ``bank_window_edge`` (release 1 cycle before the accept) and ``bank_window`` (2 to 8
+       cycles), every LLR bit-exact, both builds

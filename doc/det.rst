@@ -73,10 +73,10 @@ Ports
      - in
      - 2, ``qr_info_t`` x 2
      - Per bank, the pass is complete, and its tag, kind, stream count and exponents
-   * - ``o_bank_busy``
+   * - ``o_hold``
      - out
-     - 2
-     - Bit ``b`` is set while a symbol using QR bank ``b`` waits or is read
+     - ``bank_hold_t``
+     - Valid, QR bank and packet tag of the symbol that waits or is read
    * - ``i_credit_ret``
      - in
      - 1
@@ -134,11 +134,11 @@ still needs:
 QR banks
 ~~~~~~~~
 
-``o_bank_busy[b]`` is high in the cycle after any cycle in which ``i_tb_sym_valid`` is high
-with ``desc.qr_bank = b`` and the detector is idle, and from the cycle after the start of a
-symbol using bank ``b`` until the cycle after its release. Together with
-``o_tb_bank_busy`` of ``oui_fft`` this keeps a QR pass away from a bank that a waiting or unread
-symbol still uses.
+``o_hold`` is valid in the cycle after any cycle in which ``i_tb_sym_valid`` is high and the
+detector is idle, with the bank and tag of that symbol, and from the cycle after the start of a
+symbol until the cycle after its release, with the bank and tag of the symbol being read.
+Together with ``o_tb_hold`` of ``oui_fft`` this keeps a QR pass of another packet away from a
+bank that a waiting or unread symbol still uses.
 
 Tones
 ~~~~~
@@ -510,7 +510,7 @@ Reset
 -----
 
 Reset returns the detector to idle, empties the correction queue, sets the credit to
-``LLR_BUF_DEPTH`` and clears every strobe and ``o_bank_busy``. A symbol that was being read is
+``LLR_BUF_DEPTH`` and clears every strobe and ``o_hold``. A symbol that was being read is
 abandoned without a release. The pipeline registers of the datapath are not reset and never
 reach a valid beat.
 

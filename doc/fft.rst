@@ -92,10 +92,10 @@ Ports
      - out
      - 1
      - One-cycle pulse when a header or data symbol is dropped from the tone buffer
-   * - ``o_tb_bank_busy``
+   * - ``o_tb_hold``
      - out
-     - 2
-     - Bit ``b`` is set while an accepted symbol with ``qr_bank = b`` is in the tone buffer
+     - ``bank_hold_t``
+     - Valid, QR bank and packet tag of the accepted symbol in the tone buffer
 
 Every output is driven from a register.
 
@@ -327,8 +327,8 @@ beat. An unread tone is never overwritten.
 ``o_tb_sym_valid`` is high in the Full state, from the cycle after the last beat of the
 accepted symbol until the cycle after ``i_tb_release``, and ``o_tb_sym_desc`` and
 ``o_tb_sym_expo`` hold that symbol's descriptor and exponent. ``i_tb_release`` must come only
-in the Full state. Elsewhere it is ignored and flagged by an assertion. ``o_tb_bank_busy[b]`` is high in the Filling and Full states when the
-held descriptor has ``qr_bank = b``.
+in the Full state. Elsewhere it is ignored and flagged by an assertion. ``o_tb_hold`` is valid in the Filling and Full states and then
+carries the held descriptor's ``qr_bank`` and packet tag.
 
 A read with ``i_tb_rd_en`` high in cycle ``t`` returns bin ``i_tb_rd_bin`` on
 ``o_tb_rd_data`` in cycle ``t + 2``, and the data stay until the next read returns. The RAM

@@ -109,9 +109,10 @@ Ready flags and banks
 
 ``oui_ctl`` names the bank of each pass. The header pass writes the bank in the ``qr_bank``
 field of the LTF descriptors, and the data pass writes the bank in the training-complete
-event. A pass into bank ``b`` begins once ``i_bank_busy[b]`` is low, which is the case when no
-waiting or unread symbol still uses bank ``b``, or once it has been low for at least one cycle
-since the pass was requested. The header pass also waits until ``1/sigma^2`` of its packet is
+event. The tone buffer and ``oui_det`` each report the symbol they hold on ``i_tb_hold`` and
+``i_det_hold`` (a valid bit, the symbol's QR bank and its packet tag). A pass into bank ``b``
+begins once no symbol of another packet holds bank ``b``. A symbol of the pass's own packet
+never holds the pass off, because that symbol waits for the pass. The header pass also waits until ``1/sigma^2`` of its packet is
 ready, because ``sigma^2`` needs every LTF tone. While a pass
 waits, the bank keeps its old contents and its ``o_qr_ready`` bit.
 
@@ -133,16 +134,15 @@ waits, the bank keeps its old contents and its ``o_qr_ready`` bit.
 
 A symbol may be detected from bank ``b`` once ``o_qr_ready[b]`` is high and
 ``o_qr_info[b].tag`` and ``mtf`` match the symbol (``mtf`` low for header symbols), and
-``oui_det`` keeps ``i_bank_busy[b]`` high from the time such a symbol is waiting until its
-last read of the bank. Only one pass runs at a time, and passes run in the order ``oui_chest``
+``oui_det`` reports that symbol on ``i_det_hold`` from the time it is waiting until its last
+read of the bank. Only one pass runs at a time, and passes run in the order ``oui_chest``
 starts them.
 
-A busy bit seen at the request belongs to an older packet, because the first symbol of the
-requesting packet reaches the tone buffer about 1,300 cycles after the request. After the bank
-has been free for one cycle, a busy bit can only come from a symbol of the requesting packet
-that waits for this very pass, so the pass no longer waits for it. Without that rule an older
-symbol released under backpressure just before a new symbol is accepted would leave the pass
-and the detector waiting for each other.
+The pass compares the tag of each held symbol with its own. A symbol of the requesting packet
+waits for this very pass, so only a symbol with another tag holds it off. The tag is four bits
+wide, and no symbol of a packet sixteen packets older can still be held. An older symbol
+released under backpressure in the cycle before a new symbol is accepted therefore lets the
+pass begin two cycles later.
 
 Ready order
 -----------
@@ -250,7 +250,7 @@ Passes and banks
 ----------------
 
 ``oui_sqrd`` takes one pass request at a time from ``i_pass_valid`` and holds it until it can
-begin. A pass begins once ``i_bank_busy`` of its bank is low and the noise terms of its
+begin. A pass begins once no symbol of another packet holds its bank and the noise terms of its
 packet are ready. For a data pass they always are, because they come from the long symbols.
 In the cycle after it begins, ``o_qr_ready`` of the bank falls and ``o_qr_info`` of the bank
 is loaded with the tag, ``mtf``, ``nss_m1``, ``h_expo = i_pass_expo`` and ``snr_shift``. The
@@ -486,9 +486,9 @@ Ports
    * - ``i_sigma2_valid``, ``i_sigma2``, ``i_sigma2_expo``, ``i_sigma2_floor``
      - in
      - Noise variance of the packet and its floor
-   * - ``i_bank_busy``
+   * - ``i_tb_hold``, ``i_det_hold``
      - in
-     - A waiting or unread symbol still uses the bank
+     - Valid, QR bank and packet tag of the symbol held by the tone buffer and by ``oui_det``
    * - ``i_qr_rd_en``, ``i_qr_rd_bank``, ``i_qr_rd_tone``, ``o_qr_rd_data``
      - in, in, in, out
      - QR read port, two cycles

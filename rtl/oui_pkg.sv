@@ -97,26 +97,33 @@ package oui_pkg;
 
   // per-packet context captured at detection
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic             bw40;
-    logic             gi_short;
-    logic             smooth;
+    logic [TAG_W-1:0]   tag;
+    logic               bw40;
+    logic               gi_short;
+    logic               smooth;
     logic [FLOOR_W-1:0] sigma2_floor;
     logic [SCALE_W-1:0] llr_scale;
   } pkt_ctx_t;
 
   // symbol descriptor, travels with the symbol through every unit
   typedef struct packed {
-    pkt_ctx_t               ctx;
-    sym_kind_e              kind;
-    logic [SYM_IDX_W-1:0]   idx;
-    logic [SMP_IDX_W-1:0]   win;
-    logic signed [1:0]      slip;
-    logic [NSS_W-1:0]       nss_m1;
-    mod_e                   modu;
-    logic                   last;
-    logic                   qr_bank;
+    pkt_ctx_t             ctx;
+    sym_kind_e            kind;
+    logic [SYM_IDX_W-1:0] idx;
+    logic [SMP_IDX_W-1:0] win;
+    logic signed [1:0]    slip;
+    logic [NSS_W-1:0]     nss_m1;
+    mod_e                 modu;
+    logic                 last;
+    logic                 qr_bank;
   } sym_desc_t;
+
+  // QR bank held by a symbol waiting in the tone buffer or being detected
+  typedef struct packed {
+    logic             valid;
+    logic             bank;
+    logic [TAG_W-1:0] tag;
+  } bank_hold_t;
 
   // training complete, sent once the header is accepted and the last MTF flush has started
   typedef struct packed {
@@ -172,12 +179,12 @@ package oui_pkg;
   } r_t;
 
   typedef struct packed {
-    q_t [MAX_STREAMS-1:0][NUM_ANT-1:0]      q;
-    logic [MAX_STREAMS-1:0][R_W-1:0]        r_diag;
-    logic [MAX_STREAMS-1:0][R_W-1:0]        r_gain;
-    r_t [NUM_R_OFF-1:0]                     r_off;
-    logic [MAX_STREAMS-1:0][STREAM_W-1:0]   order;
-    logic [MAX_STREAMS-1:0][SNR_W-1:0]      snr;
+    q_t [MAX_STREAMS-1:0][NUM_ANT-1:0]    q;
+    logic [MAX_STREAMS-1:0][R_W-1:0]      r_diag;
+    logic [MAX_STREAMS-1:0][R_W-1:0]      r_gain;
+    r_t [NUM_R_OFF-1:0]                   r_off;
+    logic [MAX_STREAMS-1:0][STREAM_W-1:0] order;
+    logic [MAX_STREAMS-1:0][SNR_W-1:0]    snr;
   } qr_word_t;
 
   // per-pass results of oui_sqrd
@@ -193,49 +200,49 @@ package oui_pkg;
 
   // per-symbol tracking correction
   typedef struct packed {
-    logic [TAG_W-1:0]     tag;
-    sym_kind_e            kind;
-    logic [SYM_IDX_W-1:0] idx;
+    logic [TAG_W-1:0]          tag;
+    sym_kind_e                 kind;
+    logic [SYM_IDX_W-1:0]      idx;
     logic signed [ANGLE_W-1:0] phase;
     logic signed [ANGLE_W-1:0] slope;
   } trk_corr_t;
 
   // LLR beat
   typedef struct packed {
-    logic [TAG_W-1:0]            tag;
-    logic                        hdr;
-    logic [SYM_IDX_W-1:0]        sym;
+    logic [TAG_W-1:0]             tag;
+    logic                         hdr;
+    logic [SYM_IDX_W-1:0]         sym;
     logic signed [TONE_NUM_W-1:0] tone;
-    logic [STREAM_W-1:0]         stream;
+    logic [STREAM_W-1:0]          stream;
   } llr_user_t;
 
   localparam int LLR_USER_W = $bits(llr_user_t);
 
   typedef struct packed {
-    llr_user_t               user;
-    logic                    last;
-    logic [LLR_DATA_W-1:0]   data;
+    llr_user_t             user;
+    logic                  last;
+    logic [LLR_DATA_W-1:0] data;
   } llr_beat_t;
 
   // configuration held by oui_ctl
   typedef struct packed {
-    logic        enable;
-    logic        bw40;
-    logic        gi_short;
-    logic        smooth;
-    logic [15:0] det_thr;
-    logic [7:0]  plateau_len;
+    logic               enable;
+    logic               bw40;
+    logic               gi_short;
+    logic               smooth;
+    logic [15:0]        det_thr;
+    logic [7:0]         plateau_len;
     logic [FLOOR_W-1:0] sigma2_floor;
     logic [SCALE_W-1:0] llr_scale;
-    logic [3:0]  restart_ratio;
-    logic [15:0] agc_settle;
-    logic [7:0]  loop_gain;
+    logic [3:0]         restart_ratio;
+    logic [15:0]        agc_settle;
+    logic [7:0]         loop_gain;
   } cfg_t;
 
   // sync events to the sequencer
   typedef struct packed {
-    logic [SMP_IDX_W-1:0] p0;
-    logic [31:0]          power;
+    logic [SMP_IDX_W-1:0]    p0;
+    logic [31:0]             power;
     logic signed [NCO_W-1:0] coarse_freq;
     logic signed [NCO_W-1:0] fine_freq;
   } sync_info_t;

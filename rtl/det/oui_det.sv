@@ -24,7 +24,7 @@ module oui_det
     input  qr_word_t                                    i_qr_rd_data,
     input  logic       [   QR_BANKS-1:0]                i_qr_ready,
     input  qr_info_t   [   QR_BANKS-1:0]                i_qr_info,
-    output logic       [   QR_BANKS-1:0]                o_bank_busy,
+    output bank_hold_t                                  o_hold,
     // LLR output
     input  logic                                        i_credit_ret,
     output logic                                        o_llr_valid,
@@ -111,7 +111,7 @@ module oui_det
       .o_qr_rd_tone  (o_qr_rd_tone),
       .i_qr_ready    (i_qr_ready),
       .i_qr_info     (i_qr_info),
-      .o_bank_busy   (o_bank_busy),
+      .o_hold        (o_hold),
       .i_credit_ret  (i_credit_ret),
       .o_row_valid   (row_valid),
       .o_row_meta    (row_meta),

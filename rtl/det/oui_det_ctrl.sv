@@ -4,31 +4,31 @@ module oui_det_ctrl
   import oui_pkg::*;
   import oui_det_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // tone buffer
-    input  logic                       i_tb_sym_valid,
-    input  sym_desc_t                  i_tb_sym_desc,
-    input  logic      [     EXP_W-1:0] i_tb_sym_expo,
-    output logic                       o_tb_release,
-    output logic                       o_tb_rd_en,
-    output logic      [     BIN_W-1:0] o_tb_rd_bin,
+    input  logic                        i_tb_sym_valid,
+    input  sym_desc_t                   i_tb_sym_desc,
+    input  logic       [     EXP_W-1:0] i_tb_sym_expo,
+    output logic                        o_tb_release,
+    output logic                        o_tb_rd_en,
+    output logic       [     BIN_W-1:0] o_tb_rd_bin,
     // corrections
-    input  logic                       i_corr_valid,
-    input  trk_corr_t                  i_corr,
+    input  logic                        i_corr_valid,
+    input  trk_corr_t                   i_corr,
     // QR store
-    output logic                       o_qr_rd_en,
-    output logic                       o_qr_rd_bank,
-    output logic      [USED_IDX_W-1:0] o_qr_rd_tone,
-    input  logic      [  QR_BANKS-1:0] i_qr_ready,
-    input  qr_info_t  [  QR_BANKS-1:0] i_qr_info,
-    output logic      [  QR_BANKS-1:0] o_bank_busy,
+    output logic                        o_qr_rd_en,
+    output logic                        o_qr_rd_bank,
+    output logic       [USED_IDX_W-1:0] o_qr_rd_tone,
+    input  logic       [  QR_BANKS-1:0] i_qr_ready,
+    input  qr_info_t   [  QR_BANKS-1:0] i_qr_info,
+    output bank_hold_t                  o_hold,
     // credit
-    input  logic                       i_credit_ret,
+    input  logic                        i_credit_ret,
     // rows into the pipeline
-    output logic                       o_row_valid,
-    output det_meta_t                  o_row_meta,
-    output det_sym_t                   o_sym
+    output logic                        o_row_valid,
+    output det_meta_t                   o_row_meta,
+    output det_sym_t                    o_sym
 );
 
   typedef enum logic [1:0] {
@@ -84,7 +84,7 @@ module oui_det_ctrl
   logic                           rd_en_r;
   logic        [       BIN_W-1:0] rd_bin_r;
   logic        [  USED_IDX_W-1:0] rd_tone_r;
-  logic        [    QR_BANKS-1:0] bank_busy_r;
+  bank_hold_t                     hold_r;
   logic                           row_valid_r;
   det_meta_t                      row_meta_r;
 
@@ -215,15 +215,14 @@ module oui_det_ctrl
       rd_en_r     <= 1'b0;
       row_valid_r <= 1'b0;
       release_r   <= 1'b0;
-      bank_busy_r <= '0;
+      hold_r      <= '0;
     end else begin
-      rd_en_r     <= enter;
-      row_valid_r <= enter || (row_r != '0);
-      release_r   <= (state_r == ST_LAST);
-      for (int b = 0; b < QR_BANKS; b++) begin
-        bank_busy_r[b] <= (waiting && (i_tb_sym_desc.qr_bank == 1'(b)))
-                       || ((state_r != ST_IDLE) && (sym_r.qr_bank == 1'(b)));
-      end
+      rd_en_r      <= enter;
+      row_valid_r  <= enter || (row_r != '0);
+      release_r    <= (state_r == ST_LAST);
+      hold_r.valid <= waiting || (state_r != ST_IDLE);
+      hold_r.bank  <= (state_r != ST_IDLE) ? sym_r.qr_bank : i_tb_sym_desc.qr_bank;
+      hold_r.tag   <= (state_r != ST_IDLE) ? sym_r.tag : i_tb_sym_desc.ctx.tag;
     end
   end
 
@@ -255,7 +254,7 @@ module oui_det_ctrl
   assign o_qr_rd_en = rd_en_r;
   assign o_qr_rd_bank = sym_r.qr_bank;
   assign o_qr_rd_tone = rd_tone_r;
-  assign o_bank_busy = bank_busy_r;
+  assign o_hold = hold_r;
   assign o_row_valid = row_valid_r;
   assign o_row_meta = row_meta_r;
   assign o_sym = sym_r;

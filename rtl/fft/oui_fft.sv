@@ -28,7 +28,7 @@ module oui_fft
     input  logic       [    BIN_W-1:0] i_tb_rd_bin,
     output tone_word_t                 o_tb_rd_data,
     output logic                       o_tb_drop,
-    output logic       [ QR_BANKS-1:0] o_tb_bank_busy
+    output bank_hold_t                 o_tb_hold
 );
 
   // pipeline input
@@ -258,7 +258,7 @@ module oui_fft
       .i_rd_bin    (i_tb_rd_bin),
       .o_rd_data   (o_tb_rd_data),
       .o_drop      (o_tb_drop),
-      .o_bank_busy (o_tb_bank_busy)
+      .o_hold      (o_tb_hold)
   );
 
   assign o_flush_valid = flush_valid;

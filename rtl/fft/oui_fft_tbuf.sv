@@ -4,23 +4,23 @@ module oui_fft_tbuf
   import oui_pkg::*;
   import oui_fft_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // tone beats
-    input  logic                      i_tone_valid,
-    input  tone_beat_t                i_tone,
+    input  logic                   i_tone_valid,
+    input  tone_beat_t             i_tone,
     // symbol handoff
-    output logic                      o_sym_valid,
-    output sym_desc_t                 o_sym_desc,
-    output logic       [   EXP_W-1:0] o_sym_expo,
-    input  logic                      i_release,
+    output logic                   o_sym_valid,
+    output sym_desc_t              o_sym_desc,
+    output logic       [EXP_W-1:0] o_sym_expo,
+    input  logic                   i_release,
     // reads in natural bin order
-    input  logic                      i_rd_en,
-    input  logic       [   BIN_W-1:0] i_rd_bin,
-    output tone_word_t                o_rd_data,
+    input  logic                   i_rd_en,
+    input  logic       [BIN_W-1:0] i_rd_bin,
+    output tone_word_t             o_rd_data,
     // status
-    output logic                      o_drop,
-    output logic       [QR_BANKS-1:0] o_bank_busy
+    output logic                   o_drop,
+    output bank_hold_t             o_hold
 );
 
   localparam int WORD_W = $bits(tone_word_t);
@@ -31,20 +31,20 @@ module oui_fft_tbuf
     TB_FULL    = 2'd2
   } tb_state_e;
 
-  tb_state_e                 state_r;
-  tb_state_e                 state_nxt;
-  sym_desc_t                 desc_r;
-  logic       [   EXP_W-1:0] expo_r;
-  logic                      buffered;
-  logic                      accept;
-  logic                      wr_en;
-  logic                      drop_r;
-  logic                      sym_valid_r;
-  logic       [QR_BANKS-1:0] bank_busy_r;
-  logic       [QR_BANKS-1:0] bank_busy_nxt;
-  logic                      rd_pend_r;
-  logic       [  WORD_W-1:0] ram_rd_data;
-  tone_word_t                rd_data_r;
+  tb_state_e               state_r;
+  tb_state_e               state_nxt;
+  sym_desc_t               desc_r;
+  logic       [ EXP_W-1:0] expo_r;
+  logic                    buffered;
+  logic                    accept;
+  logic                    wr_en;
+  logic                    drop_r;
+  logic                    sym_valid_r;
+  bank_hold_t              hold_r;
+  bank_hold_t              hold_nxt;
+  logic                    rd_pend_r;
+  logic       [WORD_W-1:0] ram_rd_data;
+  tone_word_t              rd_data_r;
 
   // header and data symbols use the buffer
   assign buffered = (i_tone.desc.kind == SYM_HDR) || (i_tone.desc.kind == SYM_DATA);
@@ -63,8 +63,9 @@ module oui_fft_tbuf
   end
 
   always_comb begin
-    bank_busy_nxt = '0;
-    if (state_nxt != TB_EMPTY) bank_busy_nxt[accept?i_tone.desc.qr_bank : desc_r.qr_bank] = 1'b1;
+    hold_nxt.valid = (state_nxt != TB_EMPTY);
+    hold_nxt.bank  = accept ? i_tone.desc.qr_bank : desc_r.qr_bank;
+    hold_nxt.tag   = accept ? i_tone.desc.ctx.tag : desc_r.ctx.tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -72,13 +73,13 @@ module oui_fft_tbuf
       state_r     <= TB_EMPTY;
       drop_r      <= 1'b0;
       sym_valid_r <= 1'b0;
-      bank_busy_r <= '0;
+      hold_r      <= '0;
       rd_pend_r   <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       drop_r      <= i_tone_valid && i_tone.first && buffered && (state_r != TB_EMPTY);
       sym_valid_r <= (state_nxt == TB_FULL);
-      bank_busy_r <= bank_busy_nxt;
+      hold_r      <= hold_nxt;
       rd_pend_r   <= i_rd_en;
     end
   end
@@ -114,7 +115,7 @@ module oui_fft_tbuf
   assign o_sym_expo  = expo_r;
   assign o_rd_data   = rd_data_r;
   assign o_drop      = drop_r;
-  assign o_bank_busy = bank_busy_r;
+  assign o_hold      = hold_r;
 
 `ifndef SYNTHESIS
   // no unread tone is overwritten

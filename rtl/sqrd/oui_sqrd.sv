@@ -27,7 +27,8 @@ module oui_sqrd
     input  logic        [     EXP_W-1:0] i_sigma2_expo,
     input  logic        [   FLOOR_W-1:0] i_sigma2_floor,
     // banks
-    input  logic        [  QR_BANKS-1:0] i_bank_busy,
+    input  bank_hold_t                   i_tb_hold,
+    input  bank_hold_t                   i_det_hold,
     input  logic                         i_qr_rd_en,
     input  logic                         i_qr_rd_bank,
     input  logic        [USED_IDX_W-1:0] i_qr_rd_tone,
@@ -83,7 +84,7 @@ module oui_sqrd
   logic        [      RS_X_W-1:0] sigma_x_r;
   logic        [       EXP_W-1:0] sigma_expo_r;
   logic                           inv_ready_r;
-  logic                           bank_freed_r;
+  logic                           held_by_older;
   logic        [      RS_Y_W-1:0] inv_m_r;
   logic        [     INV_E_W-1:0] inv_e_r;
   logic        [     SIGMA_W-1:0] sigma_r;
@@ -246,17 +247,13 @@ module oui_sqrd
 
   // pass sequencing
   assign used = req_bw40_r ? (USED_IDX_W + 1)'(USED_40) : (USED_IDX_W + 1)'(USED_20);
-  // A busy bank at the request belongs to an older packet. Once it has been free for one cycle,
-  // a later busy bit is this packet's own symbol waiting for the pass, so it must not hold it off.
-  assign begin_pass = (state_r == PASS_WAIT) && (!i_bank_busy[req_bank_r] || bank_freed_r) &&
-                      inv_ready_r;
-
-  // note the bank has drained since the request
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) bank_freed_r <= 1'b0;
-    else if (i_pass_valid) bank_freed_r <= 1'b0;
-    else if (state_r == PASS_WAIT && !i_bank_busy[req_bank_r]) bank_freed_r <= 1'b1;
-  end
+  // Only a symbol of another packet holds a pass off its bank. A symbol of the pass's own packet
+  // waits for the pass, so counting it would deadlock when the two meet without a free cycle.
+  assign held_by_older = (i_tb_hold.valid && (i_tb_hold.bank == req_bank_r) &&
+                          (i_tb_hold.tag != req_tag_r)) ||
+                         (i_det_hold.valid && (i_det_hold.bank == req_bank_r) &&
+                          (i_det_hold.tag != req_tag_r));
+  assign begin_pass = (state_r == PASS_WAIT) && !held_by_older && inv_ready_r;
   assign issue      = (state_r == PASS_READ) && (gap_r == '0) && (i_ready_cnt > count_r) &&
                       (!mgs_r || (grid_r == '0));
   assign complete   = mgs_r ? st_layer_valid[MS-1] && st_layer_meta[MS-1].last
@@ -527,10 +524,10 @@ module oui_sqrd
   a_one_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_valid |-> (state_r == PASS_IDLE));
 
-  // never begin on a bank an older packet still uses
+  // no symbol of another packet takes the bank while a pass writes it
   a_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      begin_pass |-> !i_bank_busy[req_bank_r] || bank_freed_r);
+      ((state_r == PASS_READ) || (state_r == PASS_DRAIN)) |-> !held_by_older);
 
   // reads are spaced for the smoothing reads of oui_chest
   a_read_gap :
@@ -550,8 +547,7 @@ module oui_sqrd
 
   // a pass request held off by the busy bit of its bank
   c_pass_bank_wait :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == PASS_WAIT) && i_bank_busy[req_bank_r] && !bank_freed_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == PASS_WAIT) && held_by_older);
 `endif
 
 endmodule

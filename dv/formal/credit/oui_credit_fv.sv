@@ -25,7 +25,7 @@ module oui_credit_fv
   logic                       qr_rd_en;
   logic                       qr_rd_bank;
   logic      [USED_IDX_W-1:0] qr_rd_tone;
-  logic      [  QR_BANKS-1:0] bank_busy;
+  bank_hold_t                 hold;
   logic                       row_valid;
   det_meta_t                  row_meta;
   det_sym_t                   sym;
@@ -54,7 +54,7 @@ module oui_credit_fv
       .o_qr_rd_tone  (qr_rd_tone),
       .i_qr_ready    (i_qr_ready),
       .i_qr_info     (i_qr_info),
-      .o_bank_busy   (bank_busy),
+      .o_hold        (hold),
       .i_credit_ret  (i_credit_ret),
       .o_row_valid   (row_valid),
       .o_row_meta    (row_meta),
@@ -110,7 +110,7 @@ module oui_credit_fv
   cover property (@(posedge i_clk) armed && enter && (nss == NSS_CNT_W'(MAX_STREAMS)));
 
   logic unused;
-  assign unused = ^{tb_release, tb_rd_en, tb_rd_bin, qr_rd_en, qr_rd_bank, qr_rd_tone, bank_busy,
+  assign unused = ^{tb_release, tb_rd_en, tb_rd_bin, qr_rd_en, qr_rd_bank, qr_rd_tone, hold,
                     row_valid, row_meta, sym};
 
 endmodule

@@ -18,7 +18,7 @@ module oui_tbuf_fv
   logic       [   EXP_W-1:0] sym_expo;
   tone_word_t                rd_data;
   logic                      drop;
-  logic       [QR_BANKS-1:0] bank_busy;
+  bank_hold_t                hold;
   logic                      ram_wr_en;
   logic       [   BIN_W-1:0] ram_wr_addr;
   logic                      armed;
@@ -33,7 +33,7 @@ module oui_tbuf_fv
   logic                      ref_drop;
   logic       [   BIN_W-1:0] bin;
   logic                      bin_written;
-  logic       [QR_BANKS-1:0] ref_bank_busy;
+  logic                      hold_ok;
   logic       [   BIN_W-1:0] next_bin;
   logic                      ref_taken;
   logic                      ref_filling;
@@ -55,7 +55,7 @@ module oui_tbuf_fv
       .i_rd_bin    (i_rd_bin),
       .o_rd_data   (rd_data),
       .o_drop      (drop),
-      .o_bank_busy (bank_busy)
+      .o_hold      (hold)
   );
 
   // RAM write port and buffer state seen through the hierarchy
@@ -92,7 +92,8 @@ module oui_tbuf_fv
   assign next_bin = {<<{next_q}};
   assign bin_q = {<<{bin}};
   assign ref_filling = !ref_empty && !ref_full;
-  assign ref_bank_busy = ref_empty ? '0 : QR_BANKS'(1) << ref_desc.qr_bank;
+  assign hold_ok = (hold.valid == !ref_empty) &&
+                   (ref_empty || ((hold.bank == ref_desc.qr_bank) && (hold.tag == ref_desc.ctx.tag)));
 
   // start in reset
   m_reset_first :
@@ -124,7 +125,7 @@ module oui_tbuf_fv
   a_tb_drop :
   assert property (@(posedge i_clk) !armed || (drop == ref_drop));
   a_tb_bank :
-  assert property (@(posedge i_clk) !armed || (bank_busy == ref_bank_busy));
+  assert property (@(posedge i_clk) !armed || hold_ok);
 
   // Keep the buffer state in step with the reference. These lemmas let the proof close by
   // induction, and each is a property of the buffer in its own right.

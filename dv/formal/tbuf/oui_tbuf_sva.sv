@@ -10,7 +10,7 @@ module oui_tbuf_sva
     input sym_desc_t                 i_sym_desc,
     input logic       [   EXP_W-1:0] i_sym_expo,
     input logic                      i_drop,
-    input logic       [QR_BANKS-1:0] i_bank_busy,
+    input bank_hold_t                i_hold,
     input logic                      i_ram_wr_en,
     input logic       [   BIN_W-1:0] i_ram_wr_addr,
     input logic                      i_armed,
@@ -45,6 +45,7 @@ module oui_tbuf_sva
   a_tb_drop :
   assert property (i_drop == i_ref_drop);
   a_tb_bank :
-  assert property (i_bank_busy == (i_ref_empty ? '0 : QR_BANKS'(1) << i_ref_desc.qr_bank));
+  assert property ((i_hold.valid == !i_ref_empty) && (i_ref_empty ||
+      ((i_hold.bank == i_ref_desc.qr_bank) && (i_hold.tag == i_ref_desc.ctx.tag))));
 
 endmodule

@@ -19,7 +19,7 @@ module oui_tbuf_tb
   logic       [   EXP_W-1:0] sym_expo;
   tone_word_t                rd_data;
   logic                      drop;
-  logic       [QR_BANKS-1:0] bank_busy;
+  bank_hold_t                hold;
   logic                      armed;
   logic       [   BIN_W-1:0] next_q;
   sym_desc_t                 stream_desc;
@@ -56,7 +56,7 @@ module oui_tbuf_tb
       .i_rd_bin    (rd_bin),
       .o_rd_data   (rd_data),
       .o_drop      (drop),
-      .o_bank_busy (bank_busy)
+      .o_hold      (hold)
   );
 
   oui_tbuf_ref u_ref (
@@ -91,7 +91,7 @@ module oui_tbuf_tb
       .i_sym_desc   (sym_desc),
       .i_sym_expo   (sym_expo),
       .i_drop       (drop),
-      .i_bank_busy  (bank_busy),
+      .i_hold       (hold),
       .i_ram_wr_en  (dut.u_tone_ram.i_wr_en),
       .i_ram_wr_addr(dut.u_tone_ram.i_wr_addr),
       .i_armed      (armed),

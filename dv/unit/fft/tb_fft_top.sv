@@ -44,6 +44,7 @@ module tb_fft_top
 );
 
   sym_desc_t  desc;
+  bank_hold_t tb_hold;
   tone_beat_t tone;
   sym_desc_t  flush_desc;
   sym_desc_t  tb_sym_desc;
@@ -97,8 +98,11 @@ module tb_fft_top
       .i_tb_rd_bin   (i_tb_rd_bin),
       .o_tb_rd_data  (tb_rd_data),
       .o_tb_drop     (o_tb_drop),
-      .o_tb_bank_busy(o_tb_bank_busy)
+      .o_tb_hold     (tb_hold)
   );
+
+  // show the held bank as one bit per bank
+  assign o_tb_bank_busy = tb_hold.valid ? QR_BANKS'(1) << tb_hold.bank : '0;
 
   // flatten the beat, and flag any descriptor field that did not travel unchanged
   assign o_tone_kind  = tone.desc.kind;

@@ -29,6 +29,9 @@ module tb_sqrd;
   logic        [     EXP_W-1:0] sigma2_expo;
   logic        [   FLOOR_W-1:0] sigma2_floor;
   logic        [  QR_BANKS-1:0] bank_busy;
+  logic        [     TAG_W-1:0] busy_tag;
+  bank_hold_t                   tb_hold;
+  bank_hold_t                   det_hold;
   logic                         qr_rd_en;
   logic                         qr_rd_bank;
   logic        [USED_IDX_W-1:0] qr_rd_tone;
@@ -66,6 +69,10 @@ module tb_sqrd;
   logic        [   FLOOR_W-1:0] last_floor;
   int                           last_sexpo;
 
+  // hold each bank by a symbol of another packet
+  assign tb_hold  = '{valid: bank_busy[0], bank: 1'b0, tag: busy_tag};
+  assign det_hold = '{valid: bank_busy[1], bank: 1'b1, tag: busy_tag};
+
   oui_sqrd u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -83,7 +90,8 @@ module tb_sqrd;
       .i_sigma2      (sigma2),
       .i_sigma2_expo (sigma2_expo),
       .i_sigma2_floor(sigma2_floor),
-      .i_bank_busy   (bank_busy),
+      .i_tb_hold     (tb_hold),
+      .i_det_hold    (det_hold),
       .i_qr_rd_en    (qr_rd_en),
       .i_qr_rd_bank  (qr_rd_bank),
       .i_qr_rd_tone  (qr_rd_tone),
@@ -216,6 +224,7 @@ module tb_sqrd;
 
     used = bw40 ? USED_40 : USED_20;
     tag = TAG_W'($urandom);
+    busy_tag = tag + TAG_W'(1);
     was_ready_other = qr_ready[!bank];
     $display(
         "tb_sqrd: pass mtf=%0d bw40=%0d smooth=%0d bank=%0d hexpo=%0d sexpo=%0d sigma2=%0d floor=%0d busy=%0d",
@@ -504,6 +513,7 @@ module tb_sqrd;
     sigma2_expo = '0;
     sigma2_floor = '0;
     bank_busy = '0;
+    busy_tag = '0;
     qr_rd_en = 1'b0;
     qr_rd_bank = 1'b0;
     qr_rd_tone = '0;
