@@ -109,9 +109,10 @@ Ready flags and banks
 
 ``oui_ctl`` names the bank of each pass. The header pass writes the bank in the ``qr_bank``
 field of the LTF descriptors, and the data pass writes the bank in the training-complete
-event. A pass into bank ``b`` begins once ``i_bank_busy[b]`` is low, which is the case when no
-waiting or unread symbol still uses bank ``b``, or once it has been low for at least one cycle
-since the pass was requested. The header pass also waits until ``1/sigma^2`` of its packet is
+event. The tone buffer and ``oui_det`` each report the symbol they hold on ``i_tb_hold`` and
+``i_det_hold`` (a valid bit, the symbol's QR bank and its packet tag). A pass into bank ``b``
+begins once no symbol of another packet holds bank ``b``. A symbol of the pass's own packet
+never holds the pass off, because that symbol waits for the pass. The header pass also waits until ``1/sigma^2`` of its packet is
 ready, because ``sigma^2`` needs every LTF tone. While a pass
 waits, the bank keeps its old contents and its ``o_qr_ready`` bit.
 
@@ -133,16 +134,15 @@ waits, the bank keeps its old contents and its ``o_qr_ready`` bit.
 
 A symbol may be detected from bank ``b`` once ``o_qr_ready[b]`` is high and
 ``o_qr_info[b].tag`` and ``mtf`` match the symbol (``mtf`` low for header symbols), and
-``oui_det`` keeps ``i_bank_busy[b]`` high from the time such a symbol is waiting until its
-last read of the bank. Only one pass runs at a time, and passes run in the order ``oui_chest``
+``oui_det`` reports that symbol on ``i_det_hold`` from the time it is waiting until its last
+read of the bank. Only one pass runs at a time, and passes run in the order ``oui_chest``
 starts them.
 
-A busy bit seen at the request belongs to an older packet, because the first symbol of the
-requesting packet reaches the tone buffer about 1,300 cycles after the request. After the bank
-has been free for one cycle, a busy bit can only come from a symbol of the requesting packet
-that waits for this very pass, so the pass no longer waits for it. Without that rule an older
-symbol released under backpressure just before a new symbol is accepted would leave the pass
-and the detector waiting for each other.
+The pass compares the tag of each held symbol with its own. A symbol of the requesting packet
+waits for this very pass, so only a symbol with another tag holds it off. The tag is four bits
+wide, and no symbol of a packet sixteen packets older can still be held. An older symbol
+released under backpressure in the cycle before a new symbol is accepted therefore lets the
+pass begin two cycles later.
 
 Ready order
 -----------
@@ -215,7 +215,7 @@ counts whole H-word units squared, so ``16 * floor`` is the floor in the units o
 ``i_sigma2``. The floor keeps ``1/sigma^2`` finite for a noise-free input and bounds the LLR
 weight of the strongest tones. For the sorted QR it also bounds every ``r_kk`` from below, so
 a rank-deficient channel still gives finite LLRs. The reset value of 16 (a noise amplitude of
-4 LSB, about 72 dB below a full-scale H entry) leaves every realistic noise level untouched. The terms are ready 21 cycles after ``i_sigma2_valid``, and they stay in use
+4 LSB, about 72 dB below a full-scale H entry) leaves every realistic noise level untouched. The terms are ready 22 cycles after ``i_sigma2_valid``, and they stay in use
 for every pass until the next ``i_sigma2_valid``. A header pass request marks them stale until
 the noise variance of its packet has been converted, so the header pass waits for them.
 
@@ -250,14 +250,14 @@ Passes and banks
 ----------------
 
 ``oui_sqrd`` takes one pass request at a time from ``i_pass_valid`` and holds it until it can
-begin. A pass begins once ``i_bank_busy`` of its bank is low and the noise terms of its
+begin. A pass begins once no symbol of another packet holds its bank and the noise terms of its
 packet are ready. For a data pass they always are, because they come from the long symbols.
 In the cycle after it begins, ``o_qr_ready`` of the bank falls and ``o_qr_info`` of the bank
 is loaded with the tag, ``mtf``, ``nss_m1``, ``h_expo = i_pass_expo`` and ``snr_shift``. The
 pass then reads the tones in the ready order, writes each result to the bank at address
 ``u``, and raises ``o_qr_ready`` and ``o_qr_done`` in the cycle after its last write. A
-one-stream result is written 33 cycles after its read is issued, so the one-stream pass at
-40 MHz takes at least 4 x 113 + 34 = 486 cycles from its first read. A new pass request must
+one-stream result is written 35 cycles after its read is issued, so the one-stream pass at
+40 MHz takes at least 4 x 113 + 36 = 488 cycles from its first read. A new pass request must
 not arrive before the previous pass has completed.
 
 Sorted QR
@@ -348,10 +348,81 @@ small 1R1W RAM in each step. A step passes row ``r`` on 38 cycles after it took 
 of the tone slot. Each step writes its own layer of the QR store, whose words are split into
 one RAM per layer and read in parallel, so the read port stays as stated under QR store.
 
-A tone's last layer is written 169 cycles after its read (93 in the two-stream build). In the ready order the
-last of 114 tones is read about 1,210 cycles after the last training sample, so the pass ends
-at about 1,385 cycles, before the first data symbol leaves the FFT at about 1,460 cycles with
-the 0.4 us GI.
+A tone's last layer is written 168 cycles after its read (92 in the two-stream build). In the
+ready order the last of 114 tones is read about 1,210 cycles after the last training sample, so
+the pass ends at about 1,385 cycles, before the first data symbol leaves the FFT at about 1,460
+cycles with the 0.4 us GI.
+
+Pipeline
+~~~~~~~~
+
+For 400 MHz every register stage of the unit holds at most one multiplier or one adder wider
+than 16 bits. A product wider than 16 by 16 bits is split over two stages, the partial
+products of the low and high half of one operand in the first and their shifted sum in the
+second (``oui_sqrd_mul``), and a complex product takes three stages, the partial products,
+the four real products and the two sums (``oui_sqrd_cmul``). A variable shift, rounding or
+clamp that follows a product has its own stage, and a rounding ``rs(x, d)`` with a variable
+``d`` is split into the bias ``x + 2^(d-1)`` and the shift. Every result is exact before its
+rounding, as stated above, so the pipeline changes no bit of any result. Valid and payload
+delay lines are built from ``oui_delay``. A column step is ``oui_sqrd_step``, which carries
+the rows, accumulates ``P`` and updates the rows, and ``oui_sqrd_coef``, which asks the shared
+unit and forms the per-tone terms ``rv``, ``r_diag``, ``r_gain``, ``snr`` and the squared
+entries of the downdate.
+
+In a column step, with row 0 entering in cycle 0, the paths are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Path
+     - Stages
+     - Stages in order
+   * - ``conj(a[r][p]) a[r][s]`` and ``P``
+     - 4
+     - partial products, products, sums, accumulation; ``P`` is complete in cycle 12
+   * - request of the shared unit
+     - 1
+     - clamp of the pivot norm by ``floor_v``; asked in cycle 13, answer ``R`` in cycle 30
+   * - ``c = rs(P, j)``, ``rs(floor_v, j)``
+     - 3
+     - ``j`` from the leading one (as in the shared unit), bias, shift; done in cycle 16,
+       while the shared unit runs, and held in a two-entry buffer until ``R``
+   * - ``rv``
+     - 3
+     - partial products and product ``c y`` (44 by 16), rounding and saturation; ``R + 3``
+   * - ``r_diag``
+     - 3
+     - ``m y``, bias, shift and clamp; ``R + 3``
+   * - ``r_gain``
+     - 4
+     - partial products and product ``rs(floor_v, j) y`` (24 by 16), rounding, difference
+   * - ``snr``
+     - 3 after ``r_diag``
+     - partial products and product ``r_diag inv_m`` (18 by 16), rounding and clamp; ``R + 6``
+   * - downdate and next pivot
+     - 3 after ``rv``, then 2
+     - partial products and squares of ``rv`` (23 by 23), sum, then the downdate in ``R + 6``
+       and the next pivot, all pairs of slots compared at once, in ``R + 7``
+   * - ``g``
+     - 3
+     - ``a[r][p] y`` (20 by 16), bias, shift and saturation; ``R + 1`` to ``R + 3`` for row 0
+   * - row update
+     - 5
+     - partial products, products, sums (23 by 18), rounding, subtraction and saturation;
+       row 0 leaves in cycle ``R + 8 = 38``
+
+The rounding of ``P`` by ``j`` runs while the shared unit computes ``y`` rather than after its
+answer, so the added stages leave the step latency at 38 cycles. The norm stage squares every
+entry and adds the squares in separate stages, forms ``sigma_v^2`` (20 by 20) over two stages,
+and picks the first pivot with all pairs compared at once, in 6 cycles as before. The
+one-stream path takes 6 cycles after the answer of the shared unit: ``h y`` and ``m y``, the
+rounding biases, the shifts and clamps of ``q`` and ``r_diag``, and the product ``r_diag
+inv_m`` over two stages and its rounding and clamp. The noise terms take 3 cycles after the
+answer: ``y^2`` and ``m y``, the biases, the shifts and clamps. ``sigma_v`` and ``floor_v``
+take 3 cycles from a change of the noise terms or the pass exponent: the exponent difference,
+the shifts up and the biases, the shifts down and the clamps. The shared unit keeps its 17
+cycles, each of its stages already holding one multiplier or one adder.
 
 Accuracy
 --------
@@ -415,9 +486,9 @@ Ports
    * - ``i_sigma2_valid``, ``i_sigma2``, ``i_sigma2_expo``, ``i_sigma2_floor``
      - in
      - Noise variance of the packet and its floor
-   * - ``i_bank_busy``
+   * - ``i_tb_hold``, ``i_det_hold``
      - in
-     - A waiting or unread symbol still uses the bank
+     - Valid, QR bank and packet tag of the symbol held by the tone buffer and by ``oui_det``
    * - ``i_qr_rd_en``, ``i_qr_rd_bank``, ``i_qr_rd_tone``, ``o_qr_rd_data``
      - in, in, in, out
      - QR read port, two cycles

@@ -27,7 +27,8 @@ module oui_sqrd
     input  logic        [     EXP_W-1:0] i_sigma2_expo,
     input  logic        [   FLOOR_W-1:0] i_sigma2_floor,
     // banks
-    input  logic        [  QR_BANKS-1:0] i_bank_busy,
+    input  bank_hold_t                   i_tb_hold,
+    input  bank_hold_t                   i_det_hold,
     input  logic                         i_qr_rd_en,
     input  logic                         i_qr_rd_bank,
     input  logic        [USED_IDX_W-1:0] i_qr_rd_tone,
@@ -43,8 +44,7 @@ module oui_sqrd
   localparam int MS = MAX_STREAMS;
   localparam int META_W = $bits(meta_t);
   localparam int SINGLE_PAY_W = META_W + $bits(h_t) * NUM_ANT;
-  localparam int STEP_PAY_W = $bits(step_pay_t);
-  localparam int PAY_W = (SINGLE_PAY_W > STEP_PAY_W) ? SINGLE_PAY_W : STEP_PAY_W;
+  localparam int PAY_W = SINGLE_PAY_W;
   localparam int ID_W = 3;
   localparam int RS_TAG_W = ID_W + PAY_W;
   localparam logic [ID_W-1:0] ID_SIGMA = 3'd0;
@@ -75,15 +75,16 @@ module oui_sqrd
   logic        [       GAP_W-1:0] gap_r;
   logic        [  USED_IDX_W-1:0] next_tone_r;
   logic                           issue;
-  meta_t                          rd_meta_r       [1:H_RD_LAT];
-  logic                           rd_valid_r      [1:H_RD_LAT];
+  meta_t                          rd_meta_in;
+  meta_t                          rd_meta;
+  logic                           rd_valid;
 
   // noise terms
   logic                           sigma_pending_r;
   logic        [      RS_X_W-1:0] sigma_x_r;
   logic        [       EXP_W-1:0] sigma_expo_r;
   logic                           inv_ready_r;
-  logic                           bank_freed_r;
+  logic                           held_by_older;
   logic        [      RS_Y_W-1:0] inv_m_r;
   logic        [     INV_E_W-1:0] inv_e_r;
   logic        [     SIGMA_W-1:0] sigma_r;
@@ -123,20 +124,25 @@ module oui_sqrd
   logic        [         V_W-1:0] sigma_v_r;
   logic        [       NRM_W-1:0] floor_v_r;
   logic signed [             6:0] expo_diff;
+  logic signed [             6:0] ed1_r;
+  logic signed [             6:0] ed2_r;
+  logic        [ V_W+SIGMA_W-1:0] sig_up_r;
+  logic        [       SIGMA_W:0] sig_b_r;
+  logic        [     2*NRM_W-1:0] flo_up_r;
+  logic        [        RS_X_W:0] flo_b_r;
   logic                           norm_valid;
   logic        [   ROW_IDX_W-1:0] norm_idx;
   row_t                           norm_row;
   side_t                          norm_side;
   logic        [            MS:0] st_valid;
-  logic        [   ROW_IDX_W-1:0] st_idx          [      MS+1];
-  row_t                           st_row          [      MS+1];
-  side_t                          st_side         [      MS+1];
+  logic        [   ROW_IDX_W-1:0] st_idx          [MS+1];
+  row_t                           st_row          [MS+1];
+  side_t                          st_side         [MS+1];
   logic        [          MS-1:0] st_rs_valid;
-  logic        [      RS_X_W-1:0] st_rs_x         [        MS];
-  step_pay_t                      st_rs_pay       [        MS];
+  logic        [      RS_X_W-1:0] st_rs_x         [  MS];
   logic        [          MS-1:0] st_layer_valid;
-  meta_t                          st_layer_meta   [        MS];
-  layer_t                         st_layer        [        MS];
+  meta_t                          st_layer_meta   [  MS];
+  layer_t                         st_layer        [  MS];
 
   // layer writes
   logic        [          MS-1:0] wr_en;
@@ -188,7 +194,7 @@ module oui_sqrd
     for (int k = 0; k < MS; k++) begin
       if (st_rs_valid[k]) begin
         rs_in_x   = st_rs_x[k];
-        rs_in_tag = {ID_STEP + ID_W'(k), PAY_W'(st_rs_pay[k])};
+        rs_in_tag = {ID_STEP + ID_W'(k), PAY_W'(0)};
       end
     end
   end
@@ -241,17 +247,13 @@ module oui_sqrd
 
   // pass sequencing
   assign used = req_bw40_r ? (USED_IDX_W + 1)'(USED_40) : (USED_IDX_W + 1)'(USED_20);
-  // A busy bank at the request belongs to an older packet. Once it has been free for one cycle,
-  // a later busy bit is this packet's own symbol waiting for the pass, so it must not hold it off.
-  assign begin_pass = (state_r == PASS_WAIT) && (!i_bank_busy[req_bank_r] || bank_freed_r) &&
-                      inv_ready_r;
-
-  // note the bank has drained since the request
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) bank_freed_r <= 1'b0;
-    else if (i_pass_valid) bank_freed_r <= 1'b0;
-    else if (state_r == PASS_WAIT && !i_bank_busy[req_bank_r]) bank_freed_r <= 1'b1;
-  end
+  // Only a symbol of another packet holds a pass off its bank. A symbol of the pass's own packet
+  // waits for the pass, so counting it would deadlock when the two meet without a free cycle.
+  assign held_by_older = (i_tb_hold.valid && (i_tb_hold.bank == req_bank_r) &&
+                          (i_tb_hold.tag != req_tag_r)) ||
+                         (i_det_hold.valid && (i_det_hold.bank == req_bank_r) &&
+                          (i_det_hold.tag != req_tag_r));
+  assign begin_pass = (state_r == PASS_WAIT) && !held_by_older && inv_ready_r;
   assign issue      = (state_r == PASS_READ) && (gap_r == '0) && (i_ready_cnt > count_r) &&
                       (!mgs_r || (grid_r == '0));
   assign complete   = mgs_r ? st_layer_valid[MS-1] && st_layer_meta[MS-1].last
@@ -329,19 +331,19 @@ module oui_sqrd
   assign o_h_rd_tone = next_tone_r;
 
   // tag each read until its word returns
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 1; i <= H_RD_LAT; i++) rd_valid_r[i] <= 1'b0;
-    end else begin
-      rd_valid_r[1] <= issue;
-      for (int i = 2; i <= H_RD_LAT; i++) rd_valid_r[i] <= rd_valid_r[i-1];
-    end
-  end
+  oui_delay #(
+      .WIDTH(META_W),
+      .DEPTH(H_RD_LAT)
+  ) u_rd_dly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(issue),
+      .i_data (rd_meta_in),
+      .o_valid(rd_valid),
+      .o_data (rd_meta)
+  );
 
-  always_ff @(posedge i_clk) begin
-    rd_meta_r[1] <= '{bank: req_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
-    for (int i = 2; i <= H_RD_LAT; i++) rd_meta_r[i] <= rd_meta_r[i-1];
-  end
+  assign rd_meta_in = '{bank: req_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
 
   // column 0 of the word, the one-stream channel
   always_comb begin
@@ -353,8 +355,8 @@ module oui_sqrd
   ) u_single (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (rd_valid_r[H_RD_LAT] && !mgs_r),
-      .i_meta    (rd_meta_r[H_RD_LAT]),
+      .i_valid   (rd_valid && !mgs_r),
+      .i_meta    (rd_meta),
       .i_h       (col0),
       .o_rs_valid(tone_rs_valid),
       .o_rs_x    (tone_rs_x),
@@ -378,32 +380,39 @@ module oui_sqrd
     else grid_r <= grid_r + 1'b1;
   end
 
-  // sigma and its floor in entry units at the exponent of the pass
+  // sigma and its floor in entry units at the exponent of the pass, over three stages: the
+  // exponent difference, the shifts up and the rounding biases, then the shifts down and the
+  // clamps; a pass reads its first tone well after either input changes
   assign expo_diff = 7'(signed'({1'b0, sigma_expo_r})) - 7'(signed'({1'b0, req_expo_r}));
 
   always_ff @(posedge i_clk) begin
-    if (expo_diff >= 7'sd2) begin
-      logic [V_W+SIGMA_W-1:0] up;
-      up = (V_W + SIGMA_W)'(sigma_r) << (expo_diff - 7'sd2);
-      sigma_v_r <= (up > (V_W + SIGMA_W)'((1 << (V_W - 1)) - 1)) ? V_W'((1 << (V_W - 1)) - 1)
-                                                                : V_W'(up);
+    ed1_r <= expo_diff;
+    ed2_r <= ed1_r;
+    sig_up_r <= (V_W + SIGMA_W)'(sigma_r) << (ed1_r - 7'sd2);
+    sig_b_r <= (SIGMA_W + 1)'(sigma_r) + rs_bias_u(6'(7'sd2 - ed1_r));
+    flo_up_r <= (2 * NRM_W)'(sigma_x_r) << (2 * ed1_r);
+    flo_b_r <= (RS_X_W + 1)'(sigma_x_r) + rs_bias_x(6'(-2 * ed1_r));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ed2_r >= 7'sd2) begin
+      sigma_v_r <= (sig_up_r > (V_W + SIGMA_W)'((1 << (V_W - 1)) - 1)) ? V_W'((1 << (V_W - 1)) - 1)
+                                                                       : V_W'(sig_up_r);
     end else begin
-      sigma_v_r <= V_W'(rs_u(SIGMA_W'(sigma_r), 6'(7'sd2 - expo_diff)));
+      sigma_v_r <= V_W'(SIGMA_W'(sig_b_r >> 6'(7'sd2 - ed2_r)));
     end
-    if (expo_diff >= 7'sd0) begin
-      logic [2*NRM_W-1:0] up;
-      up = (2 * NRM_W)'(sigma_x_r) << (2 * expo_diff);
-      floor_v_r <= (up > (2 * NRM_W)'({NRM_W{1'b1}})) ? {NRM_W{1'b1}} : NRM_W'(up);
+    if (ed2_r >= 7'sd0) begin
+      floor_v_r <= (flo_up_r > (2 * NRM_W)'({NRM_W{1'b1}})) ? {NRM_W{1'b1}} : NRM_W'(flo_up_r);
     end else begin
-      floor_v_r <= rs_x(sigma_x_r, 6'(-2 * expo_diff));
+      floor_v_r <= NRM_W'(flo_b_r >> 6'(-2 * ed2_r));
     end
   end
 
   oui_sqrd_norm u_norm (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (rd_valid_r[H_RD_LAT] && mgs_r),
-      .i_meta   (rd_meta_r[H_RD_LAT]),
+      .i_valid  (rd_valid && mgs_r),
+      .i_meta   (rd_meta),
       .i_nss_m1 (req_nss_m1_r),
       .i_h      (i_h_rd_data),
       .i_sigma_v(sigma_v_r),
@@ -433,9 +442,7 @@ module oui_sqrd
         .i_side       (st_side[k]),
         .o_rs_valid   (st_rs_valid[k]),
         .o_rs_x       (st_rs_x[k]),
-        .o_rs_pay     (st_rs_pay[k]),
         .i_rs_valid   (rs_valid && (rs_tag[RS_TAG_W-1-:ID_W] == ID_STEP + ID_W'(k))),
-        .i_rs_pay     (step_pay_t'(rs_tag[STEP_PAY_W-1:0])),
         .i_rs_m       (rs_m),
         .i_rs_j       (rs_j),
         .i_rs_y       (rs_y),
@@ -487,15 +494,15 @@ module oui_sqrd
       .o_done      (o_qr_done)
   );
 
-  // house rounding of unsigned values
-  function automatic logic [SIGMA_W-1:0] rs_u(logic [SIGMA_W-1:0] x, logic [5:0] d);
-    if (d == '0) return x;
-    return SIGMA_W'(((SIGMA_W + 1)'(x) + ((SIGMA_W + 1)'(1) << (d - 1'b1))) >> d);
+  // rounding biases of the house rounding of unsigned values by d
+  function automatic logic [SIGMA_W:0] rs_bias_u(logic [5:0] d);
+    if (d == '0) return '0;
+    return (SIGMA_W + 1)'(1) << (d - 1'b1);
   endfunction
 
-  function automatic logic [NRM_W-1:0] rs_x(logic [RS_X_W-1:0] x, logic [5:0] d);
-    if (d == '0) return NRM_W'(x);
-    return NRM_W'(((RS_X_W + 1)'(x) + ((RS_X_W + 1)'(1) << (d - 1'b1))) >> d);
+  function automatic logic [RS_X_W:0] rs_bias_x(logic [5:0] d);
+    if (d == '0) return '0;
+    return (RS_X_W + 1)'(1) << (d - 1'b1);
   endfunction
 
 `ifndef SYNTHESIS
@@ -517,10 +524,10 @@ module oui_sqrd
   a_one_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_valid |-> (state_r == PASS_IDLE));
 
-  // never begin on a bank an older packet still uses
+  // no symbol of another packet takes the bank while a pass writes it
   a_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      begin_pass |-> !i_bank_busy[req_bank_r] || bank_freed_r);
+      ((state_r == PASS_READ) || (state_r == PASS_DRAIN)) |-> !held_by_older);
 
   // reads are spaced for the smoothing reads of oui_chest
   a_read_gap :
@@ -537,6 +544,10 @@ module oui_sqrd
   a_write_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       res_valid |-> (state_r == PASS_READ) || (state_r == PASS_DRAIN));
+
+  // a pass request held off by the busy bit of its bank
+  c_pass_bank_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == PASS_WAIT) && held_by_older);
 `endif
 
 endmodule
