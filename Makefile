@@ -45,6 +45,7 @@ UNIT_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/model.mk)
 include $(wildcard dv/dv.mk)
+include $(wildcard dv/regress.mk)
 include $(wildcard dv/coverage.mk)
 include $(wildcard dv/formal/formal.mk)
 include $(wildcard syn/synth.mk)

@@ -9,7 +9,7 @@ TB_TIMEOUT    ?= 900
 TB_SV := dv/tb/oui_sys_if.sv dv/tb/oui_smp_if.sv dv/tb/oui_llr_if.sv dv/tb/oui_hdr_if.sv \
          dv/tb/oui_apb_if.sv dv/tb/oui_probe_if.sv dv/tb/oui_dpi_pkg.sv dv/tb/oui_tb_pkg.sv \
          dv/tests/oui_tests_pkg.sv dv/tb/oui_tb_top.sv
-TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) dv/dv.mk
+TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/*.svh) dv/dv.mk
 
 # the model and its DPI layer come as one C library from dv/model/model.mk
 TB_MODEL_LIB  := $(MODEL_BUILD)/liboui_model_dpi.a

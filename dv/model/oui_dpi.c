@@ -13,6 +13,7 @@ static oui_scn_t scn;
 static int scn_ready;
 static long pending_gap;
 static long pending_overlap;
+static int pending_delay_ns = -1;
 static oui_stream_t *stream;
 static int stream_failed;
 static oui_rx_t *rx;
@@ -70,6 +71,7 @@ void oui_dpi_scn_reset(int seed) {
   scn.agc_en = 0;
   pending_gap = 0;
   pending_overlap = 0;
+  pending_delay_ns = -1;
   scn_ready = 1;
 }
 
@@ -101,6 +103,11 @@ void oui_dpi_scn_strobe(int mode, int extra_max) {
 void oui_dpi_scn_overlap(int n_smp) {
   need_scn();
   pending_overlap = n_smp;
+}
+
+void oui_dpi_scn_delay_spread(int ns) {
+  need_scn();
+  pending_delay_ns = ns;
 }
 
 void oui_dpi_scn_hdr_plan(int pkt, int outcome) {
@@ -157,8 +164,12 @@ int oui_dpi_scn_packet(int bw40, int gi_short, int nss, int modu, int len, int c
       p->profile = OUI_CHAN_FLAT;
       break;
   }
+
+  /* a delay spread set for this packet replaces the 50 ns of the multipath profiles */
+  if (pending_delay_ns >= 0 && (chan == 2 || chan == 3)) p->delay_spread_ns = pending_delay_ns;
   pending_gap = 0;
   pending_overlap = 0;
+  pending_delay_ns = -1;
   scn.n_pkts++;
   return (int)oui_scn_p0(&scn, scn.n_pkts - 1);
 }

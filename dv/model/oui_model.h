@@ -519,6 +519,7 @@ void oui_unpack_set(const uint32_t word[OUI_NUM_ANT], oui_cpx_t x[OUI_NUM_ANT]);
  *   void oui_dpi_scn_agc(int enable, int target_x100)
  *   void oui_dpi_scn_strobe(int mode, int extra_max)
  *   void oui_dpi_scn_overlap(int n_smp)             next STF starts n_smp sets after the last STF
+ *   void oui_dpi_scn_delay_spread(int ns)           rms delay spread of the next packet, chan 2 and 3
  *   void oui_dpi_scn_hdr_plan(int pkt, int outcome) enum oui_hdr_outcome
  *   void oui_dpi_scn_cfg(11 x int)                  oui_cfg_t order, for the generator's receiver
  *   int  oui_dpi_scn_packet(bw40, gi_short, nss, modu, len, chan, chan_seed, snr_x100,

@@ -21,6 +21,7 @@ package oui_dpi_pkg;
     input int extra_max
   );
   import "DPI-C" function void oui_dpi_scn_overlap(input int n_smp);
+  import "DPI-C" function void oui_dpi_scn_delay_spread(input int ns);
   import "DPI-C" function void oui_dpi_scn_hdr_plan(
     input int pkt,
     input int outcome

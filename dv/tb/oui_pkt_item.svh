@@ -20,6 +20,9 @@ class oui_pkt_item;
   rand int          cfo_hz;
   rand int          sfo_ppm_x100;
   rand int unsigned gap;
+  rand int unsigned delay_ns;
+  rand int unsigned snr_band;
+  int unsigned      max_len       = 6;
   int               cfo_ltf_hz    = 0;
   int unsigned      chan_seed;
   int unsigned      data_seed;
@@ -41,17 +44,31 @@ class oui_pkt_item;
     modu inside {[0 : 3]};
   }
 
+  // mostly short packets and normal gaps, some long packets and short gaps
   constraint c_size {
-    len inside {[1 : 6]};
-    gap inside {[300 : 1200]};
+    len inside {[1 : max_len]};
+    max_len > 40 -> len dist {[1 : 8] :/ 60, [9 : 40] :/ 30, [41 : max_len] :/ 10};
+    max_len > 8 && max_len <= 40 -> len dist {[1 : 8] :/ 70, [9 : max_len] :/ 30};
+    gap dist {[16 : 299] :/ 15, [300 : 1200] :/ 85};
   }
 
+  // SNR by band: header often lost, marginal, and clean
   constraint c_channel {
-    chan inside {CHAN_IDENTITY, CHAN_FLAT_RAYLEIGH, CHAN_MULTIPATH, CHAN_UNITARY};
-    snr_x100 inside {[2000 : 4000]};
+    chan dist {
+      CHAN_IDENTITY := 10,
+      CHAN_FLAT_RAYLEIGH := 20,
+      CHAN_MULTIPATH := 45,
+      CHAN_SAME_COLS := 5,
+      CHAN_UNITARY := 20
+    };
+    snr_band dist {0 := 10, 1 := 20, 2 := 70};
+    snr_band == 0 -> snr_x100 inside {[300 : 999]};
+    snr_band == 1 -> snr_x100 inside {[1000 : 1999]};
+    snr_band == 2 -> snr_x100 inside {[2000 : 4000]};
     level_x100 inside {[-2400 : -1200]};
-    cfo_hz inside {[-290000 : 290000]};
+    cfo_hz inside {[-295000 : 295000]};
     sfo_ppm_x100 inside {[-5000 : 5000]};
+    delay_ns inside {[10 : 100]};
   }
 
   function void post_randomize();

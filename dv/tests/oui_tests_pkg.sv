@@ -665,29 +665,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // constrained-random packets, strobe spacing and backpressure
-  class oui_test_random extends oui_test;
-    function new();
-      super.new("random");
-    endfunction
-
-    virtual function void configure(oui_env env);
-      int n;
-      n = env.cfg.arg_int("npkt", 4);
-      if (env.cfg.strobe_extra_max == 0) env.cfg.strobe_extra_max = 6;
-      env.cfg.bp = ($urandom_range(1) == 0) ? BP_LIGHT : BP_BUFFER;
-      env.cfg.check_latency = 0;
-
-      // random channels and offsets may lose a packet in acquisition, which the model decides
-      env.cfg.expect_complete = -2;
-      for (int i = 0; i < n; i++) begin
-        oui_pkt_item pkt;
-        pkt = new;
-        if (pkt.randomize() == 0) oui_log::error("packet randomize failed");
-        env.add_packet(pkt);
-      end
-    endfunction
-  endclass
+  `include "oui_tests_random.svh"
 
   // header symbol from sw/oui_rx_regs.h through the DPI
   function automatic bit [31:0] hdr_sym(string name);
