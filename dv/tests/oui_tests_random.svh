@@ -100,7 +100,7 @@ class oui_test_random extends oui_test;
   endfunction
 
   virtual function void configure(oui_env env);
-    n_pkt   = env.cfg.arg_int("npkt", 6);
+    n_pkt   = env.cfg.arg_int("npkt", 8);
     max_len = env.cfg.arg_int("max_len", 120);
     draw_run(env);
     oui_log::info($sformatf(
@@ -130,6 +130,10 @@ class oui_test_random extends oui_test;
         if (pkt.snr_x100 < 1500) pkt.snr_x100 = $urandom_range(4000, 1500);
         p = RET_EARLY;
       end
+
+      // a reduced build must reject more streams than it has as unsupported
+      if (i > 0 && MAX_STREAMS < 4 && $urandom_range(99) < 5)
+        pkt.nss = $urandom_range(4, MAX_STREAMS + 1);
       apply_plan(pkt, p);
       plan.push_back(p);
 
