@@ -47,9 +47,21 @@ class oui_pkt_item;
   // mostly short packets and normal gaps, some long packets and short gaps
   constraint c_size {
     len inside {[1 : max_len]};
-    max_len > 40 -> len dist {[1 : 8] :/ 60, [9 : 40] :/ 30, [41 : max_len] :/ 10};
-    max_len > 8 && max_len <= 40 -> len dist {[1 : 8] :/ 70, [9 : max_len] :/ 30};
-    gap dist {[16 : 299] :/ 15, [300 : 1200] :/ 85};
+    max_len > 40 ->
+    len dist {
+      [1 : 8] :/ 60,
+      [9 : 40] :/ 30,
+      [41 : max_len] :/ 10
+    };
+    max_len > 8 && max_len <= 40 ->
+    len dist {
+      [1 : 8] :/ 70,
+      [9 : max_len] :/ 30
+    };
+    gap dist {
+      [ 16 :  299] :/ 15,
+      [300 : 1200] :/ 85
+    };
   }
 
   // SNR by band: header often lost, marginal, and clean
@@ -61,7 +73,11 @@ class oui_pkt_item;
       CHAN_SAME_COLS := 5,
       CHAN_UNITARY := 20
     };
-    snr_band dist {0 := 10, 1 := 20, 2 := 70};
+    snr_band dist {
+      0 := 10,
+      1 := 20,
+      2 := 70
+    };
     snr_band == 0 -> snr_x100 inside {[300 : 999]};
     snr_band == 1 -> snr_x100 inside {[1000 : 1999]};
     snr_band == 2 -> snr_x100 inside {[2000 : 4000]};

@@ -14,11 +14,10 @@ class oui_test_random extends oui_test;
     RET_NEVER
   } ret_plan_e;
 
-  int          n_pkt;
-  int          max_len;
-  bit          smooth;
-  int          llr_scale;
-  ret_plan_e   plan        [$];
+  int n_pkt;
+  int max_len;
+  bit smooth;
+  int llr_scale;
 
   function new();
     super.new("random");
@@ -121,6 +120,8 @@ class oui_test_random extends oui_test;
     for (int i = 0; i < n_pkt; i++) begin
       oui_pkt_item pkt;
       ret_plan_e p;
+      string spread;
+      string ret_text;
       pkt = new;
       pkt.max_len = max_len;
       if (pkt.randomize() == 0) begin
@@ -138,8 +139,8 @@ class oui_test_random extends oui_test;
       // a reduced build must reject more streams than it has as unsupported
       if (i > 0 && MAX_STREAMS < 4 && $urandom_range(99) < 5)
         pkt.nss = $urandom_range(4, MAX_STREAMS + 1);
+
       apply_plan(pkt, p);
-      plan.push_back(p);
 
       // A lost packet and a false header can pair the decoded headers with the wrong packets,
       // so the comparison with the transmitted header is left to the directed tests.
@@ -149,16 +150,22 @@ class oui_test_random extends oui_test;
       if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
         oui_dpi_scn_delay_spread(pkt.delay_ns);
       env.add_packet(pkt);
+
+      // print what the scenario line leaves out
+      spread = "none";
+      if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
+        spread = $sformatf("%0d ns", pkt.delay_ns);
+      ret_text = "";
+      if (pkt.hdr_timing inside {HDR_AFTER, HDR_STROBE})
+        ret_text = $sformatf(" (%0d cycles)", pkt.hdr_delay);
+      ret_text = {plan_name(p), ret_text};
       oui_log::info($sformatf(
-                    "random pkt %0d: chan seed %08h data seed %08h delay spread %0s, header return %0s%0s",
+                    "random pkt %0d: chan seed %08h data seed %08h delay spread %0s, header return %0s",
                     i,
                     pkt.chan_seed,
                     pkt.data_seed,
-                    (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS}) ?
-                        $sformatf("%0d ns", pkt.delay_ns) : "none",
-                    plan_name(p),
-                    (pkt.hdr_timing == HDR_AFTER || pkt.hdr_timing == HDR_STROBE) ?
-                        $sformatf(" (%0d cycles)", pkt.hdr_delay) : ""
+                    spread,
+                    ret_text
                     ));
     end
   endfunction
