@@ -18,6 +18,8 @@ class oui_test_random extends oui_test;
   int max_len;
   bit smooth;
   int llr_scale;
+  bit stop_watch = 0;
+  int n_end_checked = 0;
 
   function new();
     super.new("random");
@@ -178,19 +180,73 @@ class oui_test_random extends oui_test;
     while (env.apb.busy() && !env.wd.fired) env.wait_cycles(1);
     env.write_field(oui_regs::F_SMOOTH, smooth);
     env.write_field(oui_regs::F_LLR_SCALE, llr_scale);
+    watch_ends(env);
+  endtask
+
+  // LAST_PKT after every packet end of the model
+  task watch_ends(oui_env env);
+    int seen[6];
+    bit [31:0] data;
+    seen = env.model.n_pkt_end;
+    while (!stop_watch && !env.wd.fired) begin
+      int cause;
+      env.wait_cycles(1);
+      cause = -1;
+      foreach (seen[c]) if (env.model.n_pkt_end[c] != seen[c]) cause = c;
+      if (cause < 0) continue;
+      seen = env.model.n_pkt_end;
+
+      // a false alarm reaches the DUT's status 30 cycles after its sample, and the next end
+      // is hundreds of cycles away
+      env.wait_cycles(80);
+      env.read_reg(oui_regs::LAST_PKT, data);
+      n_end_checked++;
+      if (!data[8] || int'(data[6:4]) != cause)
+        oui_log::error($sformatf(
+                       "seed %0d: LAST_PKT %08h after a packet end with cause %0d in the model",
+                       env.cfg.seed,
+                       data,
+                       cause
+                       ));
+    end
   endtask
 
   virtual task check(oui_env env);
+    bit [31:0] irq;
+    int aborts;
+    bit [3:0] expect_irq;
+
+    stop_watch = 1;
+    aborts = env.model.n_pkt_end[PKT_PREEMPTED] + env.model.n_pkt_end[PKT_HDR_INVALID] +
+        env.model.n_pkt_end[PKT_UNSUPPORTED] + env.model.n_pkt_end[PKT_HDR_TIMEOUT];
     oui_log::info($sformatf(
-                  "random run: model packet ends: %0d completed, %0d false alarms, %0d pre-empted, %0d header invalid, %0d unsupported, %0d header timeouts",
+                  "random run: model packet ends: %0d completed, %0d false alarms, %0d pre-empted, %0d header invalid, %0d unsupported, %0d header timeouts, LAST_PKT checked after %0d",
                   env.model.n_pkt_end[PKT_OK],
                   env.model.n_pkt_end[PKT_FALSE_ALARM],
                   env.model.n_pkt_end[PKT_PREEMPTED],
                   env.model.n_pkt_end[PKT_HDR_INVALID],
                   env.model.n_pkt_end[PKT_UNSUPPORTED],
-                  env.model.n_pkt_end[PKT_HDR_TIMEOUT]
+                  env.model.n_pkt_end[PKT_HDR_TIMEOUT],
+                  n_end_checked
                   ));
     if (env.hdr.n_decoded == 0) oui_log::error("random run: no header was decoded");
+
+    // sticky end and discard events against the model and the agent
+    env.read_reg(oui_regs::IRQ_STATUS, irq);
+    expect_irq[oui_regs::IRQ_DONE] = env.model.n_pkt_end[PKT_OK] > 0;
+    expect_irq[oui_regs::IRQ_ABORT] = aborts > 0;
+    expect_irq[oui_regs::IRQ_FALSE_ALARM] = env.model.n_pkt_end[PKT_FALSE_ALARM] > 0;
+    expect_irq[oui_regs::IRQ_OVERFLOW] = irq[oui_regs::IRQ_OVERFLOW];
+    if (irq[oui_regs::IRQ_HDR_DISCARD] != (env.hdr.n_discard > 0) || irq[3:0] != expect_irq)
+      oui_log::error($sformatf(
+                     "seed %0d: IRQ_STATUS %02h, expected DONE %0d ABORT %0d FALSE_ALARM %0d HDR_DISCARD %0d",
+                     env.cfg.seed,
+                     irq,
+                     expect_irq[oui_regs::IRQ_DONE],
+                     expect_irq[oui_regs::IRQ_ABORT],
+                     expect_irq[oui_regs::IRQ_FALSE_ALARM],
+                     env.hdr.n_discard > 0
+                     ));
   endtask
 
 endclass
