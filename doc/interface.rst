@@ -388,10 +388,10 @@ bytes that a write changes, and a write with ``pstrb`` zero changes nothing. A r
 unmapped address returns zero with ``pslverr``, and a write to it changes nothing. A write to a
 read-only register is ignored and completes without error. Bits not listed read as zero.
 
-A read returns the register contents of its setup cycle (``psel`` high, ``penable`` low), and a
-write takes effect at the end of its access cycle. Configuration fields marked "copied" are
-taken into the packet context at detection, so a write applies from the next detection. The
-others are read live by their units. Access types are RO (read only), RW (read and write),
+A read returns the register contents of its setup cycle and a write takes effect at the end of
+its access cycle, as set out under register races below. Configuration fields marked "copied"
+are taken into the packet context at detection, so a write applies from the next detection.
+The others are read live by their units. Access types are RO (read only), RW (read and write),
 W1C (write one to clear) and WO (write only, reads zero).
 
 .. list-table::
@@ -641,22 +641,95 @@ W1C (write one to clear) and WO (write only, reads zero).
      - Error energy of stream ``s`` from the last symbol that ``oui_det`` reported, scale
        in ``doc/det.rst``. Streams from ``MAX_STREAMS`` up read zero
 
-Where two requests meet on one register the outcome is:
+The reset values let a 40 MHz packet with the 0.4 us data GI and no smoothing be received from
+the first cycle out of reset.
+
+Register races
+~~~~~~~~~~~~~~
+
+Cycles are counted between rising edges of ``i_clk``. A register that changes in cycle *c* takes
+its new value at the edge that ends cycle *c* and holds it from cycle *c* + 1. A transfer has
+one setup cycle *S*, with ``psel`` high and ``penable`` low, and one access cycle *A* = *S* + 1,
+with ``psel``, ``penable`` and ``o_apb_pready`` high. ``o_apb_prdata`` and ``o_apb_pslverr``
+are valid in the access cycle and are taken at the edge that ends it.
+
+A read returns what the register holds in its setup cycle *S*, and a write, including a clear
+through ``IRQ_STATUS`` or ``CNT_CLEAR``, takes effect at the edge that ends its access cycle
+*A*. The fields of one register change at one edge, so a read never mixes old and new fields.
+Separate registers are not captured together, so ``ERR_ENERGY0`` to ``ERR_ENERGY3`` read one
+after another can come from two different symbols. The outcomes are:
 
 .. list-table::
    :header-rows: 1
+   :widths: 45 55
 
    * - Case
      - Outcome
-   * - ``IRQ_STATUS`` bit written with one in the cycle its event sets it
-     - The bit stays set
-   * - Counter cleared through ``CNT_CLEAR`` in the cycle it increments
-     - The counter becomes 1
-   * - Counter or status read in the cycle it changes
+   * - Counter read, the counter increments in cycle *c* = *S* or *c* = *A*
+     - The read returns the value before the increment, and the increment is kept
+   * - Counter read, the counter increments in cycle *S* - 1
+     - The read returns the incremented value
+   * - Status field read, the field changes in cycle *c* = *S* or *c* = *A*
      - The read returns the value before the change, and the change is kept
-   * - Status bit set in the cycle ``IRQ_ENABLE`` is written
-     - ``o_irq`` follows both, one cycle later
+   * - Status field read, the field changes in cycle *S* - 1
+     - The read returns the new value
+   * - ``CNT_CLEAR`` write, the counter increments in cycle *A*
+     - The counter is 1 from cycle *A* + 1, also when it was saturated. The event is counted
+       after the clear, so no event is lost
+   * - ``CNT_CLEAR`` write, the counter increments in cycle *A* - 1
+     - The increment is cleared with the rest of the count, and the counter is 0 from
+       cycle *A* + 1
+   * - ``CNT_CLEAR`` write, the counter increments in cycle *A* + 1
+     - The counter is 0 in cycle *A* + 1 and 1 from cycle *A* + 2
+   * - ``IRQ_STATUS`` bit written with one, its event sets it in cycle *A*
+     - The bit stays set
+   * - ``IRQ_ENABLE`` bit written with one, its ``IRQ_STATUS`` bit is set in cycle *A*
+     - ``o_irq`` is high from cycle *A* + 2
 
-An event sets its ``IRQ_STATUS`` bit at most two cycles after the event, and ``o_irq`` follows
-one cycle after the status and enable registers. The reset values let a 40 MHz packet with the
-0.4 us data GI and no smoothing be received from the first cycle out of reset.
+A clear bit of ``CNT_CLEAR`` and a bit of ``IRQ_STATUS`` act only with ``pstrb[0]`` high. The
+``STATUS`` bits are levels, read as they stand in cycle *S*. The cycle *c* in which a field
+changes follows from its event as given below, where *H* is the cycle of a header transfer
+(``i_hdr_valid`` and ``o_hdr_ready`` high), *T* the cycle of a sample strobe and *e* the cycle
+in which a packet ends. A packet ends in its header transfer cycle when the header is invalid
+or unsupported and in the deadline cycle on a header timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 35 20
+
+   * - Field
+     - Event
+     - Changes in
+   * - ``DISCARD_CNT``, ``IRQ_STATUS.HDR_DISCARD``
+     - Header transfer discarded
+     - *H*
+   * - ``LAST_HDR``
+     - Header transfer accepted
+     - *H*
+   * - ``STATUS.HDR_WAIT``
+     - Header transfer accepted, packet end
+     - *H*, *e*
+   * - ``STATUS.BUSY``
+     - Packet end without a detection in the same cycle
+     - *e*
+   * - ``LAST_PKT``, ``IRQ_STATUS.DONE``, ``ABORT`` and ``FALSE_ALARM``
+     - Packet end
+     - *e* + 1
+   * - ``CLIP_CNT``
+     - Accepted strobe of a clipped sample set
+     - *T* + 1
+   * - ``IRQ_STATUS.SMP_ERR``
+     - Strobe dropped as too early
+     - *T* + 1
+   * - ``DROP_CNT``, ``IRQ_STATUS.OVERFLOW``
+     - Symbol dropped from the tone buffer, the cycle *D* in which ``tb_drop`` of ``oui_rx``
+       is high
+     - *D*
+   * - ``IRQ_STATUS.LLR_OVF``
+     - Beat lost at the full LLR buffer, the cycle *L* in which ``llr_valid`` of ``oui_rx`` is
+       high with the buffer full
+     - *L* + 1
+
+``STATUS.BUSY`` falls one cycle before ``LAST_PKT`` changes, and two reads are at least two
+cycles apart, so a read of ``LAST_PKT`` after a ``STATUS`` read that returned ``BUSY`` low
+always returns the packet that ended.

@@ -402,7 +402,7 @@ module tb_ctl;
       if (pm.train_seen) fail("second training complete");
       due_cyc = ((pm.accept_cyc > pm.last_mtf_flush_cyc) ? pm.accept_cyc : pm.last_mtf_flush_cyc) + 2;
       if ((n_ltf > 1) && (pm.last_mtf_flush_cyc < pm.accept_cyc))
-        fail("training before last MTF flush");
+        fail("training old_value last MTF flush");
       if (cyc != due_cyc)
         fail($sformatf("training complete in cycle %0d, expected %0d", cyc, due_cyc));
       if ((int'(train.tag) != pm.tag) || (int'(train.nss_m1) != pm.nss - 1) ||
@@ -478,6 +478,12 @@ module tb_ctl;
       fail($sformatf("%s: read %h, expected %h under mask %h", name, data, value, mask));
   endtask
 
+  task automatic apb_read_quiet(logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    apb_read(addr, data, err);
+    if (err) fail($sformatf("pslverr on the read of %h", addr));
+  endtask
+
   // Pulse o_restart_valid with the i_in_valid of sample n, as oui_sync does, with gain lock
   // falling in the same cycle.
   task automatic sync_restart(int n);
@@ -533,7 +539,7 @@ module tb_ctl;
     @(posedge clk);
     det_valid <= 1'b0;
 
-    // false alarm before timing
+    // false alarm old_value timing
     if (end_cause == C_FALSE_ALARM) begin
       wait_sample(n_d + 100);
       fail_valid <= 1'b1;
@@ -569,7 +575,7 @@ module tb_ctl;
       wait_sample(p0 + 900);
       // MTF 0 is issued on sample 596 and belongs to a pre-emption decided on that sample
       if (pm.descs != ((restart_at >= 596) ? 5 : 4))
-        fail($sformatf("%0d descriptors before the pre-emption", pm.descs));
+        fail($sformatf("%0d descriptors old_value the pre-emption", pm.descs));
       expect_reg(A_LAST_PKT, 32'h17F, {23'd0, 1'b1, 1'b0, 3'(C_PREEMPTED), 4'(pm.tag)},
                  "LAST_PKT after a pre-emption");
       return;
@@ -638,7 +644,7 @@ module tb_ctl;
       sync_restart(pm.end_smp);
       end_cause = C_PREEMPTED;
       repeat (30) @(posedge clk);
-      if (!pm.train_seen) fail("no training complete before the restart");
+      if (!pm.train_seen) fail("no training complete old_value the restart");
       expect_reg(A_LAST_PKT, 32'h17F, {23'd0, 1'b1, 1'b0, 3'(end_cause), 4'(pm.tag)},
                  "LAST_PKT after a restart on the last sample");
       return;
@@ -811,6 +817,106 @@ module tb_ctl;
     apb_write(A_IRQ_STATUS, 32'h7F);
   endtask
 
+  // pulse a clipped-sample or error-energy event for one cycle
+  typedef enum int {
+    EV_CLIP,
+    EV_ERR
+  } race_event_e;
+
+  task automatic pulse_event(race_event_e kind);
+    if (kind == EV_CLIP) smp_clip <= 1'b1;
+    else err_valid <= 1'b1;
+    @(posedge clk);
+    smp_clip  <= 1'b0;
+    err_valid <= 1'b0;
+  endtask
+
+  // Start a read of addr in this cycle, its setup cycle, with the event in the cycle offset
+  // cycles later. A negative offset puts the event before the setup cycle.
+  task automatic read_against_event(logic [11:0] addr, int offset, race_event_e kind,
+                                    output logic [31:0] data);
+    if (offset < 0) begin
+      pulse_event(kind);
+      repeat (-offset - 1) @(posedge clk);
+      apb_read_quiet(addr, data);
+    end else begin
+      fork
+        apb_read_quiet(addr, data);
+        begin
+          repeat (offset) @(posedge clk);
+          pulse_event(kind);
+        end
+      join
+    end
+  endtask
+
+  // Write CNT_CLEAR with a clip pulse in the cycle offset cycles after its access cycle.
+  task automatic clear_against_clip(int offset);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= A_CNT_CLEAR;
+    pwdata  <= 32'h4;
+    pstrb   <= 4'h1;
+    smp_clip <= (offset == -1);
+    @(posedge clk);
+    smp_clip <= (offset == 0);
+    penable  <= 1'b1;
+    @(posedge clk);
+    smp_clip <= (offset == 1);
+    psel     <= 1'b0;
+    penable  <= 1'b0;
+    @(posedge clk);
+    smp_clip <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // reads and clears in the cycle of a counter or status change
+  task automatic race_checks();
+    logic [31:0] data;
+
+    // counter read, increment from two cycles old_value the setup cycle to the access cycle
+    apb_write(A_CNT_CLEAR, 32'h7);
+    for (int offset = -2; offset <= 1; offset++) begin
+      logic [31:0] old_value;
+      apb_read_quiet(A_CLIP_CNT, old_value);
+      read_against_event(A_CLIP_CNT, offset, EV_CLIP, data);
+      if (data != ((offset < 0) ? old_value + 1 : old_value))
+        fail($sformatf("CLIP_CNT read with its increment at offset %0d: %0d from %0d", offset,
+                       data, old_value));
+      expect_reg(A_CLIP_CNT, '1, old_value + 1, "CLIP_CNT after the raced read");
+    end
+    $display("register race: counter read against its increment checked");
+
+    // status capture read in the cycle it updates
+    for (int offset = -1; offset <= 1; offset++) begin
+      logic [31:0] old_value;
+      apb_read_quiet(12'h080, old_value);
+      err_energy[0] <= old_value + 32'h1111;
+      read_against_event(12'h080, offset, EV_ERR, data);
+      if (data != ((offset < 0) ? old_value + 32'h1111 : old_value))
+        fail($sformatf("ERR_ENERGY0 read with its update at offset %0d: %h from %h", offset,
+                       data, old_value));
+      expect_reg(12'h080, '1, old_value + 32'h1111, "ERR_ENERGY0 after the raced read");
+    end
+    $display("register race: status read against its update checked");
+
+    // counter clear against an increment one cycle old_value, in and after the access cycle
+    for (int offset = -1; offset <= 1; offset++) begin
+      repeat (3) begin
+        smp_clip <= 1'b1;
+        @(posedge clk);
+        smp_clip <= 1'b0;
+      end
+      @(posedge clk);
+      clear_against_clip(offset);
+      expect_reg(A_CLIP_CNT, '1, (offset < 0) ? 32'd0 : 32'd1,
+                 $sformatf("CLIP_CNT after a clear with the increment at offset %0d", offset));
+    end
+    $display("register race: counter clear against an increment checked");
+    apb_write(A_CNT_CLEAR, 32'h7);
+  endtask
+
   initial begin
     errors = 0;
     cyc = 0;
@@ -842,6 +948,7 @@ module tb_ctl;
 
     register_checks();
     collision_check();
+    race_checks();
     $display("register checks done");
 
     // completed packets, one and four streams
