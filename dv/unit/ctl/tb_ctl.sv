@@ -402,7 +402,7 @@ module tb_ctl;
       if (pm.train_seen) fail("second training complete");
       due_cyc = ((pm.accept_cyc > pm.last_mtf_flush_cyc) ? pm.accept_cyc : pm.last_mtf_flush_cyc) + 2;
       if ((n_ltf > 1) && (pm.last_mtf_flush_cyc < pm.accept_cyc))
-        fail("training old_value last MTF flush");
+        fail("training before last MTF flush");
       if (cyc != due_cyc)
         fail($sformatf("training complete in cycle %0d, expected %0d", cyc, due_cyc));
       if ((int'(train.tag) != pm.tag) || (int'(train.nss_m1) != pm.nss - 1) ||
@@ -539,7 +539,7 @@ module tb_ctl;
     @(posedge clk);
     det_valid <= 1'b0;
 
-    // false alarm old_value timing
+    // false alarm before timing
     if (end_cause == C_FALSE_ALARM) begin
       wait_sample(n_d + 100);
       fail_valid <= 1'b1;
@@ -575,7 +575,7 @@ module tb_ctl;
       wait_sample(p0 + 900);
       // MTF 0 is issued on sample 596 and belongs to a pre-emption decided on that sample
       if (pm.descs != ((restart_at >= 596) ? 5 : 4))
-        fail($sformatf("%0d descriptors old_value the pre-emption", pm.descs));
+        fail($sformatf("%0d descriptors before the pre-emption", pm.descs));
       expect_reg(A_LAST_PKT, 32'h17F, {23'd0, 1'b1, 1'b0, 3'(C_PREEMPTED), 4'(pm.tag)},
                  "LAST_PKT after a pre-emption");
       return;
@@ -644,7 +644,7 @@ module tb_ctl;
       sync_restart(pm.end_smp);
       end_cause = C_PREEMPTED;
       repeat (30) @(posedge clk);
-      if (!pm.train_seen) fail("no training complete old_value the restart");
+      if (!pm.train_seen) fail("no training complete before the restart");
       expect_reg(A_LAST_PKT, 32'h17F, {23'd0, 1'b1, 1'b0, 3'(end_cause), 4'(pm.tag)},
                  "LAST_PKT after a restart on the last sample");
       return;
@@ -875,7 +875,7 @@ module tb_ctl;
   task automatic race_checks();
     logic [31:0] data;
 
-    // counter read, increment from two cycles old_value the setup cycle to the access cycle
+    // counter read, increment from two cycles before the setup cycle to the access cycle
     apb_write(A_CNT_CLEAR, 32'h7);
     for (int offset = -2; offset <= 1; offset++) begin
       logic [31:0] old_value;
@@ -901,7 +901,7 @@ module tb_ctl;
     end
     $display("register race: status read against its update checked");
 
-    // counter clear against an increment one cycle old_value, in and after the access cycle
+    // counter clear against an increment one cycle before, in and after the access cycle
     for (int offset = -1; offset <= 1; offset++) begin
       repeat (3) begin
         smp_clip <= 1'b1;
