@@ -160,8 +160,9 @@ module tb_ctl;
 
   always @(posedge clk) cyc <= cyc + 1;
 
-  // end a hung run as a failure
-  localparam longint WATCHDOG_CYCLES = 20_000_000;
+  // End a hung run as a failure. A full run takes about 223,000 cycles in the default build
+  // and 195,000 in the minimum build, so the limit is four times the longer one.
+  localparam longint WATCHDOG_CYCLES = 900_000;
 
   always @(posedge clk) begin
     if (cyc == WATCHDOG_CYCLES) begin
@@ -997,8 +998,8 @@ module tb_ctl;
              held_for_header, stalled_cycles);
     if (stalled_cycles == 0) fail("no descriptor met backpressure");
     if (held_for_header == 0) fail("no descriptor waited for the header");
-    if (errors == 0) $display("PASS tb_ctl: %0d packets", tag_count);
-    else $display("FAIL tb_ctl: %0d errors", errors);
+    if (errors == 0) $display("PASS tb_ctl: %0d packets in %0d cycles", tag_count, cyc);
+    else $display("FAIL tb_ctl: %0d errors in %0d cycles", errors, cyc);
     $finish;
   end
 
