@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 BUILD_ERROR = re.compile(r"No rule to make target|^%Error: Exiting due to|^\S+:\d+:\d+: error: |"
                          r"^FAIL tb-\w+: build$", re.M)
@@ -44,7 +45,29 @@ def copy_tree(root, target):
         shutil.copy2(os.path.join(root, name), os.path.join(target, name))
 
 
-def run_row(row, root, work, timeout):
+def build_shared(root, work):
+    """Build the model library and the register-header object once for every copy.
+
+    Neither depends on the RTL, so a copy that takes them still builds and tests its own
+    mutated design in full.
+    """
+    shared = os.path.join(work, "shared")
+    command = (f"make --no-print-directory BUILD={shared} JOBS=2 "
+               f"{shared}/model/liboui_model_dpi.a {shared}/tb-c/oui_regs_dpi.o")
+    result = subprocess.run(command, shell=True, cwd=root, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        return None
+    return shared
+
+
+def take_shared(shared, copy):
+    for folder in ("model", "tb-c"):
+        shutil.copytree(os.path.join(shared, folder), os.path.join(copy, "build", folder),
+                        copy_function=shutil.copy2)
+
+
+def run_row(row, root, work, timeout, shared, inner_jobs):
     number = row["id"]
     copy = os.path.join(work, f"m{number}")
     copy_tree(root, copy)
@@ -72,11 +95,12 @@ def run_row(row, root, work, timeout):
         open(os.path.join(copy, "mutant_list.txt"), "w").write(
             f"{name} {build} {' '.join(fields[2:])}\n")
         open(os.path.join(copy, "mutant_known.txt"), "w").write("")
-        command = (f"make --no-print-directory BUILD=build tb-{build} && python3 "
-                   "dv/tests/run_tests.py --list mutant_list.txt --known mutant_known.txt "
-                   "--build build --jobs 1")
+        take_shared(shared, copy)
+        command = (f"make --no-print-directory BUILD=build JOBS={inner_jobs} tb-{build} && "
+                   "python3 dv/tests/run_tests.py --list mutant_list.txt --known "
+                   "mutant_known.txt --build build --jobs 1")
     else:
-        command = f"make --no-print-directory BUILD=build {test}"
+        command = f"make --no-print-directory BUILD=build JOBS={inner_jobs} {test}"
     try:
         result = subprocess.run(command, shell=True, cwd=copy, capture_output=True, text=True,
                                 timeout=timeout)
@@ -102,22 +126,41 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default="", help="comma-separated ids to run")
+    parser.add_argument("--inner-jobs", type=int, default=1,
+                        help="build jobs inside one row, so --jobs bounds the whole run")
     args = parser.parse_args()
 
+    start = time.monotonic()
     root = os.getcwd()
     rows = [row for row in read_table(args.table) if row["test"] != "-"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     waivers = read_waivers(args.waivers)
-    os.makedirs(args.work, exist_ok=True)
-    print(f"mutants: {len(rows)} rows joined to CI, {args.jobs} at a time")
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
+
+    # Start the top-level rows first, because their full-design builds are the longest and
+    # the unit rows fill the slots behind them.
+    rows.sort(key=lambda row: (not row["test"].startswith("top:"), int(row["id"])))
+    shared = None
+    if any(row["test"].startswith("top:") for row in rows):
+        print("mutants: build the model library shared by the top-level rows", flush=True)
+        shared = build_shared(root, work)
+        if shared is None:
+            print("mutants: FAIL, the shared model library does not build")
+            return 1
+    print(f"mutants: {len(rows)} rows joined to CI, {args.jobs} at a time, "
+          f"{args.inner_jobs} build jobs each", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_row, row, root, args.work, args.timeout) for row in rows]
+        futures = [pool.submit(run_row, row, root, work, args.timeout, shared, args.inner_jobs)
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
             number, outcome, detail = future.result()
             results.append((number, outcome))
-            print(f"mutant {number}: {outcome} ({detail})", flush=True)
+            elapsed = time.monotonic() - start
+            print(f"mutant {number}: {outcome} ({detail}), {elapsed:.0f} s into the run",
+                  flush=True)
 
     bad = 0
     for number, outcome in sorted(results, key=lambda item: int(item[0])):
@@ -128,6 +171,7 @@ def main():
             continue
         bad += 1
     killed = sum(1 for _, outcome in results if outcome == "killed")
+    print(f"mutants: wall time {time.monotonic() - start:.0f} s with --jobs {args.jobs}")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 

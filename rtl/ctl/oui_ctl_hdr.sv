@@ -120,6 +120,13 @@ module oui_ctl_hdr
   // ready held outside reset
   a_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_hdr_ready);
+
+  // header return on the deadline cycle
+  c_hdr_on_deadline :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) deadline_cycle && xfer);
+  c_hdr_accept_on_deadline :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      deadline_cycle && xfer && match && (check == HDR_ACCEPTED));
 `endif
 
 endmodule

@@ -172,6 +172,10 @@ module oui_ctl_llr_buf
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       side_count_r == QUEUE_COUNT_W'(rd_valid_r) + queue_count + QUEUE_COUNT_W'(tvalid_r));
+
+  // credit return and a beat out together
+  c_credit_with_output :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_ret && o_tvalid && i_tready);
 `endif
 
 endmodule
