@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 JOBS      ?= $(shell nproc)
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test elab mutants mutants-eqy clean
 
 all: lint test elab
 
@@ -37,6 +37,11 @@ elab-%:
 # one-line faults of dv/mutants/mutants.tsv, each on a copy of the tree
 mutants:
 	python3 scripts/run_mutants.py dv/mutants/mutants.tsv --work $(BUILD)/mutants --jobs $(JOBS)
+
+# only the rows proved equivalent with eqy
+mutants-eqy:
+	python3 scripts/run_mutants.py dv/mutants/mutants.tsv --work $(BUILD)/mutants-eqy \
+	  --jobs $(JOBS) --eqy-only
 
 clean:
 	rm -rf $(BUILD)

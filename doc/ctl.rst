@@ -384,23 +384,10 @@ Register access
 The APB4 slave completes every transfer in the access phase, with ``o_apb_pready`` high in
 every cycle outside reset. Reads return the register contents of the setup cycle, the cycle in
 which ``psel`` is high and ``penable`` low, and ``o_apb_prdata`` and ``o_apb_pslverr`` are
-registered at the end of it. Writes take effect at the end of the access cycle. The rules where
-two requests meet are:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Case
-     - Outcome
-   * - Write-one-to-clear of an interrupt bit in the cycle its event sets it
-     - The bit stays set
-   * - Counter cleared through ``CNT_CLEAR`` in the cycle it increments
-     - The counter becomes 1
-   * - Counter read in the cycle it increments
-     - The read returns the value before the increment, and the increment is kept
-   * - Configuration write during a packet
-     - Copied fields apply from the next detection, live fields at once
+registered at the end of it. Writes take effect at the end of the access cycle. A counter
+clear that meets an increment leaves the counter at 1, and an event wins over the clear of its
+interrupt bit. Every case of a read or clear that meets a change is given cycle by cycle under
+register races in ``doc/interface.rst``.
 
 Reset
 -----
@@ -425,6 +412,11 @@ The RTL checks these properties in simulation:
 * APB4 ``penable`` follows a setup cycle and the address and controls are stable in the access
   phase.
 * The FIFO is neither pushed when full without a pop nor popped when empty.
+
+Cover properties mark two corner cases for coverage: a credit return in the cycle a beat
+leaves on the AXI4-Stream port (``c_credit_with_output``), and a header transfer on the
+deadline cycle (``c_hdr_on_deadline``), also as an accepted header
+(``c_hdr_accept_on_deadline``).
 
 Unit testbenches
 ----------------
@@ -454,6 +446,11 @@ assertions on. Their expected values come from the rules of this document and
        cycle later, a stale tag, slips of +1 and -1, a configuration written during a packet,
        uneven strobes with random FFT backpressure, and the registers (reset values, write and
        read back, byte strobes, ``pslverr``, write-one-to-clear with a colliding event,
-       captures, counters and their clear, the interrupt). It runs in both builds, and in the
-       minimum build its three- and four-stream packets end as unsupported.
+       captures, counters and their clear, the interrupt, and the register races of
+       ``doc/interface.rst`` at the exact cycle). It runs in both builds, and in the minimum
+       build its three- and four-stream packets end as unsupported.
+
+A full run of ``tb_ctl`` takes about 223,000 cycles in the default build and 195,000 in the
+minimum build. Its watchdog ends a run that reaches 900,000 cycles as a failure, so a fault
+that stalls a packet is reported within seconds.
 

@@ -67,20 +67,61 @@ def take_shared(shared, copy):
                         copy_function=shutil.copy2)
 
 
-def run_row(row, root, work, timeout, shared, inner_jobs):
-    number = row["id"]
-    copy = os.path.join(work, f"m{number}")
-    copy_tree(root, copy)
-
-    # apply the one-line fault
+def apply_fault(row, copy):
     path = os.path.join(copy, row["file"])
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return number, "gone", "line no longer holds the old text"
+        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
+    return True
+
+
+def prove_row(row, root, work, timeout, inner_jobs):
+    """Compare the original tree with the mutated one by the row's eqy script."""
+    number = row["id"]
+    folder = os.path.join(work, f"m{number}")
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    copy_tree(root, os.path.join(folder, "gold"))
+    copy_tree(root, os.path.join(folder, "gate"))
+    if not apply_fault(row, os.path.join(folder, "gate")):
+        return number, "gone", "line no longer holds the old text"
+    script = f"{row['test'][4:]}.eqy"
+    source = os.path.join(root, "dv/mutants/eqy", script)
+    if not os.path.exists(source):
+        return number, "error", f"no dv/mutants/eqy/{script}"
+    shutil.copy2(source, os.path.join(folder, script))
+    command = ["eqy", "-f", "-j", str(inner_jobs), script]
+    try:
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                                timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+    except FileNotFoundError:
+        return number, "error", "eqy is not on PATH"
+    except subprocess.TimeoutExpired:
+        return number, "error", f"wall-clock time-out after {timeout} s"
+    log = result.stdout + result.stderr
+    open(os.path.join(work, f"m{number}.log"), "w").write(log)
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in log:
+        shutil.rmtree(folder, ignore_errors=True)
+        return number, "equivalent", f"proved by {script}"
+    if "DONE (FAIL" in log:
+        return number, "survived", f"{script} finds the mutant not equivalent or undecided"
+    return number, "error", f"{script} did not finish its proof"
+
+
+def run_row(row, root, work, timeout, shared, inner_jobs):
+    number = row["id"]
+    if row["test"].startswith("eqy:"):
+        return prove_row(row, root, work, timeout, inner_jobs)
+    copy = os.path.join(work, f"m{number}")
+    copy_tree(root, copy)
+
+    # apply the one-line fault
+    if not apply_fault(row, copy):
+        return number, "gone", "line no longer holds the old text"
 
     # run the named test
     test = row["test"]
@@ -128,6 +169,7 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated ids to run")
     parser.add_argument("--inner-jobs", type=int, default=1,
                         help="build jobs inside one row, so --jobs bounds the whole run")
+    parser.add_argument("--eqy-only", action="store_true", help="run only the eqy rows")
     args = parser.parse_args()
 
     start = time.monotonic()
@@ -135,12 +177,14 @@ def main():
     rows = [row for row in read_table(args.table) if row["test"] != "-"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
+    if args.eqy_only:
+        rows = [row for row in rows if row["test"].startswith("eqy:")]
     waivers = read_waivers(args.waivers)
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
 
     # Start the top-level rows first, because their full-design builds are the longest and
-    # the unit rows fill the slots behind them.
+    # the unit and eqy rows fill the slots behind them.
     rows.sort(key=lambda row: (not row["test"].startswith("top:"), int(row["id"])))
     shared = None
     if any(row["test"].startswith("top:") for row in rows):
@@ -164,15 +208,17 @@ def main():
 
     bad = 0
     for number, outcome in sorted(results, key=lambda item: int(item[0])):
-        if outcome == "killed":
+        if outcome in ("killed", "equivalent"):
             continue
         if outcome == "survived" and number in waivers:
             print(f"mutant {number}: survivor waived, {waivers[number]}")
             continue
         bad += 1
     killed = sum(1 for _, outcome in results if outcome == "killed")
-    print(f"mutants: wall time {time.monotonic() - start:.0f} s with --jobs {args.jobs}")
-    print(f"{killed} passed, {bad} failed")
+    proved = sum(1 for _, outcome in results if outcome == "equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, wall time "
+          f"{time.monotonic() - start:.0f} s with --jobs {args.jobs}")
+    print(f"{killed + proved} passed, {bad} failed")
     return 1 if bad else 0
 
 
