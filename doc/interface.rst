@@ -655,8 +655,9 @@ are valid in the access cycle and are taken at the edge that ends it.
 
 A read returns what the register holds in its setup cycle *S*, and a write, including a clear
 through ``IRQ_STATUS`` or ``CNT_CLEAR``, takes effect at the edge that ends its access cycle
-*A*. The fields of one register change at one edge, so a read never mixes old and new fields.
-Separate registers are not captured together, so ``ERR_ENERGY0`` to ``ERR_ENERGY3`` read one
+*A*. A read takes every field of the register from the same cycle *S*, and the fields of
+``LAST_PKT`` and of ``LAST_HDR`` change together at one edge, so a read of either never mixes
+two packets. Separate registers are not captured together, so ``ERR_ENERGY0`` to ``ERR_ENERGY3`` read one
 after another can come from two different symbols. The outcomes are:
 
 .. list-table::
