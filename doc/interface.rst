@@ -657,8 +657,8 @@ A read returns what the register holds in its setup cycle *S*, and a write, incl
 through ``IRQ_STATUS`` or ``CNT_CLEAR``, takes effect at the edge that ends its access cycle
 *A*. A read takes every field of the register from the same cycle *S*, and the fields of
 ``LAST_PKT`` and of ``LAST_HDR`` change together at one edge, so a read of either never mixes
-two packets. Separate registers are not captured together, so ``ERR_ENERGY0`` to ``ERR_ENERGY3`` read one
-after another can come from two different symbols. The outcomes are:
+two packets. Separate registers are not captured together, so ``ERR_ENERGY0`` to ``ERR_ENERGY3``
+read one after another can come from two different symbols. The outcomes are:
 
 .. list-table::
    :header-rows: 1
