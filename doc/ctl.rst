@@ -450,7 +450,7 @@ assertions on. Their expected values come from the rules of this document and
        ``doc/interface.rst`` at the exact cycle). It runs in both builds, and in the minimum
        build its three- and four-stream packets end as unsupported.
 
-A full run of ``tb_ctl`` takes about 223,000 cycles in the default build and 195,000 in the
-minimum build. Its watchdog ends a run that reaches 900,000 cycles as a failure, so a fault
+A full run of ``tb_ctl`` takes about 289,000 cycles in the default build and 261,000 in the
+minimum build. Its watchdog ends a run that reaches 1,200,000 cycles as a failure, so a fault
 that stalls a packet is reported within seconds.
 

@@ -160,9 +160,9 @@ module tb_ctl;
 
   always @(posedge clk) cyc <= cyc + 1;
 
-  // End a hung run as a failure. A full run takes about 223,000 cycles in the default build
-  // and 195,000 in the minimum build, so the limit is four times the longer one.
-  localparam longint WATCHDOG_CYCLES = 900_000;
+  // End a hung run as a failure. A full run takes about 289,000 cycles in the default build
+  // and 261,000 in the minimum build, so the limit is about four times the longer one.
+  localparam longint WATCHDOG_CYCLES = 1_200_000;
 
   always @(posedge clk) begin
     if (cyc == WATCHDOG_CYCLES) begin
@@ -915,7 +915,39 @@ module tb_ctl;
                  $sformatf("CLIP_CNT after a clear with the increment at offset %0d", offset));
     end
     $display("register race: counter clear against an increment checked");
+
+    // saturate the counter, then clear it against an increment
+    smp_clip <= 1'b1;
+    repeat (65_540) @(posedge clk);
+    smp_clip <= 1'b0;
+    @(posedge clk);
+    expect_reg(A_CLIP_CNT, '1, 32'hFFFF, "CLIP_CNT saturated");
+    clear_against_clip(0);
+    expect_reg(A_CLIP_CNT, '1, 32'd1, "saturated CLIP_CNT after a clear with an increment");
+    $display("register race: clear of a saturated counter against an increment checked");
     apb_write(A_CNT_CLEAR, 32'h7);
+
+    // enable an interrupt in the access cycle that sets its status bit
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= A_IRQ_ENABLE;
+    pwdata  <= 32'h20;
+    pstrb   <= 4'h1;
+    @(posedge clk);
+    penable <= 1'b1;
+    smp_err <= 1'b1;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    smp_err <= 1'b0;
+    @(posedge clk);
+    if (irq) fail("o_irq high in the cycle after the access cycle");
+    @(posedge clk);
+    if (!irq) fail("o_irq low two cycles after the access cycle");
+    apb_write(A_IRQ_ENABLE, 32'h0);
+    apb_write(A_IRQ_STATUS, 32'h7F);
+    $display("register race: interrupt enable against its status bit checked");
   endtask
 
   initial begin
