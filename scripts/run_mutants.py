@@ -45,6 +45,12 @@ def copy_tree(root, target):
         shutil.copy2(os.path.join(root, name), os.path.join(target, name))
 
 
+def copy_snapshot(snapshot, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    shutil.copytree(snapshot, target, copy_function=shutil.copy2)
+
+
 def build_shared(root, work):
     """Build the model library and the register-header object once for every copy.
 
@@ -85,8 +91,8 @@ def prove_row(row, root, work, timeout, inner_jobs):
     folder = os.path.join(work, f"m{number}")
     if os.path.exists(folder):
         shutil.rmtree(folder)
-    copy_tree(root, os.path.join(folder, "gold"))
-    copy_tree(root, os.path.join(folder, "gate"))
+    copy_snapshot(root, os.path.join(folder, "gold"))
+    copy_snapshot(root, os.path.join(folder, "gate"))
     if not apply_fault(row, os.path.join(folder, "gate")):
         return number, "gone", "line no longer holds the old text"
     script = f"{row['test'][4:]}.eqy"
@@ -117,7 +123,7 @@ def run_row(row, root, work, timeout, shared, inner_jobs):
     if row["test"].startswith("eqy:"):
         return prove_row(row, root, work, timeout, inner_jobs)
     copy = os.path.join(work, f"m{number}")
-    copy_tree(root, copy)
+    copy_snapshot(root, copy)
 
     # apply the one-line fault
     if not apply_fault(row, copy):
@@ -173,7 +179,6 @@ def main():
     args = parser.parse_args()
 
     start = time.monotonic()
-    root = os.getcwd()
     rows = [row for row in read_table(args.table) if row["test"] != "-"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
@@ -183,13 +188,17 @@ def main():
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
 
+    # Take every row from one snapshot, so an edit made during the run reaches no row.
+    snapshot = os.path.join(work, "source")
+    copy_tree(os.getcwd(), snapshot)
+
     # Start the top-level rows first, because their full-design builds are the longest and
     # the unit and eqy rows fill the slots behind them.
     rows.sort(key=lambda row: (not row["test"].startswith("top:"), int(row["id"])))
     shared = None
     if any(row["test"].startswith("top:") for row in rows):
         print("mutants: build the model library shared by the top-level rows", flush=True)
-        shared = build_shared(root, work)
+        shared = build_shared(snapshot, work)
         if shared is None:
             print("mutants: FAIL, the shared model library does not build")
             return 1
@@ -197,8 +206,8 @@ def main():
           f"{args.inner_jobs} build jobs each", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_row, row, root, work, args.timeout, shared, args.inner_jobs)
-                   for row in rows]
+        futures = [pool.submit(run_row, row, snapshot, work, args.timeout, shared,
+                               args.inner_jobs) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             number, outcome, detail = future.result()
             results.append((number, outcome))
