@@ -165,6 +165,11 @@ def run_row(row, root, work, timeout, shared, inner_jobs):
     return number, "killed", "the test failed"
 
 
+def timed_row(*args):
+    start = time.monotonic()
+    return (*run_row(*args), time.monotonic() - start)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
@@ -206,14 +211,14 @@ def main():
           f"{args.inner_jobs} build jobs each", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_row, row, snapshot, work, args.timeout, shared,
+        futures = [pool.submit(timed_row, row, snapshot, work, args.timeout, shared,
                                args.inner_jobs) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            number, outcome, detail = future.result()
+            number, outcome, detail, seconds = future.result()
             results.append((number, outcome))
             elapsed = time.monotonic() - start
-            print(f"mutant {number}: {outcome} ({detail}), {elapsed:.0f} s into the run",
-                  flush=True)
+            print(f"mutant {number}: {outcome} ({detail}), {seconds:.0f} s for the row, "
+                  f"{elapsed:.0f} s into the run", flush=True)
 
     bad = 0
     for number, outcome in sorted(results, key=lambda item: int(item[0])):
