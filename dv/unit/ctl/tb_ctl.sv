@@ -883,8 +883,9 @@ module tb_ctl;
       apb_read_quiet(A_CLIP_CNT, old_value);
       read_against_event(A_CLIP_CNT, offset, EV_CLIP, data);
       if (data != ((offset < 0) ? old_value + 1 : old_value))
-        fail($sformatf("CLIP_CNT read with its increment at offset %0d: %0d from %0d", offset,
-                       data, old_value));
+        fail($sformatf(
+             "CLIP_CNT read with its increment at offset %0d: %0d from %0d", offset, data, old_value
+             ));
       expect_reg(A_CLIP_CNT, '1, old_value + 1, "CLIP_CNT after the raced read");
     end
     $display("register race: counter read against its increment checked");
@@ -896,8 +897,9 @@ module tb_ctl;
       err_energy[0] <= old_value + 32'h1111;
       read_against_event(12'h080, offset, EV_ERR, data);
       if (data != ((offset < 0) ? old_value + 32'h1111 : old_value))
-        fail($sformatf("ERR_ENERGY0 read with its update at offset %0d: %h from %h", offset,
-                       data, old_value));
+        fail($sformatf(
+             "ERR_ENERGY0 read with its update at offset %0d: %h from %h", offset, data, old_value
+             ));
       expect_reg(12'h080, '1, old_value + 32'h1111, "ERR_ENERGY0 after the raced read");
     end
     $display("register race: status read against its update checked");
@@ -911,8 +913,8 @@ module tb_ctl;
       end
       @(posedge clk);
       clear_against_clip(offset);
-      expect_reg(A_CLIP_CNT, '1, (offset < 0) ? 32'd0 : 32'd1,
-                 $sformatf("CLIP_CNT after a clear with the increment at offset %0d", offset));
+      expect_reg(A_CLIP_CNT, '1, (offset < 0) ? 32'd0 : 32'd1, $sformatf(
+                 "CLIP_CNT after a clear with the increment at offset %0d", offset));
     end
     $display("register race: counter clear against an increment checked");
 
