@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 BUILD_ERROR = re.compile(r"No rule to make target|^%Error: Exiting due to|^\S+:\d+:\d+: error: |"
                          r"^FAIL tb-\w+: build$", re.M)
@@ -44,20 +45,89 @@ def copy_tree(root, target):
         shutil.copy2(os.path.join(root, name), os.path.join(target, name))
 
 
-def run_row(row, root, work, timeout):
-    number = row["id"]
-    copy = os.path.join(work, f"m{number}")
-    copy_tree(root, copy)
+def copy_snapshot(snapshot, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    shutil.copytree(snapshot, target, copy_function=shutil.copy2)
 
-    # apply the one-line fault
+
+def build_shared(root, work):
+    """Build the model library and the register-header object once for every copy.
+
+    Neither depends on the RTL, so a copy that takes them still builds and tests its own
+    mutated design in full.
+    """
+    shared = os.path.join(work, "shared")
+    command = (f"make --no-print-directory BUILD={shared} JOBS=2 "
+               f"{shared}/model/liboui_model_dpi.a {shared}/tb-c/oui_regs_dpi.o")
+    result = subprocess.run(command, shell=True, cwd=root, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        return None
+    return shared
+
+
+def take_shared(shared, copy):
+    for folder in ("model", "tb-c"):
+        shutil.copytree(os.path.join(shared, folder), os.path.join(copy, "build", folder),
+                        copy_function=shutil.copy2)
+
+
+def apply_fault(row, copy):
     path = os.path.join(copy, row["file"])
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return number, "gone", "line no longer holds the old text"
+        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
+    return True
+
+
+def prove_row(row, root, work, timeout, inner_jobs):
+    """Compare the original tree with the mutated one by the row's eqy script."""
+    number = row["id"]
+    folder = os.path.join(work, f"m{number}")
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    copy_snapshot(root, os.path.join(folder, "gold"))
+    copy_snapshot(root, os.path.join(folder, "gate"))
+    if not apply_fault(row, os.path.join(folder, "gate")):
+        return number, "gone", "line no longer holds the old text"
+    script = f"{row['test'][4:]}.eqy"
+    source = os.path.join(root, "dv/mutants/eqy", script)
+    if not os.path.exists(source):
+        return number, "error", f"no dv/mutants/eqy/{script}"
+    shutil.copy2(source, os.path.join(folder, script))
+    command = ["eqy", "-f", "-j", str(inner_jobs), script]
+    try:
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                                timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+    except FileNotFoundError:
+        return number, "error", "eqy is not on PATH"
+    except subprocess.TimeoutExpired:
+        return number, "error", f"wall-clock time-out after {timeout} s"
+    log = result.stdout + result.stderr
+    open(os.path.join(work, f"m{number}.log"), "w").write(log)
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in log:
+        shutil.rmtree(folder, ignore_errors=True)
+        return number, "equivalent", f"proved by {script}"
+    if "DONE (FAIL" in log:
+        return number, "survived", f"{script} finds the mutant not equivalent or undecided"
+    return number, "error", f"{script} did not finish its proof"
+
+
+def run_row(row, root, work, timeout, shared, inner_jobs):
+    number = row["id"]
+    if row["test"].startswith("eqy:"):
+        return prove_row(row, root, work, timeout, inner_jobs)
+    copy = os.path.join(work, f"m{number}")
+    copy_snapshot(root, copy)
+
+    # apply the one-line fault
+    if not apply_fault(row, copy):
+        return number, "gone", "line no longer holds the old text"
 
     # run the named test
     test = row["test"]
@@ -72,11 +142,12 @@ def run_row(row, root, work, timeout):
         open(os.path.join(copy, "mutant_list.txt"), "w").write(
             f"{name} {build} {' '.join(fields[2:])}\n")
         open(os.path.join(copy, "mutant_known.txt"), "w").write("")
-        command = (f"make --no-print-directory BUILD=build tb-{build} && python3 "
-                   "dv/tests/run_tests.py --list mutant_list.txt --known mutant_known.txt "
-                   "--build build --jobs 1")
+        take_shared(shared, copy)
+        command = (f"make --no-print-directory BUILD=build JOBS={inner_jobs} tb-{build} && "
+                   "python3 dv/tests/run_tests.py --list mutant_list.txt --known "
+                   "mutant_known.txt --build build --jobs 1")
     else:
-        command = f"make --no-print-directory BUILD=build {test}"
+        command = f"make --no-print-directory BUILD=build JOBS={inner_jobs} {test}"
     try:
         result = subprocess.run(command, shell=True, cwd=copy, capture_output=True, text=True,
                                 timeout=timeout)
@@ -94,6 +165,11 @@ def run_row(row, root, work, timeout):
     return number, "killed", "the test failed"
 
 
+def timed_row(*args):
+    start = time.monotonic()
+    return (*run_row(*args), time.monotonic() - start)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
@@ -102,33 +178,61 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default="", help="comma-separated ids to run")
+    parser.add_argument("--inner-jobs", type=int, default=1,
+                        help="build jobs inside one row, so --jobs bounds the whole run")
+    parser.add_argument("--eqy-only", action="store_true", help="run only the eqy rows")
     args = parser.parse_args()
 
-    root = os.getcwd()
+    start = time.monotonic()
     rows = [row for row in read_table(args.table) if row["test"] != "-"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
+    if args.eqy_only:
+        rows = [row for row in rows if row["test"].startswith("eqy:")]
     waivers = read_waivers(args.waivers)
-    os.makedirs(args.work, exist_ok=True)
-    print(f"mutants: {len(rows)} rows joined to CI, {args.jobs} at a time")
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
+
+    # Take every row from one snapshot, so an edit made during the run reaches no row.
+    snapshot = os.path.join(work, "source")
+    copy_tree(os.getcwd(), snapshot)
+
+    # Start the top-level rows first, because their full-design builds are the longest and
+    # the unit and eqy rows fill the slots behind them.
+    rows.sort(key=lambda row: (not row["test"].startswith("top:"), int(row["id"])))
+    shared = None
+    if any(row["test"].startswith("top:") for row in rows):
+        print("mutants: build the model library shared by the top-level rows", flush=True)
+        shared = build_shared(snapshot, work)
+        if shared is None:
+            print("mutants: FAIL, the shared model library does not build")
+            return 1
+    print(f"mutants: {len(rows)} rows joined to CI, {args.jobs} at a time, "
+          f"{args.inner_jobs} build jobs each", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_row, row, root, args.work, args.timeout) for row in rows]
+        futures = [pool.submit(timed_row, row, snapshot, work, args.timeout, shared,
+                               args.inner_jobs) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            number, outcome, detail = future.result()
+            number, outcome, detail, seconds = future.result()
             results.append((number, outcome))
-            print(f"mutant {number}: {outcome} ({detail})", flush=True)
+            elapsed = time.monotonic() - start
+            print(f"mutant {number}: {outcome} ({detail}), {seconds:.0f} s for the row, "
+                  f"{elapsed:.0f} s into the run", flush=True)
 
     bad = 0
     for number, outcome in sorted(results, key=lambda item: int(item[0])):
-        if outcome == "killed":
+        if outcome in ("killed", "equivalent"):
             continue
         if outcome == "survived" and number in waivers:
             print(f"mutant {number}: survivor waived, {waivers[number]}")
             continue
         bad += 1
     killed = sum(1 for _, outcome in results if outcome == "killed")
-    print(f"{killed} passed, {bad} failed")
+    proved = sum(1 for _, outcome in results if outcome == "equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, wall time "
+          f"{time.monotonic() - start:.0f} s with --jobs {args.jobs}")
+    print(f"{killed + proved} passed, {bad} failed")
     return 1 if bad else 0
 
 

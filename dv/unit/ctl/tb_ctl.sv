@@ -160,8 +160,9 @@ module tb_ctl;
 
   always @(posedge clk) cyc <= cyc + 1;
 
-  // end a hung run as a failure
-  localparam longint WATCHDOG_CYCLES = 20_000_000;
+  // End a hung run as a failure. A full run takes about 289,000 cycles in the default build
+  // and 261,000 in the minimum build, so the limit is about four times the longer one.
+  localparam longint WATCHDOG_CYCLES = 1_200_000;
 
   always @(posedge clk) begin
     if (cyc == WATCHDOG_CYCLES) begin
@@ -476,6 +477,12 @@ module tb_ctl;
     if (err) fail($sformatf("%s: pslverr", name));
     if ((data & mask) !== (value & mask))
       fail($sformatf("%s: read %h, expected %h under mask %h", name, data, value, mask));
+  endtask
+
+  task automatic apb_read_quiet(logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    apb_read(addr, data, err);
+    if (err) fail($sformatf("pslverr on the read of %h", addr));
   endtask
 
   // Pulse o_restart_valid with the i_in_valid of sample n, as oui_sync does, with gain lock
@@ -811,6 +818,140 @@ module tb_ctl;
     apb_write(A_IRQ_STATUS, 32'h7F);
   endtask
 
+  // pulse a clipped-sample or error-energy event for one cycle
+  typedef enum int {
+    EV_CLIP,
+    EV_ERR
+  } race_event_e;
+
+  task automatic pulse_event(race_event_e kind);
+    if (kind == EV_CLIP) smp_clip <= 1'b1;
+    else err_valid <= 1'b1;
+    @(posedge clk);
+    smp_clip  <= 1'b0;
+    err_valid <= 1'b0;
+  endtask
+
+  // Start a read of addr in this cycle, its setup cycle, with the event in the cycle offset
+  // cycles later. A negative offset puts the event before the setup cycle.
+  task automatic read_against_event(logic [11:0] addr, int offset, race_event_e kind,
+                                    output logic [31:0] data);
+    if (offset < 0) begin
+      pulse_event(kind);
+      repeat (-offset - 1) @(posedge clk);
+      apb_read_quiet(addr, data);
+    end else begin
+      fork
+        apb_read_quiet(addr, data);
+        begin
+          repeat (offset) @(posedge clk);
+          pulse_event(kind);
+        end
+      join
+    end
+  endtask
+
+  // Write CNT_CLEAR with a clip pulse in the cycle offset cycles after its access cycle.
+  task automatic clear_against_clip(int offset);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= A_CNT_CLEAR;
+    pwdata  <= 32'h4;
+    pstrb   <= 4'h1;
+    smp_clip <= (offset == -1);
+    @(posedge clk);
+    smp_clip <= (offset == 0);
+    penable  <= 1'b1;
+    @(posedge clk);
+    smp_clip <= (offset == 1);
+    psel     <= 1'b0;
+    penable  <= 1'b0;
+    @(posedge clk);
+    smp_clip <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // reads and clears in the cycle of a counter or status change
+  task automatic race_checks();
+    logic [31:0] data;
+
+    // counter read, increment from two cycles before the setup cycle to the access cycle
+    apb_write(A_CNT_CLEAR, 32'h7);
+    for (int offset = -2; offset <= 1; offset++) begin
+      logic [31:0] old_value;
+      apb_read_quiet(A_CLIP_CNT, old_value);
+      read_against_event(A_CLIP_CNT, offset, EV_CLIP, data);
+      if (data != ((offset < 0) ? old_value + 1 : old_value))
+        fail($sformatf(
+             "CLIP_CNT read with its increment at offset %0d: %0d from %0d", offset, data, old_value
+             ));
+      expect_reg(A_CLIP_CNT, '1, old_value + 1, "CLIP_CNT after the raced read");
+    end
+    $display("register race: counter read against its increment checked");
+
+    // status capture read in the cycle it updates
+    for (int offset = -1; offset <= 1; offset++) begin
+      logic [31:0] old_value;
+      apb_read_quiet(12'h080, old_value);
+      err_energy[0] <= old_value + 32'h1111;
+      read_against_event(12'h080, offset, EV_ERR, data);
+      if (data != ((offset < 0) ? old_value + 32'h1111 : old_value))
+        fail($sformatf(
+             "ERR_ENERGY0 read with its update at offset %0d: %h from %h", offset, data, old_value
+             ));
+      expect_reg(12'h080, '1, old_value + 32'h1111, "ERR_ENERGY0 after the raced read");
+    end
+    $display("register race: status read against its update checked");
+
+    // counter clear against an increment one cycle before, in and after the access cycle
+    for (int offset = -1; offset <= 1; offset++) begin
+      repeat (3) begin
+        smp_clip <= 1'b1;
+        @(posedge clk);
+        smp_clip <= 1'b0;
+      end
+      @(posedge clk);
+      clear_against_clip(offset);
+      expect_reg(A_CLIP_CNT, '1, (offset < 0) ? 32'd0 : 32'd1, $sformatf(
+                 "CLIP_CNT after a clear with the increment at offset %0d", offset));
+    end
+    $display("register race: counter clear against an increment checked");
+
+    // saturate the counter, then clear it against an increment
+    smp_clip <= 1'b1;
+    repeat (65_540) @(posedge clk);
+    smp_clip <= 1'b0;
+    @(posedge clk);
+    expect_reg(A_CLIP_CNT, '1, 32'hFFFF, "CLIP_CNT saturated");
+    clear_against_clip(0);
+    expect_reg(A_CLIP_CNT, '1, 32'd1, "saturated CLIP_CNT after a clear with an increment");
+    $display("register race: clear of a saturated counter against an increment checked");
+    apb_write(A_CNT_CLEAR, 32'h7);
+
+    // enable an interrupt in the access cycle that sets its status bit
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= A_IRQ_ENABLE;
+    pwdata  <= 32'h20;
+    pstrb   <= 4'h1;
+    @(posedge clk);
+    penable <= 1'b1;
+    smp_err <= 1'b1;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    smp_err <= 1'b0;
+    @(posedge clk);
+    if (irq) fail("o_irq high in the cycle after the access cycle");
+    @(posedge clk);
+    if (!irq) fail("o_irq low two cycles after the access cycle");
+    apb_write(A_IRQ_ENABLE, 32'h0);
+    apb_write(A_IRQ_STATUS, 32'h7F);
+    $display("register race: interrupt enable against its status bit checked");
+  endtask
+
   initial begin
     errors = 0;
     cyc = 0;
@@ -842,6 +983,7 @@ module tb_ctl;
 
     register_checks();
     collision_check();
+    race_checks();
     $display("register checks done");
 
     // completed packets, one and four streams
@@ -890,8 +1032,8 @@ module tb_ctl;
              held_for_header, stalled_cycles);
     if (stalled_cycles == 0) fail("no descriptor met backpressure");
     if (held_for_header == 0) fail("no descriptor waited for the header");
-    if (errors == 0) $display("PASS tb_ctl: %0d packets", tag_count);
-    else $display("FAIL tb_ctl: %0d errors", errors);
+    if (errors == 0) $display("PASS tb_ctl: %0d packets in %0d cycles", tag_count, cyc);
+    else $display("FAIL tb_ctl: %0d errors in %0d cycles", errors, cyc);
     $finish;
   end
 
