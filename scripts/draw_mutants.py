@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Draw mutant lines across the units and pick each fault from a fixed operator list.
 
-Run once; later draws only append rows. Usage: draw_mutants.py COUNT [UNIT ...]
+Run once; later draws only append rows. Usage: draw_mutants.py COUNT [--kind KIND] [UNIT ...]
 """
 import os
 import re
@@ -81,7 +81,12 @@ def mutate(text):
 
 def main():
     count = int(sys.argv[1])
-    units = sys.argv[2:] or UNITS
+    args = sys.argv[2:]
+    kinds = ("control", "data")
+    if args[:1] == ["--kind"]:
+        kinds = (args[1],)
+        args = args[2:]
+    units = args or UNITS
     pool = {"control": [], "data": []}
     for unit in units:
         for row in candidates(unit):
@@ -97,8 +102,8 @@ def main():
         with open(TABLE, "w") as table:
             table.write("id\tunit\tfile\tline\tclass\told\tnew\ttest\n")
     rows = []
-    for kind in ("control", "data"):
-        picks = subprocess.run(["shuf", "-n", str(count // 2)], input="\n".join(pool[kind]),
+    for kind in kinds:
+        picks = subprocess.run(["shuf", "-n", str(count // len(kinds))], input="\n".join(pool[kind]),
                                capture_output=True, text=True, check=True).stdout.splitlines()
         for pick in picks:
             _, path, number = pick.split("\t")
