@@ -1177,6 +1177,7 @@ package oui_tests_pkg;
   endclass
 
   `include "oui_tests_cover.svh"
+  `include "oui_tests_hunt.svh"
 
   function automatic oui_test create(string name);
     oui_test_smoke smoke;
@@ -1210,6 +1211,13 @@ package oui_tests_pkg;
     oui_test_cover_hdr cover_hdr;
     oui_test_cover_false_alarm cover_false_alarm;
     oui_test_cover_reset cover_reset;
+    oui_test_hunt_b2b hunt_b2b;
+    oui_test_hunt_restart hunt_restart;
+    oui_test_hunt_stall hunt_stall;
+    oui_test_hunt_reset hunt_reset;
+    oui_test_hunt_hdr_window hunt_hdr_window;
+    oui_test_hunt_strobe hunt_strobe;
+    oui_test_hunt_apb hunt_apb;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1334,6 +1342,34 @@ package oui_tests_pkg;
       "cover_reset": begin
         cover_reset = new;
         return cover_reset;
+      end
+      "hunt_b2b": begin
+        hunt_b2b = new;
+        return hunt_b2b;
+      end
+      "hunt_restart": begin
+        hunt_restart = new;
+        return hunt_restart;
+      end
+      "hunt_stall": begin
+        hunt_stall = new;
+        return hunt_stall;
+      end
+      "hunt_reset": begin
+        hunt_reset = new;
+        return hunt_reset;
+      end
+      "hunt_hdr_window": begin
+        hunt_hdr_window = new;
+        return hunt_hdr_window;
+      end
+      "hunt_strobe": begin
+        hunt_strobe = new;
+        return hunt_strobe;
+      end
+      "hunt_apb": begin
+        hunt_apb = new;
+        return hunt_apb;
       end
       default: return null;
     endcase

@@ -1,0 +1,628 @@
+// Directed tests at packet boundaries
+
+// samples from the first STF sample to the last data sample
+function automatic int pkt_samples(oui_pkt_item pkt);
+  int n_ltf;
+  n_ltf = (pkt.nss <= 1) ? 1 : (pkt.nss == 2) ? 2 : 4;
+  return 384 + MTF_START + MTF_LEN * n_ltf + pkt.len * ((pkt.gi_short ? GI_SHORT : GI_LONG) + FFT_N);
+endfunction
+
+// Shared checks: LAST_PKT after every packet end of the model, and the sticky end bits and
+// STATUS at the end of the run, all counted from the last reset.
+class oui_hunt_test extends oui_test;
+  int dets = 0;
+  int ends_base[6];
+  int ends_checked = 0;
+  bit check_ends = 1;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // count detections, which give the tag of the packet that ends
+  task count_dets(oui_env env);
+    forever begin
+      env.wait_cycles(1);
+      if (!env.rst_n_now) dets = 0;
+      else if (env.probe.det_valid) dets++;
+    end
+  endtask
+
+  // compare LAST_PKT with every packet end of the model
+  task watch_ends(oui_env env);
+    int seen[6];
+    seen = env.model.n_pkt_end;
+    forever begin
+      int cause;
+      int tag;
+      longint reset_mark;
+      oui_apb_op op;
+      env.wait_cycles(1);
+      cause = -1;
+      foreach (seen[c]) if (env.model.n_pkt_end[c] != seen[c]) cause = c;
+      if (cause < 0) continue;
+      seen = env.model.n_pkt_end;
+      tag = (dets + 15) % 16;
+      reset_mark = env.reset_end_cycle;
+
+      // false alarms reach the DUT 31 cycles after the model
+      env.wait_cycles(60);
+      if (!check_ends || reset_mark != env.reset_end_cycle) continue;
+      op = env.apb.read(oui_regs::LAST_PKT);
+      while (!op.done && !env.wd.fired) env.wait_cycles(1);
+      if (op.aborted || reset_mark != env.reset_end_cycle) continue;
+      ends_checked++;
+      if (op.rdata[8] !== 1'b1 || int'(op.rdata[6:4]) != cause || int'(op.rdata[3:0]) != tag)
+        oui_log::error($sformatf(
+                       "seed %0d: LAST_PKT %03h after a packet end, expected tag %0d cause %0d",
+                       env.cfg.seed,
+                       op.rdata[8:0],
+                       tag,
+                       cause
+                       ));
+      else
+        oui_log::info($sformatf("LAST_PKT tag %0d cause %0d as expected", tag, cause));
+    end
+  endtask
+
+  // start the watchers, which a reset in the test restarts by its own counts
+  task start_watch(oui_env env);
+    ends_base = env.model.n_pkt_end;
+    fork
+      count_dets(env);
+      watch_ends(env);
+    join_none
+  endtask
+
+  // take the end counts as they stand after a reset
+  function void mark_reset(oui_env env);
+    ends_base = env.model.n_pkt_end;
+  endfunction
+
+  function int ends_since(oui_env env, int cause);
+    return env.model.n_pkt_end[cause] - ends_base[cause];
+  endfunction
+
+  // sticky end bits and an idle STATUS once the DUT has drained
+  task check_end_state(oui_env env);
+    bit [31:0] irq;
+    bit [31:0] status;
+    int aborts;
+    env.read_reg(oui_regs::IRQ_STATUS, irq);
+    env.read_reg(oui_regs::STATUS, status);
+    aborts = ends_since(env, PKT_HDR_INVALID) + ends_since(env, PKT_UNSUPPORTED) +
+        ends_since(env, PKT_HDR_TIMEOUT) + ends_since(env, PKT_PREEMPTED);
+    if (irq[oui_regs::IRQ_DONE] != (ends_since(env, PKT_OK) > 0) ||
+        irq[oui_regs::IRQ_ABORT] != (aborts > 0) ||
+        irq[oui_regs::IRQ_FALSE_ALARM] != (ends_since(env, PKT_FALSE_ALARM) > 0))
+      oui_log::error($sformatf(
+                     "IRQ_STATUS %02h, model ends since reset: %0d completed, %0d aborted, %0d false alarms",
+                     irq,
+                     ends_since(env, PKT_OK),
+                     aborts,
+                     ends_since(env, PKT_FALSE_ALARM)
+                     ));
+    if (status[3:0] != 4'b0000)
+      oui_log::error($sformatf("STATUS %01h after the drain, expected idle", status[3:0]));
+    oui_log::info($sformatf("%0d packet ends checked in LAST_PKT", ends_checked));
+  endtask
+
+  virtual task body(oui_env env);
+    start_watch(env);
+  endtask
+
+  virtual task check(oui_env env);
+    check_end_state(env);
+  endtask
+endclass
+
+// Packets closer than 16 us: the next STF starts +stf_at samples after the last data sample
+// of the one before (1 is the re-arm sample), or +gap idle sets after it.
+class oui_test_hunt_b2b extends oui_hunt_test;
+  function new();
+    super.new("hunt_b2b");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    int n;
+    int gap;
+    int stf_at;
+    int len;
+    int bad;
+    int never;
+    oui_pkt_item prev;
+    n = env.cfg.arg_int("npkt", 4);
+    gap = env.cfg.arg_int("gap", 0);
+    stf_at = env.cfg.arg_int("stf_at", 9999);
+    len = env.cfg.arg_int("len", 2);
+    bad = env.cfg.arg_int("bad", -1);
+    never = env.cfg.arg_int("never", -1);
+    env.cfg.check_latency = 0;
+    for (int i = 0; i < n; i++) begin
+      oui_pkt_item pkt;
+      bit bw;
+      bw = (env.cfg.arg_int("mixbw", 1) != 0) ? (i % 2 == 0) : 1;
+      pkt = make_pkt(bw && BW_MAX, i % 3 != 1, 1 + (i * 3) % MAX_STREAMS, i % 4, len + i % 2);
+      pkt.gap = (i == 0) ? 600 : gap;
+      if (i > 0 && stf_at != 9999) pkt.overlap = pkt_samples(prev) - 1 + stf_at;
+      pkt.hdr_bad = (i == bad);
+      if (i == never) pkt.hdr_timing = HDR_NEVER;
+      env.add_packet(pkt);
+      prev = pkt;
+    end
+  endfunction
+
+  virtual task check(oui_env env);
+    int planned;
+    planned = env.pkts.size() - ((env.cfg.arg_int("bad", -1) >= 0) ? 1 : 0) -
+        ((env.cfg.arg_int("never", -1) >= 0) ? 1 : 0);
+    if (env.model.n_pkt_end[PKT_OK] != planned)
+      oui_log::error($sformatf(
+                     "%0d packets completed in the model, %0d planned",
+                     env.model.n_pkt_end[PKT_OK],
+                     planned
+                     ));
+    check_end_state(env);
+  endtask
+endclass
+
+// A 20 dB stronger packet +overlap samples after the STF of a weak one, and with +overlap2 a
+// third, 20 dB stronger again, after the second. With +hold the first packet's blocks wait
+// behind TREADY from its first data block until +hold cycles after the first restart.
+class oui_test_hunt_restart extends oui_hunt_test;
+  function new();
+    super.new("hunt_restart");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    oui_pkt_item pkt;
+    int overlap2;
+    env.cfg.expect_complete = -2;
+    env.cfg.check_latency = 0;
+    env.cfg.allow_drop = env.cfg.arg_int("hold", 0) > 0;
+    env.cfg.drain_cycles = 20000;
+    oui_dpi_scn_agc(1, -1500);
+    overlap2 = env.cfg.arg_int("overlap2", 0);
+    pkt = make_pkt(BW_MAX, 1, env.cfg.arg_int("nss1", 1), MOD_QPSK, env.cfg.arg_int("len", 6));
+    pkt.level_x100 = (overlap2 > 0) ? -4500 : -3000;
+    pkt.hdr_may_fail = 1;
+    env.add_packet(pkt);
+    pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 3);
+    pkt.level_x100 = (overlap2 > 0) ? -2500 : -1000;
+    pkt.overlap = env.cfg.arg_int("overlap", 100);
+    pkt.hdr_may_fail = 1;
+    env.add_packet(pkt);
+    if (overlap2 > 0) begin
+      pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM64, 3);
+      pkt.level_x100 = -500;
+      pkt.overlap = overlap2;
+      pkt.hdr_may_fail = 1;
+      env.add_packet(pkt);
+    end
+  endfunction
+
+  virtual task body(oui_env env);
+    int hold;
+    start_watch(env);
+    hold = env.cfg.arg_int("hold", 0);
+    if (hold == 0) return;
+    while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
+           !env.wd.fired)
+    env.wait_cycles(1);
+    env.mon.hold = 1;
+    oui_log::info("TREADY held low from the first data descriptor");
+    while (!env.probe.restart_valid && env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired)
+    env.wait_cycles(1);
+    env.wait_cycles(hold);
+    env.mon.hold = 0;
+    oui_log::info("TREADY released");
+  endtask
+
+  virtual task check(oui_env env);
+    int ends;
+    ends = env.model.n_pkt_end[PKT_OK] + env.model.n_pkt_end[PKT_PREEMPTED];
+    oui_log::info($sformatf(
+                  "model ends: %0d completed, %0d pre-empted, %0d restarts matched",
+                  env.model.n_pkt_end[PKT_OK],
+                  env.model.n_pkt_end[PKT_PREEMPTED],
+                  env.chk[REC_RESTART].n_match
+                  ));
+    if (ends != env.pkts.size() || env.model.n_pkt_end[PKT_OK] == 0)
+      oui_log::error($sformatf(
+                     "%0d of %0d packets completed or pre-empted, and the last must complete",
+                     ends,
+                     env.pkts.size()
+                     ));
+    if (env.chk[REC_RESTART].n_match != env.model.n_pkt_end[PKT_PREEMPTED])
+      oui_log::error($sformatf(
+                     "%0d restart events matched, %0d packets pre-empted",
+                     env.chk[REC_RESTART].n_match,
+                     env.model.n_pkt_end[PKT_PREEMPTED]
+                     ));
+    if (env.cfg.arg_int("expect_preempt", -1) >= 0 &&
+        env.model.n_pkt_end[PKT_PREEMPTED] != env.cfg.arg_int("expect_preempt", -1))
+      oui_log::error($sformatf(
+                     "%0d packets pre-empted, the test plans %0d",
+                     env.model.n_pkt_end[PKT_PREEMPTED],
+                     env.cfg.arg_int("expect_preempt", -1)
+                     ));
+    check_end_state(env);
+  endtask
+endclass
+
+// TREADY held low from the data of a four-stream packet over the next packet or two, released
+// +release cycles after the fine timing of packet +release_pkt, then a packet that completes
+class oui_test_hunt_stall extends oui_hunt_test;
+  function new();
+    super.new("hunt_stall");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    oui_pkt_item pkt;
+    int n;
+    n = env.cfg.arg_int("npkt", 3);
+    env.cfg.expect_complete = -2;
+    env.cfg.check_latency = 0;
+    env.cfg.allow_drop = 1;
+    env.cfg.drain_cycles = 30000;
+    pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, env.cfg.arg_int("len", 6));
+    pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+    env.add_packet(pkt);
+    for (int i = 1; i < n; i++) begin
+      pkt = make_pkt(BW_MAX, i % 2 == 1, 1 + i % 2, MOD_QAM16, 2);
+      pkt.gap = (i == 1) ? env.cfg.arg_int("gap", 200) : 300;
+      pkt.hdr_may_fail = 1;
+      env.add_packet(pkt);
+    end
+    pkt = make_pkt(BW_MAX, 0, 1, MOD_QPSK, 2);
+    pkt.gap = 1500;
+    env.add_packet(pkt);
+  endfunction
+
+  virtual task body(oui_env env);
+    int tims;
+    int release_pkt;
+    start_watch(env);
+    release_pkt = env.cfg.arg_int("release_pkt", 1);
+    wait_headers(env, 1);
+    env.wait_cycles(env.cfg.arg_int("hold_at", 200));
+    env.mon.hold = 1;
+    oui_log::info("TREADY held low in the data of packet 0");
+    tims = 1;
+    while (tims <= release_pkt && !env.wd.fired) begin
+      env.wait_cycles(1);
+      if (env.probe.tim_valid) tims++;
+    end
+    env.wait_cycles(env.cfg.arg_int("release", 9000));
+    env.mon.hold = 0;
+    oui_log::info($sformatf("TREADY released after the fine timing of packet %0d", release_pkt));
+  endtask
+
+  virtual task check(oui_env env);
+    oui_log::info($sformatf(
+                  "model ends: %0d completed, %0d header timeouts, %0d header invalid",
+                  env.model.n_pkt_end[PKT_OK],
+                  env.model.n_pkt_end[PKT_HDR_TIMEOUT],
+                  env.model.n_pkt_end[PKT_HDR_INVALID]
+                  ));
+    if (env.model.n_pkt_end[PKT_OK] < 2)
+      oui_log::error($sformatf(
+                     "%0d packets completed, the first and the last must",
+                     env.model.n_pkt_end[PKT_OK]
+                     ));
+    check_end_state(env);
+  endtask
+endclass
+
+// Reset of +rlen cycles at +offset cycles after a point of packet 0 (+point: 0 fine timing,
+// 1 header descriptor 0, 2 data descriptor 0, 3 last data sample, 4 last data sample with
+// TREADY held low from the first data block), then the first-cycle accesses and a packet
+// that must complete
+class oui_test_hunt_reset extends oui_hunt_test;
+  function new();
+    super.new("hunt_reset");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    oui_pkt_item pkt;
+    env.cfg.expect_complete = -2;
+    env.cfg.check_latency = 0;
+    env.cfg.allow_drop = 1;
+    pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM16, 3);
+    env.add_packet(pkt);
+    pkt = make_pkt(BW_MAX, 0, 1, MOD_QAM64, 2);
+    pkt.gap = env.cfg.arg_int("gap", 1200);
+    env.add_packet(pkt);
+  endfunction
+
+  function bit desc_of(oui_env env, int kind);
+    return env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == kind &&
+        env.probe.desc.idx == 0;
+  endfunction
+
+  virtual task body(oui_env env);
+    int point;
+    int completed;
+    bit [31:0] ctrl_reset;
+    start_watch(env);
+    point = env.cfg.arg_int("point", 0);
+    ctrl_reset = BW40_EN ? 32'h7 : 32'h5;
+    case (point)
+      0: while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
+      1: while (!desc_of(env, SYM_HDR) && !env.wd.fired) env.wait_cycles(1);
+      2: while (!desc_of(env, SYM_DATA) && !env.wd.fired) env.wait_cycles(1);
+      default: begin
+        if (point == 4) begin
+          while (!desc_of(env, SYM_DATA) && !env.wd.fired) env.wait_cycles(1);
+          env.mon.hold = 1;
+        end
+        while (env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired) env.wait_cycles(1);
+      end
+    endcase
+    env.wait_cycles(env.cfg.arg_int("offset", 0));
+    oui_log::info($sformatf("asserting reset for %0d cycles at point %0d offset %0d",
+                            env.cfg.arg_int("rlen", 1), point, env.cfg.arg_int("offset", 0)));
+    env.mon.hold = 0;
+    completed = env.model.n_pkt_end[PKT_OK];
+    env.reset_pulse(env.cfg.arg_int("rlen", 1), 1);
+    mark_reset(env);
+    while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired) env.wait_cycles(1);
+    if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
+      oui_log::error($sformatf(
+                     "APB read of CTRL in the first cycle after reset: %08h, expected %08h",
+                     env.touch_read.rdata,
+                     ctrl_reset
+                     ));
+    if (env.touch_read.done_cycle != env.reset_end_cycle + 1)
+      oui_log::error($sformatf(
+                     "APB read after reset completed at cycle %0d, expected %0d",
+                     env.touch_read.done_cycle,
+                     env.reset_end_cycle + 1
+                     ));
+    if (env.timeline.cycle_of(0) != env.reset_end_cycle + 1)
+      oui_log::error("sample in the first cycle after reset was not taken");
+    while (env.model.n_pkt_end[PKT_OK] == completed && !env.wd.fired) env.wait_cycles(100);
+    oui_log::info("a packet completed after the reset");
+  endtask
+endclass
+
+// Header returns around the start of the wait: the right tag, marked invalid, in the cycle of
+// the fine-timing event (discarded), then the sent header in the first cycle of the wait (+ok=0 returns it
+// invalid), and with +stale a return with another tag in the cycle before the real one
+class oui_test_hunt_hdr_window extends oui_hunt_test;
+  function new();
+    super.new("hunt_hdr_window");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    oui_pkt_item pkt;
+    env.cfg.check_latency = 0;
+    pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM16, 3);
+    pkt.hdr_timing = HDR_NEVER;
+    env.add_packet(pkt);
+    pkt = make_pkt(BW_MAX, 0, 1, MOD_QPSK, 2);
+    pkt.gap = 800;
+    env.add_packet(pkt);
+    env.cfg.expect_complete = (env.cfg.arg_int("ok", 1) != 0) ? 2 : 1;
+  endfunction
+
+  function oui_hdr_agent::ret_s make_ret(oui_env env, int tag, longint at, bit stray, int ok);
+    oui_hdr_agent::ret_s ret;
+    ret.tag = tag;
+    ret.ok = ok;
+    ret.nss = env.pkts[0].nss;
+    ret.modu = env.pkts[0].modu;
+    ret.len = env.pkts[0].len;
+    ret.stray = stray;
+    ret.at_deadline = 0;
+    ret.on_strobe = 0;
+    ret.offset = 0;
+    ret.at = at;
+    return ret;
+  endfunction
+
+  virtual task body(oui_env env);
+    longint tim_cycle;
+    int shift;
+    start_watch(env);
+
+    // an invalid header ends packet 0 in its LTF, so packet 1 is the first decoded
+    if (env.cfg.arg_int("ok", 1) == 0) begin
+      void'(env.hdr.plan_timing.pop_front());
+      void'(env.hdr.plan_delay.pop_front());
+      void'(env.hdr.plan_bad.pop_front());
+      void'(env.hdr.plan_may_fail.pop_front());
+    end
+
+    // wait for the model's fine timing, which names the cycle of the DUT's event
+    while (env.chk[REC_TIM].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
+    tim_cycle = env.chk[REC_TIM].expected_cycle(env.chk[REC_TIM].ref_q[0]);
+    shift = env.cfg.arg_int("shift", 0);
+    oui_log::info($sformatf("fine timing of tag 0 due at cycle %0d", tim_cycle));
+    env.hdr.ret_q.push_back(make_ret(env, 0, tim_cycle + shift, 1, 0));
+    if (env.cfg.arg_int("stale", 0) != 0)
+      env.hdr.ret_q.push_back(make_ret(env, 5, tim_cycle + shift + 1, 1, 1));
+    env.hdr.ret_q.push_back(make_ret(env, 0, tim_cycle + shift + 1 + env.cfg.arg_int("stale", 0),
+                                     0, env.cfg.arg_int("ok", 1)));
+    while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
+    oui_log::info($sformatf("fine timing seen at cycle %0d", env.sys.cycle));
+    for (int k = 0; k < 8; k++) begin
+      if (env.probe.desc_valid)
+        oui_log::info($sformatf(
+                      "descriptor kind %0d idx %0d tag %0d presented in cycle %0d, ready %0b",
+                      env.probe.desc.kind,
+                      env.probe.desc.idx,
+                      env.probe.desc.ctx.tag,
+                      env.sys.cycle,
+                      env.probe.desc_ready
+                      ));
+      env.wait_cycles(1);
+    end
+
+    // the header symbols restart the agent's wait for tag 0, which was answered already
+    if (env.cfg.arg_int("ok", 1) != 0) begin
+      while (!env.hdr.deadline_smp.exists(0) && !env.wd.fired) env.wait_cycles(1);
+      env.hdr.answered[0] = 1;
+    end
+  endtask
+
+  virtual task check(oui_env env);
+    if (env.hdr.n_outcome[0] != 2 - ((env.cfg.arg_int("ok", 1) != 0) ? 0 : 1))
+      oui_log::error($sformatf("%0d headers accepted", env.hdr.n_outcome[0]));
+    check_end_state(env);
+  endtask
+endclass
+
+// Early strobes in each phase of a packet, +phase: 0 fine timing, 1 header, 2 MTF,
+// 3 data symbol 0, 4 the last data sample; +early is the cycles after the last strobe
+class oui_test_hunt_strobe extends oui_hunt_test;
+  function new();
+    super.new("hunt_strobe");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    env.cfg.expect_complete = -2;
+    for (int i = 0; i < 2; i++) begin
+      oui_pkt_item pkt;
+      pkt = make_pkt(BW_MAX, 1, (i == 0) ? MAX_STREAMS : 1, MOD_QAM16, 3);
+      pkt.gap = 700;
+      pkt.hdr_may_fail = 1;
+      env.add_packet(pkt);
+    end
+  endfunction
+
+  function bit desc_of(oui_env env, int kind);
+    return env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == kind;
+  endfunction
+
+  // bring the strobe after the next one in early
+  task early_strobe(oui_env env, string what);
+    int early;
+    early = env.drv.n_early;
+    while (env.sys.cycle != env.drv.last_strobe && !env.wd.fired) env.wait_cycles(1);
+    env.drv.strobe_at(env.sys.cycle + env.cfg.arg_int("early", 9));
+    while (env.drv.n_early == early && !env.wd.fired) env.wait_cycles(1);
+    oui_log::info($sformatf("early strobe at cycle %0d, %0s", env.drv.last_strobe, what));
+  endtask
+
+  virtual task body(oui_env env);
+    int phase;
+    start_watch(env);
+    phase = env.cfg.arg_int("phase", 0);
+    case (phase)
+      0: while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
+      1: while (!desc_of(env, SYM_HDR) && !env.wd.fired) env.wait_cycles(1);
+      2: while (!desc_of(env, SYM_MTF) && !env.wd.fired) env.wait_cycles(1);
+      3: while (!desc_of(env, SYM_DATA) && !env.wd.fired) env.wait_cycles(1);
+      default: while (env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired) env.wait_cycles(1);
+    endcase
+    env.wait_cycles(env.cfg.arg_int("offset", 0));
+    early_strobe(env, $sformatf("phase %0d", phase));
+  endtask
+
+  // a lost set in the header can lose that packet, which the model decides
+  virtual task check(oui_env env);
+    if (env.drv.n_early == 0) oui_log::error("no early strobe was played");
+    if (env.model.n_pkt_end[PKT_OK] < 1)
+      oui_log::error("the packet after the early strobe did not complete");
+    check_end_state(env);
+  endtask
+endclass
+
+// APB reads of every register and rewrites of the writable ones with their own values, without
+// a break, through back-to-back packets
+class oui_test_hunt_apb extends oui_hunt_test;
+  bit [11:0] read_addr[$] = '{
+      12'h000,
+      12'h004,
+      12'h008,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h01c,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h02c,
+      12'h040,
+      12'h044,
+      12'h048,
+      12'h04c,
+      12'h050,
+      12'h054,
+      12'h060,
+      12'h064,
+      12'h070,
+      12'h074,
+      12'h078,
+      12'h07c,
+      12'h080,
+      12'h084,
+      12'h088,
+      12'h08c
+  };
+
+  function new();
+    super.new("hunt_apb");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    for (int i = 0; i < 3; i++) begin
+      oui_pkt_item pkt;
+      pkt = make_pkt(BW_MAX, 1, 1 + i % MAX_STREAMS, MOD_QAM64, 3);
+      pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+      pkt.gap = (i == 0) ? 600 : 100;
+      env.add_packet(pkt);
+    end
+  endfunction
+
+  virtual task body(oui_env env);
+    bit [31:0] build_word;
+    check_ends = 0;
+    start_watch(env);
+    build_word = BW40_EN ? (32'd864 << 16) | (32'd1 << 4) | 32'd4 : (32'd208 << 16) | 32'd2;
+    while (!env.drv.done() && !env.wd.fired) begin
+      foreach (read_addr[i]) begin
+        oui_apb_op op;
+        bit lock_before;
+        bit valid_before;
+        bit lock_stable;
+        bit valid_stable;
+        lock_before = env.probe.gain_lock;
+        valid_before = env.llr_vif.tvalid;
+        op = env.apb.read(read_addr[i]);
+        lock_stable = 1;
+        valid_stable = 1;
+        while (!op.done && !env.wd.fired) begin
+          env.wait_cycles(1);
+          if (env.probe.gain_lock != lock_before) lock_stable = 0;
+          if (env.llr_vif.tvalid != valid_before) valid_stable = 0;
+        end
+        if (op.aborted || op.slverr)
+          oui_log::error($sformatf("read of %03h failed", read_addr[i]));
+        case (read_addr[i])
+          12'h000:
+          if (op.rdata != 32'h4f55_5258) oui_log::error($sformatf("ID read %08h", op.rdata));
+          12'h008:
+          if (op.rdata != build_word) oui_log::error($sformatf("BUILD read %08h", op.rdata));
+          12'h040: begin
+            if (lock_stable && op.rdata[2] != lock_before)
+              oui_log::error($sformatf(
+                             "STATUS %01h while o_gain_lock is %0b", op.rdata[3:0], lock_before));
+            if (lock_before && lock_stable && !op.rdata[0])
+              oui_log::error($sformatf("STATUS %01h: gain lock without BUSY", op.rdata[3:0]));
+            if (valid_before && valid_stable && !op.rdata[3])
+              oui_log::error($sformatf("STATUS %01h: TVALID high without LLR_PENDING",
+                                       op.rdata[3:0]));
+          end
+          default: ;
+        endcase
+
+        // rewrite a writable register with the value just read
+        if (read_addr[i] inside {[12'h010 : 12'h02c]}) void'(env.apb.write(read_addr[i], op.rdata));
+        else if (read_addr[i] == 12'h064 || read_addr[i] == 12'h07c || read_addr[i] == 12'h060)
+          void'(env.apb.write(read_addr[i], 32'h0));
+      end
+    end
+  endtask
+endclass
