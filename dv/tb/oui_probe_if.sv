@@ -143,10 +143,13 @@ interface oui_probe_if
     else if (tb_release) tb_sym_new <= 1'b1;
   end
 
+  // Take gain lock as low at a reset edge, because the DUT clears it there. A one-cycle
+  // reset would otherwise show the fall as an event after the reset.
   always @(posedge clk) begin
     gain_prev <= gain_lock;
     if (!rst_n) begin
       coarse_due <= 1'b0;
+      gain_prev  <= 1'b0;
     end else begin
       if (gain_lock !== gain_prev) event_q.push_back(value_event(EV_GAIN, 32'(gain_lock), 32'd0));
       if (det_valid) begin
