@@ -137,6 +137,15 @@ class oui_hdr_agent;
       hdr_beats[1] = 0;
       foreach (combined[i]) combined[i] = 0;
     end
+    // A header whose symbol 0 the tone buffer dropped cannot be decoded, so it gets no return
+    // and the packet times out.
+    if (sym == 1 && (key_tag(key) != cur_tag || hdr_beats[0] == 0)) begin
+      if (beat.last)
+        oui_log::info($sformatf("header agent: %0s without symbol 0, not decoded", key_name(key)));
+      cur_tag  = -1;
+      cur_bits = 0;
+      return;
+    end
     if (key_tag(key) != cur_tag || sym > 1) begin
       oui_log::error($sformatf("header agent: unexpected header beat %0s", key_name(key)));
       return;
