@@ -307,8 +307,9 @@ void oui_ctl_sample(oui_rx_t *rx) {
 
   issue_due(rx);
 
+  /* a restart on sample E wins, and oui_sync ends the packet as pre-empted */
   if (s->state == SEQ_RUNNING && s->hdr_accepted && s->next_kind == OUI_SYM_DATA &&
-      s->next_idx >= s->len && rx->n == last_sample(s))
+      s->next_idx >= s->len && rx->n == last_sample(s) && !oui_sync_restart_due(rx))
     end_packet(rx, OUI_PKT_OK);
 }
 

@@ -146,6 +146,13 @@ void oui_sync_free(oui_rx_t *rx) {
   rx->sync = NULL;
 }
 
+/* A restart decided earlier takes effect on the set being pushed */
+int oui_sync_restart_due(const oui_rx_t *rx) {
+  const struct oui_sync_state *s = rx->sync;
+
+  return (s->state == ST_ACQ || s->state == ST_PACKET) && s->restart && rx->n == s->n_e;
+}
+
 static int32_t wrap24(int64_t v) {
   v &= 0xffffff;
   return (int32_t)(v >= 0x800000 ? v - 0x1000000 : v);
