@@ -13,6 +13,7 @@ class oui_hunt_test extends oui_test;
   int dets = 0;
   int ends_base[6];
   int ends_checked = 0;
+  int headers_checked = 0;
   bit check_ends = 1;
 
   function new(string name);
@@ -65,12 +66,45 @@ class oui_hunt_test extends oui_test;
     end
   endtask
 
+  // compare LAST_HDR with the last data descriptor of every packet
+  task watch_headers(oui_env env);
+    forever begin
+      sym_desc_t desc;
+      longint reset_mark;
+      oui_apb_op op;
+      env.wait_cycles(1);
+      if (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA &&
+            env.probe.desc.last))
+        continue;
+      desc = env.probe.desc;
+      reset_mark = env.reset_end_cycle;
+      env.wait_cycles(2);
+      op = env.apb.read(oui_regs::LAST_HDR);
+      while (!op.done && !env.wd.fired) env.wait_cycles(1);
+      if (op.aborted || reset_mark != env.reset_end_cycle) continue;
+      if (op.rdata[31] !== 1'b1 || int'(op.rdata[2:0]) != int'(desc.nss_m1) + 1 ||
+          op.rdata[5:4] != desc.modu || int'(op.rdata[19:8]) != int'(desc.idx) + 1 ||
+          op.rdata[27:24] != desc.ctx.tag)
+        oui_log::error($sformatf(
+                       "seed %0d: LAST_HDR %08h, expected tag %0d nss %0d mod %0d len %0d",
+                       env.cfg.seed,
+                       op.rdata,
+                       desc.ctx.tag,
+                       int'(desc.nss_m1) + 1,
+                       desc.modu,
+                       int'(desc.idx) + 1
+                       ));
+      else headers_checked++;
+    end
+  endtask
+
   // start the watchers, which a reset in the test restarts by its own counts
   task start_watch(oui_env env);
     ends_base = env.model.n_pkt_end;
     fork
       count_dets(env);
       watch_ends(env);
+      watch_headers(env);
     join_none
   endtask
 
@@ -104,7 +138,22 @@ class oui_hunt_test extends oui_test;
                      ));
     if (status[3:0] != 4'b0000)
       oui_log::error($sformatf("STATUS %01h after the drain, expected idle", status[3:0]));
-    oui_log::info($sformatf("%0d packet ends checked in LAST_PKT", ends_checked));
+
+    // o_irq follows the enabled status bits
+    begin
+      oui_apb_op op;
+      op = env.apb.write(oui_regs::IRQ_ENABLE, 32'h7f);
+      while (!op.done && !env.wd.fired) env.wait_cycles(1);
+      env.wait_cycles(3);
+      if (env.sys.irq !== (irq[6:0] != 0))
+        oui_log::error($sformatf("o_irq %0b with IRQ_STATUS %02h fully enabled", env.sys.irq, irq));
+      op = env.apb.write(oui_regs::IRQ_ENABLE, 32'h0);
+      while (!op.done && !env.wd.fired) env.wait_cycles(1);
+      env.wait_cycles(3);
+      if (env.sys.irq !== 1'b0) oui_log::error("o_irq high with IRQ_ENABLE cleared");
+    end
+    oui_log::info($sformatf("%0d packet ends checked in LAST_PKT, %0d headers in LAST_HDR",
+                            ends_checked, headers_checked));
   endtask
 
   virtual task body(oui_env env);
@@ -117,7 +166,8 @@ class oui_hunt_test extends oui_test;
 endclass
 
 // Packets closer than 16 us: the next STF starts +stf_at samples after the last data sample
-// of the one before (1 is the re-arm sample), or +gap idle sets after it.
+// of the one before (1 is the re-arm sample), or +gap idle sets after it. +level sets the
+// level of every packet in dBFS x 100.
 class oui_test_hunt_b2b extends oui_hunt_test;
   function new();
     super.new("hunt_b2b");
@@ -144,6 +194,7 @@ class oui_test_hunt_b2b extends oui_hunt_test;
       bw = (env.cfg.arg_int("mixbw", 1) != 0) ? (i % 2 == 0) : 1;
       pkt = make_pkt(bw && BW_MAX, i % 3 != 1, 1 + (i * 3) % MAX_STREAMS, i % 4, len + i % 2);
       pkt.gap = (i == 0) ? 600 : gap;
+      pkt.level_x100 = env.cfg.arg_int("level", -1800);
       if (i > 0 && stf_at != 9999) pkt.overlap = pkt_samples(prev) - 1 + stf_at;
       pkt.hdr_bad = (i == bad);
       if (i == never) pkt.hdr_timing = HDR_NEVER;
@@ -168,7 +219,8 @@ endclass
 
 // A 20 dB stronger packet +overlap samples after the STF of a weak one, and with +overlap2 a
 // third, 20 dB stronger again, after the second. With +hold the first packet's blocks wait
-// behind TREADY from its first data block until +hold cycles after the first restart.
+// behind TREADY from its first data block until +hold cycles after the first restart, and
+// with +ret_set the first packet's header comes back around its restart.
 class oui_test_hunt_restart extends oui_hunt_test;
   function new();
     super.new("hunt_restart");
@@ -201,9 +253,38 @@ class oui_test_hunt_restart extends oui_hunt_test;
     end
   endfunction
 
+  // Return packet 0's header +ret_off cycles after the strobe of set +ret_set, the set on which
+  // the restart takes effect. From one cycle after the strobe the packet has ended, so the
+  // return is sent as one that nothing awaits.
+  task place_return(oui_env env, int ret_set);
+    oui_hdr_agent::ret_s ret;
+    int off;
+    off = env.cfg.arg_int("ret_off", 1);
+    while (env.timeline.count() < ret_set && !env.wd.fired) env.wait_cycles(1);
+    ret.tag = 0;
+    ret.ok = 1;
+    ret.nss = env.pkts[0].nss;
+    ret.modu = env.pkts[0].modu;
+    ret.len = env.pkts[0].len;
+    ret.stray = off >= 1;
+    ret.at_deadline = 0;
+    ret.on_strobe = 0;
+    ret.offset = 0;
+    ret.at = env.timeline.cycle_of(ret_set - 1) + SMP_PERIOD + off;
+    env.hdr.ret_q.push_back(ret);
+    oui_log::info($sformatf("header of tag 0 returned at cycle %0d, %0d after the strobe of set %0d",
+                            ret.at, off, ret_set));
+  endtask
+
   virtual task body(oui_env env);
     int hold;
+    int ret_set;
     start_watch(env);
+    ret_set = env.cfg.arg_int("ret_set", -1);
+    if (ret_set > 0)
+      fork
+        place_return(env, ret_set);
+      join_none
     hold = env.cfg.arg_int("hold", 0);
     if (hold == 0) return;
     while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
@@ -220,7 +301,10 @@ class oui_test_hunt_restart extends oui_hunt_test;
 
   virtual task check(oui_env env);
     int ends;
-    ends = env.model.n_pkt_end[PKT_OK] + env.model.n_pkt_end[PKT_PREEMPTED];
+
+    // a strong packet on the STF of a weak one can turn its acquisition into a false alarm
+    ends = env.model.n_pkt_end[PKT_OK] + env.model.n_pkt_end[PKT_PREEMPTED] +
+        env.model.n_pkt_end[PKT_FALSE_ALARM];
     oui_log::info($sformatf(
                   "model ends: %0d completed, %0d pre-empted, %0d restarts matched",
                   env.model.n_pkt_end[PKT_OK],
@@ -229,7 +313,7 @@ class oui_test_hunt_restart extends oui_hunt_test;
                   ));
     if (ends != env.pkts.size() || env.model.n_pkt_end[PKT_OK] == 0)
       oui_log::error($sformatf(
-                     "%0d of %0d packets completed or pre-empted, and the last must complete",
+                     "%0d of %0d packets completed, pre-empted or false alarms, and the last must complete",
                      ends,
                      env.pkts.size()
                      ));
@@ -284,6 +368,9 @@ class oui_test_hunt_stall extends oui_hunt_test;
     int release_pkt;
     start_watch(env);
     release_pkt = env.cfg.arg_int("release_pkt", 1);
+
+    // release before the last packet, which must complete
+    if (release_pkt > env.pkts.size() - 2) release_pkt = env.pkts.size() - 2;
     wait_headers(env, 1);
     env.wait_cycles(env.cfg.arg_int("hold_at", 200));
     env.mon.hold = 1;
