@@ -205,8 +205,12 @@ class oui_test_hunt_b2b extends oui_hunt_test;
 
   virtual task check(oui_env env);
     int planned;
-    planned = env.pkts.size() - ((env.cfg.arg_int("bad", -1) >= 0) ? 1 : 0) -
-        ((env.cfg.arg_int("never", -1) >= 0) ? 1 : 0);
+    int bad;
+    int never;
+    bad = env.cfg.arg_int("bad", -1);
+    never = env.cfg.arg_int("never", -1);
+    planned = env.pkts.size() - ((bad >= 0 && bad < env.pkts.size()) ? 1 : 0) -
+        ((never >= 0 && never < env.pkts.size() && never != bad) ? 1 : 0);
     if (env.model.n_pkt_end[PKT_OK] != planned)
       oui_log::error($sformatf(
                      "%0d packets completed in the model, %0d planned",
@@ -363,10 +367,42 @@ class oui_test_hunt_stall extends oui_hunt_test;
     env.add_packet(pkt);
   endfunction
 
+  // log the tone buffer around the release, where an old symbol leaves and a new one comes
+  task log_tone_buffer(oui_env env);
+    bit held;
+    held = 0;
+    forever begin
+      env.wait_cycles(1);
+      if (!env.mon.hold && env.probe.tb_release)
+        oui_log::info($sformatf("tone buffer release in cycle %0d", env.sys.cycle));
+      if (!env.mon.hold && env.probe.tb_sym_valid && !held)
+        oui_log::info($sformatf(
+                      "tone buffer holds tag %0d kind %0d symbol %0d bank %0d from cycle %0d",
+                      env.probe.tb_sym_desc.ctx.tag,
+                      env.probe.tb_sym_desc.kind,
+                      env.probe.tb_sym_desc.idx,
+                      env.probe.tb_sym_desc.qr_bank,
+                      env.sys.cycle
+                      ));
+      if (!env.mon.hold && env.probe.corr_valid)
+        oui_log::info($sformatf("correction for tag %0d kind %0d symbol %0d in cycle %0d",
+                                env.probe.corr.tag, env.probe.corr.kind, env.probe.corr.idx,
+                                env.sys.cycle));
+      if (!env.mon.hold && env.probe.qr_done)
+        oui_log::info($sformatf("QR pass done in cycle %0d, banks ready %b, tags %0d %0d",
+                                env.sys.cycle, env.probe.qr_ready, env.probe.qr_info[0].tag,
+                                env.probe.qr_info[1].tag));
+      held = env.probe.tb_sym_valid;
+    end
+  endtask
+
   virtual task body(oui_env env);
     int tims;
     int release_pkt;
     start_watch(env);
+    fork
+      log_tone_buffer(env);
+    join_none
     release_pkt = env.cfg.arg_int("release_pkt", 1);
 
     // release before the last packet, which must complete
