@@ -61,8 +61,7 @@ class oui_hunt_test extends oui_test;
                        tag,
                        cause
                        ));
-      else
-        oui_log::info($sformatf("LAST_PKT tag %0d cause %0d as expected", tag, cause));
+      else oui_log::info($sformatf("LAST_PKT tag %0d cause %0d as expected", tag, cause));
     end
   endtask
 
@@ -121,25 +120,28 @@ class oui_hunt_test extends oui_test;
   task check_end_state(oui_env env);
     bit [31:0] irq;
     bit [31:0] status;
+    int completed;
     int aborts;
+    int false_alarms;
     env.read_reg(oui_regs::IRQ_STATUS, irq);
     env.read_reg(oui_regs::STATUS, status);
+    completed = ends_since(env, PKT_OK);
+    false_alarms = ends_since(env, PKT_FALSE_ALARM);
     aborts = ends_since(env, PKT_HDR_INVALID) + ends_since(env, PKT_UNSUPPORTED) +
         ends_since(env, PKT_HDR_TIMEOUT) + ends_since(env, PKT_PREEMPTED);
-    if (irq[oui_regs::IRQ_DONE] != (ends_since(env, PKT_OK) > 0) ||
-        irq[oui_regs::IRQ_ABORT] != (aborts > 0) ||
-        irq[oui_regs::IRQ_FALSE_ALARM] != (ends_since(env, PKT_FALSE_ALARM) > 0))
+    if (irq[oui_regs::IRQ_DONE] != (completed > 0) || irq[oui_regs::IRQ_ABORT] != (aborts > 0) ||
+        irq[oui_regs::IRQ_FALSE_ALARM] != (false_alarms > 0))
       oui_log::error($sformatf(
                      "IRQ_STATUS %02h, model ends since reset: %0d completed, %0d aborted, %0d false alarms",
                      irq,
-                     ends_since(env, PKT_OK),
+                     completed,
                      aborts,
-                     ends_since(env, PKT_FALSE_ALARM)
+                     false_alarms
                      ));
     if (status[3:0] != 4'b0000)
       oui_log::error($sformatf("STATUS %01h after the drain, expected idle", status[3:0]));
 
-    // o_irq follows the enabled status bits
+    // check o_irq with every bit enabled, then none
     begin
       oui_apb_op op;
       op = env.apb.write(oui_regs::IRQ_ENABLE, 32'h7f);
@@ -152,8 +154,11 @@ class oui_hunt_test extends oui_test;
       env.wait_cycles(3);
       if (env.sys.irq !== 1'b0) oui_log::error("o_irq high with IRQ_ENABLE cleared");
     end
-    oui_log::info($sformatf("%0d packet ends checked in LAST_PKT, %0d headers in LAST_HDR",
-                            ends_checked, headers_checked));
+    oui_log::info($sformatf(
+                  "%0d packet ends checked in LAST_PKT, %0d headers in LAST_HDR",
+                  ends_checked,
+                  headers_checked
+                  ));
   endtask
 
   virtual task body(oui_env env);
@@ -212,11 +217,9 @@ class oui_test_hunt_b2b extends oui_hunt_test;
     planned = env.pkts.size() - ((bad >= 0 && bad < env.pkts.size()) ? 1 : 0) -
         ((never >= 0 && never < env.pkts.size() && never != bad) ? 1 : 0);
     if (env.model.n_pkt_end[PKT_OK] != planned)
-      oui_log::error($sformatf(
-                     "%0d packets completed in the model, %0d planned",
-                     env.model.n_pkt_end[PKT_OK],
-                     planned
-                     ));
+      oui_log::error(
+          $sformatf(
+          "%0d packets completed in the model, %0d planned", env.model.n_pkt_end[PKT_OK], planned));
     check_end_state(env);
   endtask
 endclass
@@ -276,8 +279,12 @@ class oui_test_hunt_restart extends oui_hunt_test;
     ret.offset = 0;
     ret.at = env.timeline.cycle_of(ret_set - 1) + SMP_PERIOD + off;
     env.hdr.ret_q.push_back(ret);
-    oui_log::info($sformatf("header of tag 0 returned at cycle %0d, %0d after the strobe of set %0d",
-                            ret.at, off, ret_set));
+    oui_log::info($sformatf(
+                  "header of tag 0 returned at cycle %0d, %0d after the strobe of set %0d",
+                  ret.at,
+                  off,
+                  ret_set
+                  ));
   endtask
 
   virtual task body(oui_env env);
@@ -293,11 +300,11 @@ class oui_test_hunt_restart extends oui_hunt_test;
     if (hold == 0) return;
     while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
            !env.wd.fired)
-    env.wait_cycles(1);
+      env.wait_cycles(1);
     env.mon.hold = 1;
     oui_log::info("TREADY held low from the first data descriptor");
     while (!env.probe.restart_valid && env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired)
-    env.wait_cycles(1);
+      env.wait_cycles(1);
     env.wait_cycles(hold);
     env.mon.hold = 0;
     oui_log::info("TREADY released");
@@ -327,12 +334,17 @@ class oui_test_hunt_restart extends oui_hunt_test;
                      env.chk[REC_RESTART].n_match,
                      env.model.n_pkt_end[PKT_PREEMPTED]
                      ));
-    if (env.cfg.arg_int("expect_preempt", -1) >= 0 &&
-        env.model.n_pkt_end[PKT_PREEMPTED] != env.cfg.arg_int("expect_preempt", -1))
+    if (env.cfg.arg_int(
+            "expect_preempt", -1
+        ) >= 0 && env.model.n_pkt_end[PKT_PREEMPTED] != env.cfg.arg_int(
+            "expect_preempt", -1
+        ))
       oui_log::error($sformatf(
                      "%0d packets pre-empted, the test plans %0d",
                      env.model.n_pkt_end[PKT_PREEMPTED],
-                     env.cfg.arg_int("expect_preempt", -1)
+                     env.cfg.arg_int(
+                         "expect_preempt", -1
+                     )
                      ));
     check_end_state(env);
   endtask
@@ -385,13 +397,21 @@ class oui_test_hunt_stall extends oui_hunt_test;
                       env.sys.cycle
                       ));
       if (!env.mon.hold && env.probe.corr_valid)
-        oui_log::info($sformatf("correction for tag %0d kind %0d symbol %0d in cycle %0d",
-                                env.probe.corr.tag, env.probe.corr.kind, env.probe.corr.idx,
-                                env.sys.cycle));
+        oui_log::info($sformatf(
+                      "correction for tag %0d kind %0d symbol %0d in cycle %0d",
+                      env.probe.corr.tag,
+                      env.probe.corr.kind,
+                      env.probe.corr.idx,
+                      env.sys.cycle
+                      ));
       if (!env.mon.hold && env.probe.qr_done)
-        oui_log::info($sformatf("QR pass done in cycle %0d, banks ready %b, tags %0d %0d",
-                                env.sys.cycle, env.probe.qr_ready, env.probe.qr_info[0].tag,
-                                env.probe.qr_info[1].tag));
+        oui_log::info($sformatf(
+                      "QR pass done in cycle %0d, banks ready %b, tags %0d %0d",
+                      env.sys.cycle,
+                      env.probe.qr_ready,
+                      env.probe.qr_info[0].tag,
+                      env.probe.qr_info[1].tag
+                      ));
       held = env.probe.tb_sym_valid;
     end
   endtask
@@ -429,10 +449,9 @@ class oui_test_hunt_stall extends oui_hunt_test;
                   env.model.n_pkt_end[PKT_HDR_INVALID]
                   ));
     if (env.model.n_pkt_end[PKT_OK] < 2)
-      oui_log::error($sformatf(
-                     "%0d packets completed, the first and the last must",
-                     env.model.n_pkt_end[PKT_OK]
-                     ));
+      oui_log::error(
+          $sformatf(
+          "%0d packets completed, the first and the last must", env.model.n_pkt_end[PKT_OK]));
     check_end_state(env);
   endtask
 endclass
@@ -483,8 +502,16 @@ class oui_test_hunt_reset extends oui_hunt_test;
       end
     endcase
     env.wait_cycles(env.cfg.arg_int("offset", 0));
-    oui_log::info($sformatf("asserting reset for %0d cycles at point %0d offset %0d",
-                            env.cfg.arg_int("rlen", 1), point, env.cfg.arg_int("offset", 0)));
+    oui_log::info($sformatf(
+                  "asserting reset for %0d cycles at point %0d offset %0d",
+                  env.cfg.arg_int(
+                      "rlen", 1
+                  ),
+                  point,
+                  env.cfg.arg_int(
+                      "offset", 0
+                  )
+                  ));
     env.mon.hold = 0;
     completed = env.model.n_pkt_end[PKT_OK];
     env.reset_pulse(env.cfg.arg_int("rlen", 1), 1);
@@ -510,8 +537,8 @@ class oui_test_hunt_reset extends oui_hunt_test;
 endclass
 
 // Header returns around the start of the wait: the right tag, marked invalid, in the cycle of
-// the fine-timing event (discarded), then the sent header in the first cycle of the wait (+ok=0 returns it
-// invalid), and with +stale a return with another tag in the cycle before the real one
+// the fine-timing event (discarded), then the sent header in the first cycle of the wait, or an
+// invalid one with +ok=0, and with +stale a return with another tag in the cycle before it
 class oui_test_hunt_hdr_window extends oui_hunt_test;
   function new();
     super.new("hunt_hdr_window");
@@ -565,8 +592,9 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
     env.hdr.ret_q.push_back(make_ret(env, 0, tim_cycle + shift, 1, 0));
     if (env.cfg.arg_int("stale", 0) != 0)
       env.hdr.ret_q.push_back(make_ret(env, 5, tim_cycle + shift + 1, 1, 1));
-    env.hdr.ret_q.push_back(make_ret(env, 0, tim_cycle + shift + 1 + env.cfg.arg_int("stale", 0),
-                                     0, env.cfg.arg_int("ok", 1)));
+    env.hdr.ret_q.push_back(
+        make_ret(
+        env, 0, tim_cycle + shift + 1 + env.cfg.arg_int("stale", 0), 0, env.cfg.arg_int("ok", 1)));
     while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
     oui_log::info($sformatf("fine timing seen at cycle %0d", env.sys.cycle));
     for (int k = 0; k < 8; k++) begin
@@ -596,8 +624,8 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
   endtask
 endclass
 
-// Early strobes in each phase of a packet, +phase: 0 fine timing, 1 header, 2 MTF,
-// 3 data symbol 0, 4 the last data sample; +early is the cycles after the last strobe
+// An early strobe in one phase of a packet, chosen by +phase (0 fine timing, 1 header, 2 MTF,
+// 3 data symbol 0, 4 the last data sample), +early cycles after the strobe before it
 class oui_test_hunt_strobe extends oui_hunt_test;
   function new();
     super.new("hunt_strobe");
@@ -721,8 +749,7 @@ class oui_test_hunt_apb extends oui_hunt_test;
           if (env.probe.gain_lock != lock_before) lock_stable = 0;
           if (env.llr_vif.tvalid != valid_before) valid_stable = 0;
         end
-        if (op.aborted || op.slverr)
-          oui_log::error($sformatf("read of %03h failed", read_addr[i]));
+        if (op.aborted || op.slverr) oui_log::error($sformatf("read of %03h failed", read_addr[i]));
         case (read_addr[i])
           12'h000:
           if (op.rdata != 32'h4f55_5258) oui_log::error($sformatf("ID read %08h", op.rdata));
@@ -735,8 +762,8 @@ class oui_test_hunt_apb extends oui_hunt_test;
             if (lock_before && lock_stable && !op.rdata[0])
               oui_log::error($sformatf("STATUS %01h: gain lock without BUSY", op.rdata[3:0]));
             if (valid_before && valid_stable && !op.rdata[3])
-              oui_log::error($sformatf("STATUS %01h: TVALID high without LLR_PENDING",
-                                       op.rdata[3:0]));
+              oui_log::error($sformatf("STATUS %01h: TVALID high without LLR_PENDING", op.rdata[3:0]
+                             ));
           end
           default: ;
         endcase
