@@ -396,6 +396,15 @@ class oui_test_hunt_stall extends oui_hunt_test;
                       env.probe.tb_sym_desc.qr_bank,
                       env.sys.cycle
                       ));
+      if (!env.mon.hold && env.probe.tone_valid && env.probe.tone.first &&
+          env.probe.tone.desc.kind inside {SYM_HDR, SYM_DATA})
+        oui_log::info($sformatf(
+                      "first tone of tag %0d kind %0d symbol %0d in cycle %0d",
+                      env.probe.tone.desc.ctx.tag,
+                      env.probe.tone.desc.kind,
+                      env.probe.tone.desc.idx,
+                      env.sys.cycle
+                      ));
       if (!env.mon.hold && env.probe.corr_valid)
         oui_log::info($sformatf(
                       "correction for tag %0d kind %0d symbol %0d in cycle %0d",
