@@ -153,4 +153,5 @@ Cases of the second reading
        assertion ``a_bank_free`` checks that no symbol of another packet holds the bank while
        the pass writes it.
      - ``bank_window_edge`` (release 1 cycle before the accept) and ``bank_window`` (2 to 8
-       cycles), every LLR bit-exact, both builds
+       cycles), and ``hunt_stall_bank_hang`` and ``hunt_stall_bank_edge`` after a stall over
+       three packets, every LLR bit-exact, both builds
