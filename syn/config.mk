@@ -2,6 +2,7 @@
 
 OUI_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 OUI_FLIST ?= rtl/oui_rx.f
+OUI_TOP   ?= oui_rx
 
 # Expand a file list, following -f lines and turning +define+ lines into defines
 oui_words = $(if $(1),$(shell sed -e '/^ *\/\//d' -e 's/^-f  */-f:/' $(OUI_ROOT)/$(1)))
@@ -10,13 +11,24 @@ oui_defines = $(foreach w,$(call oui_words,$(1)),$(if $(filter -f:%,$(w)),$(call
 
 # Design
 export PLATFORM           = asap7
-export DESIGN_NAME        = oui_rx
-export VERILOG_FILES     := $(call oui_files,$(OUI_FLIST))
+export DESIGN_NAME        = $(OUI_TOP)
+export DESIGN_NICKNAME    = $(or $(OUI_NICKNAME),$(OUI_TOP))
+export VERILOG_FILES     := $(if $(OUI_SOURCES),$(addprefix $(OUI_ROOT)/,$(OUI_SOURCES)),$(call oui_files,$(OUI_FLIST)))
 export VERILOG_DEFINES   := -D OUI_ASAP7_RAM $(call oui_defines,$(OUI_FLIST))
 export SDC_FILE           = $(OUI_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
+
+# Units are synthesized on their own and the top with the units as black
+# boxes. Inside a unit, ABC maps every module above the keep size apart,
+# because one ABC run over a whole unit of oui_sqrd's size ran out of memory.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = $(or $(OUI_KEEP_SIZE),1000)
+export SYNTH_BLACKBOXES        = $(OUI_BLACKBOXES)
+ifneq ($(OUI_NETLISTS),)
+export SYNTH_NETLIST_FILES     = $(OUI_NETLISTS)
+endif
 
 # Yosys turns the 1,025-entry sine tables into read-only memories of 30,720
 # bits, which the flow would refuse at its default limit of 4,096. They map to

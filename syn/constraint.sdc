@@ -1,6 +1,6 @@
 # Ouidah-RX timing constraints, units ps
 
-current_design oui_rx
+current_design $::env(DESIGN_NAME)
 
 set clk_name core_clk
 set clk_port_name i_clk
