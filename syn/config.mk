@@ -23,7 +23,8 @@ export ADDER_MAP_FILE    :=
 # Units are synthesized on their own and the top with the units as black
 # boxes. Inside a unit, ABC maps every module above the keep size apart,
 # because one ABC run over a whole unit of oui_sqrd's size ran out of memory.
-export SYNTH_HIERARCHICAL      = 1
+# The top is flat, because the keep-size pass cannot cost a black box.
+export SYNTH_HIERARCHICAL      = $(if $(OUI_BLACKBOXES),0,1)
 export SYNTH_MINIMUM_KEEP_SIZE = $(or $(OUI_KEEP_SIZE),1000)
 export SYNTH_BLACKBOXES        = $(OUI_BLACKBOXES)
 ifneq ($(OUI_NETLISTS),)

@@ -48,10 +48,11 @@ foreach path_end $path_ends {
 puts "== worst slack per top-level instance, slow corner"
 set groups [dict create]
 foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
-  set slash [string first / $name]
-  if { $slash > 0 } {
-    dict lappend groups [string range $name 0 [expr { $slash - 1 }]] $pin
+  set path [file split [get_full_name $pin]]
+  if { [llength $path] > 2 } {
+    dict lappend groups [lindex $path 0] $pin
+  } else {
+    dict lappend groups top $pin
   }
 }
 foreach instance [lsort [dict keys $groups]] {

@@ -81,6 +81,7 @@ module oui_tb_top;
       .o_irq        (irq)
   );
 
+`ifndef OUI_GATE
   // internal nets for the checkpoint monitors
   assign probe.det_valid = u_dut.det_valid;
   assign probe.tim_valid = u_dut.tim_valid;
@@ -126,6 +127,32 @@ module oui_tb_top;
   assign probe.qr_ready = u_dut.qr_ready;
   assign probe.qr_info = u_dut.qr_info;
   assign probe.qr_done = u_dut.qr_done;
+`else
+  // A netlist has no internal nets, so hold the checkpoint strobes low and run
+  // with the checkpoints off (+no_chk_sync +no_chk_tone +no_chk_corr +no_chk_misc).
+  assign probe.det_valid = '0;
+  assign probe.tim_valid = '0;
+  assign probe.fine_valid = '0;
+  assign probe.fail_valid = '0;
+  assign probe.restart_valid = '0;
+  assign probe.nco_load = '0;
+  assign probe.tone_valid = '0;
+  assign probe.corr_valid = '0;
+  assign probe.trim_valid = '0;
+  assign probe.slip_valid = '0;
+  assign probe.sigma2_valid = '0;
+  assign probe.tb_drop = '0;
+  assign probe.rot_valid = '0;
+  assign probe.desc_valid = '0;
+  assign probe.flush_valid = '0;
+  assign probe.train_valid = '0;
+  assign probe.h_pass_valid = '0;
+  assign probe.pil_valid = '0;
+  assign probe.tb_sym_valid = '0;
+  assign probe.tb_release = '0;
+  assign probe.qr_ready = '0;
+  assign probe.qr_done = '0;
+`endif
 
   // the first edge has no past, and registers hold random power-up values there
   logic past_valid = 1'b0;

@@ -1,0 +1,103 @@
+Synthesis and gate-level checks
+===============================
+
+``make synth`` maps the receiver to the ASAP7 standard cells and register-file macros with
+OpenROAD-flow-scripts and times the netlist at the slow corner (WC) before placement. Each of
+the eight units is synthesized as its own top, up to three at a time, and ``oui_rx`` is
+synthesized with the units as black boxes. The shell and the unit netlists are then joined
+into one netlist of ``oui_rx``, which OpenROAD links flat and times as a whole. One flat run
+of the full receiver did not get through ABC in 75 minutes on this machine, which is why the
+work is split.
+
+Inside a unit, Yosys keeps every module above ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2
+equivalents, the platform default) as its own module, so ABC maps the large modules one at a
+time. The shell is small and is synthesized flat.
+
+Running
+-------
+
+You need ``$FLOW_HOME`` (default ``/opt/orfs/flow``), Yosys, OpenROAD, slang and Perl. Run
+
+.. code-block:: sh
+
+   make synth                      # default build
+   make synth SYNTH_BUILD=min      # minimum build
+
+The target prints one table and the worst paths of every design with less than 300 ps of
+slack. It fails if a report, a section of a report or a line in it is missing or cannot be
+read, and if any design has negative slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Variable
+     - Use
+   * - ``SYNTH_BUILD``
+     - ``default`` or ``min``, the file list to synthesize
+   * - ``SYNTH_JOBS``
+     - Units synthesized at once, 3 by default
+   * - ``SYNTH_MEM_KB``
+     - Virtual memory limit of one unit run, 4,000,000 KB by default
+   * - ``SYNTH_MEM_KB_sqrd``
+     - Limit for ``oui_sqrd``, 8,000,000 KB by default, because Yosys holds about 4 GB while
+       it maps that unit
+
+Each unit run holds a lock on its folder, so two runs of the target never run Yosys on one
+unit at once. Every run leaves its files under ``build/synth``. The flow's own logs are in
+``build/synth/logs/asap7/<design>/<build>``, the netlists in ``build/synth/results``, and the
+output of each step in ``build/synth/<build>``. ``make synth-clean`` removes them all.
+
+Reruns
+------
+
+Before a unit is synthesized, slang lists the source files it reads, and the flow is given only
+those. A unit whose files have not changed keeps its netlist, and its timing is run again only
+when the netlist or ``syn/sta.tcl`` is newer than the last report. A change in ``oui_det``
+therefore costs the ``oui_det`` run, the join and the timing of ``oui_rx``. A change in
+``rtl/oui_pkg.sv`` or ``rtl/lib`` reaches every unit. The flow does not track its
+configuration, so run ``make synth-clean`` after you change ``syn/config.mk``.
+
+Timing
+------
+
+The clock is 2,500 ps on ``i_clk``. The SDC gives every input and output a fifth of the period
+for the logic outside the block. ``syn/sta.tcl`` sets a false path from ``i_rst_n``, because
+before placement the reset net is one unbuffered wire to every flop and would hide the data
+paths. The reset is timed after placement by ``make pnr``.
+
+A unit synthesized on its own sees the 500 ps input and output budgets at its ports, which are
+neither its real neighbours nor the worst case. The column ``in oui_rx`` of the table gives the
+worst register input of the unit inside the joined netlist, where the paths between units are
+real. The worst paths are listed by start point, end point, slack and logic depth, which is the
+number of cell outputs on the path after the start point.
+
+Gate-level checks
+-----------------
+
+Both checks read the joined netlist of ``oui_rx``, so run ``make synth`` first. Neither runs
+in CI.
+
+``make gate-sim`` builds the top-level testbench against the netlist with Verilator and runs
+``smoke`` against the C model. With ``GATE_UNITS`` set to a list of units (for example
+``GATE_UNITS="ctl fft"``), it keeps ``rtl/oui_rx.sv`` and the other units in RTL and takes
+only those units' netlists, which needs far less memory than the whole netlist and leaves
+every checkpoint on. Verilator does not take the UDP tables of the platform's cell
+models, so Yosys writes a model of every cell from its Liberty function. The register-file
+macros use the behavioural models in ``dv/gate/oui_gate_regfile.v``, which read one cycle
+after the address, hold the word between reads and return the old word when a read and a
+write meet at one address. For the whole netlist, the testbench is built with ``OUI_GATE``
+defined. A netlist has no internal nets, so ``OUI_GATE`` holds the checkpoint strobes of
+``oui_probe_if`` low, and the test runs with every checkpoint off. The LLR beats, the header returns and the status
+registers are still checked against the model. Tone-buffer drops cannot be seen, so a test
+that drops symbols fails on the netlist. Set ``GATE_TEST`` to run another test.
+
+``make gate-reset`` builds ``dv/gate/oui_gate_reset_tb.sv`` with the netlist and the
+platform's own ``*RVT*.v`` cell models in Icarus Verilog. Every flop and macro word starts
+unknown. The bench holds ``i_rst_n`` low for 16 cycles with every input driven and the stream
+and APB idle, then checks for 64 cycles after the release that ``o_gain_lock``,
+``o_llr_tvalid``, ``o_llr_tlast``, ``o_hdr_ready``, ``o_apb_pready``, ``o_apb_pslverr`` and
+``o_irq`` carry no X or Z.
+
+``GATE_BUILD`` selects the netlist (``default`` or ``min``) and ``GATE_MEM_KB`` limits the
+memory of the builds and runs (4,000,000 KB by default). No netlist is committed.
