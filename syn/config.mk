@@ -31,6 +31,12 @@ ifneq ($(OUI_NETLISTS),)
 export SYNTH_NETLIST_FILES     = $(OUI_NETLISTS)
 endif
 
+# ABC's speed script maps a unit in several passes per module. The units
+# listed in SYNTH_ABC_AREA_UNITS of syn/synth.mk take the single-pass area
+# script instead, because the speed script had mapped only 20 of oui_sqrd's
+# 77 modules after 90 minutes.
+export ABC_AREA = $(or $(OUI_ABC_AREA),0)
+
 # Yosys turns the 1,025-entry sine tables into read-only memories of 30,720
 # bits, which the flow would refuse at its default limit of 4,096. They map to
 # logic. Writable arrays over 4,096 bits never reach this check, because the RAM

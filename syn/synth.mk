@@ -7,6 +7,8 @@ SYNTH_JOBS   ?= 3
 # while it maps oui_sqrd, so that unit gets twice the others' limit.
 SYNTH_MEM_KB      ?= 4000000
 SYNTH_MEM_KB_sqrd ?= 8000000
+# Units mapped with ABC's area script (see syn/config.mk)
+SYNTH_ABC_AREA_UNITS ?= sqrd
 SYNTH_DIR    := $(BUILD)/synth
 SYNTH_UNITS  := sqrd det fft chest sync trk ctl cfo
 SYNTH_SHELL  := oui_rx_shell
@@ -51,6 +53,7 @@ $(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 	  --Mmodule $(SYNTH_LOG)/oui_$*.files --depfile-trim -q > $(SYNTH_LOG)/oui_$*.files.log 2>&1 \
 	  || { cat $(SYNTH_LOG)/oui_$*.files.log; echo "FAIL synth oui_$*: no file list"; exit 1; }
 	@ulimit -v $(or $(SYNTH_MEM_KB_$*),$(SYNTH_MEM_KB)); TMPDIR=/tmp flock $(SYNTH_LOG)/oui_$*.lock $(synth_flow) OUI_TOP=oui_$* \
+	  OUI_ABC_AREA=$(if $(filter $*,$(SYNTH_ABC_AREA_UNITS)),1,0) \
 	  OUI_SOURCES="$$(tr "\n" " " < $(SYNTH_LOG)/oui_$*.files)" synth > $(SYNTH_LOG)/oui_$*.log 2>&1 \
 	  || { tail -20 $(SYNTH_LOG)/oui_$*.log; echo "FAIL synth oui_$*"; exit 1; }
 	@echo "== synth oui_$*: timing"

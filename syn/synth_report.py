@@ -96,11 +96,11 @@ def parse_time_file(path):
     return float(fields[0]), int(fields[1]) / 1024
 
 
-def synth_cost(root, build, nickname):
+def synth_cost(root, build, nickname, steps=("1_1_yosys_canonicalize", "1_2_yosys", "1_synth")):
     logs = root / "logs" / "asap7" / nickname / build
     wall = 0.0
     peak = 0.0
-    for step in ["1_1_yosys_canonicalize", "1_2_yosys", "1_synth"]:
+    for step in steps:
         step_wall, step_peak = parse_elapsed(logs / f"{step}.log")
         wall += step_wall
         peak = max(peak, step_peak)
@@ -125,7 +125,8 @@ def main():
             row["sta_wall"], row["sta_peak"] = parse_time_file(logs / "1_3_sta.time")
             # The top's netlist comes from the shell run plus the join
             if design == "oui_rx":
-                shell_wall, shell_peak = synth_cost(args.dir, args.build, args.shell)
+                shell_wall, shell_peak = synth_cost(args.dir, args.build, args.shell,
+                                                    ("1_1_yosys_canonicalize", "1_2_yosys"))
                 join_wall, join_peak = synth_cost(args.dir, args.build, design)
                 row["syn_wall"] = shell_wall + join_wall
                 row["syn_peak"] = max(shell_peak, join_peak)
