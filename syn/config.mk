@@ -33,8 +33,8 @@ endif
 
 # ABC's speed script maps a unit in several passes per module. The units
 # listed in SYNTH_ABC_AREA_UNITS of syn/synth.mk take the single-pass area
-# script instead, because the speed script had mapped only 20 of oui_sqrd's
-# 77 modules after 90 minutes.
+# script instead, because after 90 minutes the speed script had mapped 20 of
+# oui_sqrd's modules and none of its four step modules.
 export ABC_AREA = $(or $(OUI_ABC_AREA),0)
 
 # Yosys turns the 1,025-entry sine tables into read-only memories of 30,720
