@@ -11,7 +11,9 @@ work is split.
 
 Inside a unit, Yosys keeps every module above ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2
 equivalents, the platform default) as its own module, so ABC maps the large modules one at a
-time. The shell is small and is synthesized flat.
+time. The shell is small and is synthesized flat. ABC maps with the flow's speed script,
+except in ``oui_sqrd``, where the speed script takes well over an hour on the default build
+and the area script is used.
 
 Running
 -------
@@ -42,6 +44,9 @@ read, and if any design has negative slack.
    * - ``SYNTH_MEM_KB_sqrd``
      - Limit for ``oui_sqrd``, 8,000,000 KB by default, because Yosys holds about 4 GB while
        it maps that unit
+   * - ``SYNTH_ABC_AREA_UNITS``
+     - Units that ABC maps with its single-pass area script instead of the speed script,
+       ``sqrd`` by default
 
 Each unit run holds a lock on its folder, so two runs of the target never run Yosys on one
 unit at once. Every run leaves its files under ``build/synth``. The flow's own logs are in
@@ -101,3 +106,10 @@ and APB idle, then checks for 64 cycles after the release that ``o_gain_lock``,
 
 ``GATE_BUILD`` selects the netlist (``default`` or ``min``) and ``GATE_MEM_KB`` limits the
 memory of the builds and runs (4,000,000 KB by default). No netlist is committed.
+
+Both tools need about 10 KB per cell to read a netlist, so the whole receiver (777,616 cells
+in the minimum build) does not fit in 4 GB. Icarus stops with an allocation error in
+``make gate-reset``, and ``make gate-sim`` on the whole netlist must be given a larger
+``GATE_MEM_KB``. A ``GATE_UNITS`` list keeps the build small. With ``oui_ctl`` alone the
+build peaked at 0.8 GB, and with ``oui_fft``, ``oui_trk``, ``oui_cfo`` and ``oui_ctl``
+(144,000 cells) Verilator itself reached 3.2 GB.
