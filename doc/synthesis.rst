@@ -59,7 +59,7 @@ Reruns
 Before a unit is synthesized, slang lists the source files it reads, and the flow is given only
 those. A unit whose files have not changed keeps its netlist, and its timing is run again only
 when the netlist or ``syn/sta.tcl`` is newer than the last report. A change in ``oui_det``
-therefore costs the ``oui_det`` run, the join and the timing of ``oui_rx``. A change in
+therefore costs the ``oui_det`` run, the shell, the join and the timing of ``oui_rx``. A change in
 ``rtl/oui_pkg.sv`` or ``rtl/lib`` reaches every unit. The flow does not track its
 configuration, so run ``make synth-clean`` after you change ``syn/config.mk``.
 
