@@ -112,4 +112,4 @@ in the minimum build) does not fit in 4 GB. Icarus stops with an allocation erro
 ``make gate-reset``, and ``make gate-sim`` on the whole netlist must be given a larger
 ``GATE_MEM_KB``. A ``GATE_UNITS`` list keeps the build small. With ``oui_ctl`` alone the
 build peaked at 0.8 GB, and with ``oui_fft``, ``oui_trk``, ``oui_cfo`` and ``oui_ctl``
-(144,000 cells) Verilator itself reached 3.2 GB.
+(144,000 cells) at 3.3 GB.
