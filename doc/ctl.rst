@@ -238,7 +238,7 @@ Within one accepted sample the order is fixed. Descriptors whose issue sample is
 are issued first, and an abort that ``oui_sync`` decides on that sample applies after them, so
 it stops the descriptors of every later sample. ``oui_sync`` reports such an abort
 (``o_restart_valid`` with the fall of ``o_gain_lock``) in the cycle of ``o_in_valid`` of the
-deciding sample. When that sample is ``E``, the restart wins: the packet ends as pre-empted and
+deciding sample. When that sample is ``E``, the restart wins. The packet ends as pre-empted and
 no ``o_arm`` follows. A header transfer applies before every descriptor presented after it,
 which for a descriptor with issue sample ``n`` means a transfer no later than the second cycle
 after the port strobe of sample ``n - 1``.

@@ -1,12 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked from
-the requirements and the plan alone. Each finding below was shown with a concrete failing case,
-the plan was fixed, and the last column names the test or run that covers it. A second reading
-of the plan added the cases in the second table, and work on the design added the last row.
-Every test named here exists and passes in this release unless the README's known-issues list
-says otherwise.
+The design plan was checked against the requirements before design work started. Each finding
+below was shown with a concrete failing case and fixed in the plan, and the last column names
+the test or run that covers it. A second reading of the plan added the cases in the second
+table, and work on the design added the last row. Every test named here exists and passes in
+this release unless the README's known-issues list says otherwise.
 
 Findings of the first review
 ----------------------------

@@ -107,7 +107,7 @@ Input FIFO
 
 Every set that arrives on ``i_rot_valid`` is written to an input FIFO of 64 sets, held in
 1R1W RAM through ``oui_ram_1r1w`` (64 words of 96 bits, 6,144 bits). A set is stored as it
-arrives and carries the index ``i_rot_idx``. The FIFO always keeps the newest sets: when a set
+arrives and carries the index ``i_rot_idx``. The FIFO always keeps the newest sets. When a set
 arrives while the FIFO holds 64, the oldest set is discarded first. While no window is queued
 the FIFO therefore holds the 64 newest sets, which is the look-back that fine timing needs.
 You can send a descriptor whose window starts up to 62 sets before the newest set held in the
@@ -320,8 +320,8 @@ the buffer. Training symbols (``SYM_LTF``, ``SYM_MTF``) feed the tone stream onl
 
 A header or data symbol is accepted when its first beat is on ``o_tone`` and the buffer is
 empty in that cycle. A release in cycle ``t`` empties the buffer from cycle ``t + 1``. If the
-buffer is not empty, the whole symbol is dropped: none of its beats is written, it still goes
-out on the tone stream, and ``o_tb_drop`` is high for one cycle, the cycle after its first
+buffer is not empty, the whole symbol is dropped. None of its beats is written, but it still
+goes out on the tone stream, and ``o_tb_drop`` is high for one cycle, the cycle after its first
 beat. An unread tone is never overwritten.
 
 ``o_tb_sym_valid`` is high in the Full state, from the cycle after the last beat of the

@@ -3,10 +3,10 @@ Ouidah-RX interface
 
 Ouidah-RX runs on one 400 MHz clock with one synchronous active-low reset. You give it four
 antennas of 12-bit I/Q samples at 40 Msps and it gives you six 6-bit LLRs per tone and stream
-on an AXI4-Stream port. Between the two it needs one answer from you for every packet: the
-decoded header, on the header-return port. This document states everything that is seen at
-the ports and registers. The arithmetic of each unit is given in the unit documents
-(``doc/sync.rst`` to ``doc/ctl.rst``), which together with this one define the reference model.
+on an AXI4-Stream port. For every packet you must also return the decoded header on the
+header-return port. The ports, the packet format and the registers are given here, and the
+arithmetic of each unit is given in the unit documents (``doc/sync.rst`` to ``doc/ctl.rst``).
+These documents together define the reference model.
 
 Ports
 -----
@@ -177,8 +177,8 @@ begins 0, 0, 0, 0, 1, 1, 1, 0. Indices are taken modulo 127.
    * - MTF
      - Symbol ``i``, stream ``s``, every used tone: ``P[s][i] L[u]``
 
-Symbol ``n`` of the polarity counts the header and data symbols of a packet: the header symbols
-are 0 and 1 and data symbol ``j`` is ``j+2``. The MIMO training cover is
+Symbol ``n`` of the polarity counts the header and data symbols of a packet. The header symbols
+are 0 and 1, and data symbol ``j`` is ``j+2``. The MIMO training cover is
 
 .. code-block:: text
 
