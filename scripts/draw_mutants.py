@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Draw mutant lines across the units and pick each fault from a fixed operator list.
-
-Run once; later draws only append rows. Usage: draw_mutants.py COUNT [--kind KIND] [UNIT ...]
-"""
+"""Mutant row drawing."""
 import os
 import re
 import subprocess
@@ -80,6 +77,10 @@ def mutate(text):
 
 
 def main():
+    """Usage: draw_mutants.py COUNT [--kind KIND] [UNIT ...]
+
+    Run it once. Later draws only append rows, so the rows already in the table keep their
+    numbers."""
     count = int(sys.argv[1])
     args = sys.argv[2:]
     kinds = ("control", "data")

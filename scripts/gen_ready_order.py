@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the ready-order tables of the channel estimate.
-
-The FFT delivers a symbol in bit-reversed bin order. A used tone's estimate is final once the
-last training symbol's beat for its bin is written, or, with smoothing, once the beats of the
-tone and of its neighbours in the same half band are written. The ready order lists the used
-tones by that moment, ties broken by ascending tone index. The count table gives, for every
-beat position of the symbol, how many tones of the ready order are final after that beat.
-
-Usage: gen_ready_order.py [output.sv]   (default rtl/chest/oui_ready_order_pkg.sv)
-"""
+"""Ready-order table generator."""
 
 import sys
 
@@ -47,6 +38,8 @@ def keys(bw40, smooth):
     return out
 
 
+# Sort the used tones by the beat that makes them final, ties by ascending tone index. With
+# smoothing, a tone is final only once its neighbours in the same half band are written.
 def tables(bw40, smooth):
     key = keys(bw40, smooth)
     order = sorted(range(len(key)), key=lambda u: (key[u], u))
@@ -65,6 +58,7 @@ def sv_array(name, width, values):
 
 
 def main():
+    """Usage: gen_ready_order.py [OUTPUT], by default rtl/chest/oui_ready_order_pkg.sv."""
     path = sys.argv[1] if len(sys.argv) > 1 else "rtl/chest/oui_ready_order_pkg.sv"
     out = [
         "// Ready-order tables",
