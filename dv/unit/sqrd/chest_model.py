@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and expected results for the oui_chest testbench.
-
-The model follows doc/chest.rst step by step in integer arithmetic. It writes the beats and
-events that tb_chest.sv plays into oui_chest, and the words, noise variance, pass fields and
-pilot entries that the testbench expects back.
-
-Usage: chest_model.py SEED STIMULUS EXPECTED
-"""
+"""Channel estimation stimulus and expected words."""
 
 import math
 import random
@@ -94,6 +87,7 @@ class Chest:
 
 
 def main():
+    """Usage: chest_model.py SEED STIMULUS EXPECTED [COLUMNS BW40_EN]"""
     seed = int(sys.argv[1])
     rng = random.Random(seed)
     cols = int(sys.argv[4]) if len(sys.argv) > 4 else 4

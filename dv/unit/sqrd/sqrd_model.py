@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Channel words and expected QR words for the sorted-QR scenario of tb_sqrd.sv.
-
-The model follows doc/sqrd.rst (Reciprocal square root, Noise terms, Sorted QR) in integer
-arithmetic. It also checks each decomposition against a double-precision one of the same
-augmented matrix and stops if the fixed-point result leaves the stated bounds.
-
-Usage: sqrd_model.py SEED OUTPUT [MAX_STREAMS BW40_EN]
-"""
+"""Sorted QR stimulus and expected words."""
 
 import random
 import sys
@@ -156,6 +149,7 @@ def check_float(h, nss, layers, sigma_v):
 
 
 def main():
+    """Usage: sqrd_model.py SEED OUTPUT [MAX_STREAMS BW40_EN]"""
     seed = int(sys.argv[1])
     ms = int(sys.argv[3]) if len(sys.argv) > 3 else 4
     bw40 = int(sys.argv[4]) if len(sys.argv) > 4 else 1

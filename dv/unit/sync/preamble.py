@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesize received preambles with a known packet start and CFO.
-
-Everything here is built from the packet format of doc/interface.rst and knows
-nothing of the receiver: the STF, the LTF and a random BPSK header are formed
-as 128-point inverse DFTs, sent from one transmit antenna through a flat or
-short multipath channel to four receive antennas, rotated by the CFO, given
-noise and quantized to 12 bits.
-"""
+"""Received preambles with a known start and CFO."""
 
 import numpy as np
 

@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Run the synchronizer unit tests and check them against the generator's truth.
-
-Usage: run_unit.py BUILD_DIR
-
-BUILD_DIR holds the two Verilator binaries, tb_lib and tb_sync. Every scenario
-writes its stimulus and log there. Expected values come from the preamble
-generator (packet start, CFO, clipped and dropped samples) or from models of
-doc/sync.rst and doc/cfo.rst written here (this file and sync_model.py), never
-from the RTL.
-"""
+"""Synchronizer unit tests."""
 
 import math
 import os
@@ -588,6 +579,9 @@ def scenario_reset(build):
 
 
 def main():
+    """Usage: run_unit.py BUILD_DIR, the folder of the tb_lib and tb_sync binaries."""
+    # Take expected values from the preamble generator or the models here, not from the RTL,
+    # so that a fault in the RTL cannot hide in its own expected values.
     build = sys.argv[1]
     test_lib(build)
     scenario_packet(build, "clean40", 1, 1, 30, 200e3, 1, 1, 10e3, 1.0e3)

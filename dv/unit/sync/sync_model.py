@@ -1,12 +1,4 @@
-"""Sample-domain model of doc/sync.rst and doc/cfo.rst for the unit test.
-
-It is written from the two documents and runs on the accepted sample stream of
-one run that starts at reset. Arms are given as the samples they reach. The
-model has no reset or trim, so a run may only have those after its last sync
-event. It returns the events with their sample indices and values, and the
-samples that carry an NCO clear or load, for a bit-exact comparison with the
-RTL.
-"""
+"""Synchronizer and NCO sample model."""
 
 import numpy as np
 
@@ -76,7 +68,9 @@ def detector(x, det_thr):
 def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=()):
     """samples: list of 8 ints per set (I, Q of antennas 0 to 3).
 
-    arms: indices of the samples that arms reach. Returns (events, clears, loads)."""
+    arms: indices of the samples that arms reach. Returns (events, clears, loads).
+    The run must start at reset. The model has no reset or trim, so a run may have those
+    only after its last sync event."""
     tables = sign_tables()
     x = np.array(samples, dtype=np.int64)
     xr, xi = x[:, 0::2], x[:, 1::2]
