@@ -14,7 +14,7 @@ module oui_ram_tile #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-  // Tie the bit mask high so that a write always covers the whole word.
+  // write the whole word
   localparam logic [WIDTH-1:0] FULL_MASK = '1;
 
   // ASAP7 1R1W register files

@@ -380,9 +380,9 @@ module oui_sqrd
     else grid_r <= grid_r + 1'b1;
   end
 
-  // sigma and its floor in entry units at the exponent of the pass, over three stages: the
-  // exponent difference, the shifts up and the rounding biases, then the shifts down and the
-  // clamps; a pass reads its first tone well after either input changes
+  // Scale sigma and its floor to the pass exponent over three stages. No hold is needed,
+  // because a pass reads its first tone well after either input changes, and the stages are
+  // the exponent difference, the shifts up with the biases, and the shifts down with the clamps.
   assign expo_diff = 7'(signed'({1'b0, sigma_expo_r})) - 7'(signed'({1'b0, req_expo_r}));
 
   always_ff @(posedge i_clk) begin

@@ -1,5 +1,4 @@
-// Three-stage complex multiplier: partial products, products, sums. The caller carries
-// the valid, three cycles.
+// Three-stage complex multiplier
 
 module oui_sqrd_cmul #(
     parameter  int A_W  = 16,
@@ -25,7 +24,8 @@ module oui_sqrd_cmul #(
   logic signed [P_W-1:0] p_re_r;
   logic signed [P_W-1:0] p_im_r;
 
-  // stages 1 and 2, the four real products, each over two stages
+  // Form the four real products over stages 1 and 2. The caller must carry the valid for
+  // three cycles, because this block has none.
   oui_sqrd_mul #(
       .A_W(A_W),
       .B_W(B_W),

@@ -1,11 +1,4 @@
-// Per-tone terms of a column step: the entries of R, r_diag, r_gain, snr and the squared
-// entries that downdate the norms
-//
-// The rounding of P and of the floor by the square root exponent j needs j only, so it runs
-// while the shared unit computes y and waits in a two-entry buffer. Cycle R is the cycle of
-// the answer of the shared unit. The pivot and done bits of the tone are out in cycle R
-// only. rv, r_diag, order and active are ready at R + 3, r_gain at R + 4, and snr and
-// the squared entries at R + 6, and each holds until the next tone, eight cycles later.
+// Per-tone terms of a column step
 
 module oui_sqrd_coef
   import oui_pkg::*;
@@ -61,7 +54,10 @@ module oui_sqrd_coef
     logic [TINFO_W-1:0] tone;
   } entry_t;
 
-  // request and rounding by j
+  // Request and round by j. Cycle R is the cycle in which the shared unit answers. The pivot
+  // and done bits are valid in cycle R only. rv, r_diag, order and active are ready at R + 3,
+  // r_gain at R + 4, and snr and the squared entries at R + 6, and each is held until the next
+  // tone arrives eight cycles later.
   logic                                    rs_req_r;
   logic    [  NRM_W-1:0]                   nf_r;
   p_word_t                                 p_r;
@@ -144,7 +140,8 @@ module oui_sqrd_coef
 
   always_ff @(posedge i_clk) j_r <= RS_J_W'(lead >> 1);
 
-  // house rounding of P and of the floor by j: the bias first, the shift next
+  // Round P and the floor by j while the shared unit computes y. This needs j only, so the
+  // rounded values wait in a two-entry buffer for the answer.
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MS; s++) begin
       for (int c = 0; c < 2; c++) begin

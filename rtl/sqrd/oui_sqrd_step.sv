@@ -1,9 +1,4 @@
 // Column step of the sorted QR
-//
-// Row r of a tone enters in cycle r and leaves in cycle r + 38. The last row is accumulated
-// into P in cycle 12, the shared unit is asked in cycle 13 and answers in cycle R = 30, and
-// each row then runs through the scaling of its pivot entry into g (R + 1 to R + 3), the
-// complex update (R + 4 to R + 6), the rounding (R + 7) and the subtraction (R + 8).
 
 module oui_sqrd_step
   import oui_pkg::*;
@@ -58,7 +53,9 @@ module oui_sqrd_step
   localparam int SIDE_W = $bits(side_t);
   localparam int IR_W = ROW_IDX_W + ROW_W;
 
-  // input register and accumulation
+  // Register and accumulate the input. Row r of a tone enters in cycle r and leaves in cycle
+  // r + 38. The last row is accumulated into P in cycle 12, and the shared unit is asked in
+  // cycle 13 and answers in cycle R = 30.
   logic                                    a_valid_r;
   logic        [ ROW_IDX_W-1:0]            a_idx_r;
   row_t                                    a_row_r;
