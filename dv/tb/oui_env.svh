@@ -684,7 +684,7 @@ class oui_env;
       end
     end
 
-    // every packet the test plans to complete must complete, or the test proves little
+    // fail if a planned packet did not complete
     if (cfg.expect_complete == -1) begin
       cfg.expect_complete = -hdr.n_lost;
       foreach (pkts[i])

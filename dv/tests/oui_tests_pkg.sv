@@ -721,7 +721,7 @@ package oui_tests_pkg;
       reg_reset.push_back(reset);
     endfunction
 
-    // expected values from the Registers table of doc/interface.rst
+    // expect the documented reset values
     function void build_table();
       bit [31:0] build_word;
       bit [31:0] ctrl_reset;
@@ -760,7 +760,7 @@ package oui_tests_pkg;
       for (int s = 0; s < 4; s++) add($sformatf("ERR_ENERGY%0d", s), ACC_RO, '1, 0);
     endfunction
 
-    // header constants against the table of doc/interface.rst
+    // check the header constants
     function void check_header();
       string name[8] = '{
           "CTRL",
@@ -987,9 +987,9 @@ package oui_tests_pkg;
       else oui_log::info($sformatf("%0s: o_irq %0b as expected", what, expected));
     endtask
 
-    // Scan a W1C of SMP_ERR over the cycles around an early strobe. The set may come up to two
-    // cycles after the strobe, so the outcome must be one step: set while the write is no later
-    // than the set cycle, which the doc lets be the strobe cycle plus 0 to 2.
+    // Scan a W1C of SMP_ERR over the cycles around an early strobe. The bit may be set up to
+    // two cycles after the strobe, so the check only asks that the outcome changes once, from
+    // set while the write is no later than the set cycle to clear after it.
     task check_w1c_collision(oui_env env, int irq_status, bit [31:0] smp_err_mask);
       int offset[$];
       bit kept[$];

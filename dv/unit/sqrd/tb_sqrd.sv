@@ -388,7 +388,7 @@ module tb_sqrd;
       fail($sformatf("tone %0d snr saturated below full scale", u));
   endtask
 
-  // sorted QR words against the integer model of doc/sqrd.rst
+  // compare the QR words with the integer model
   int exp_sorted[MAX_USED][SORTED_FIELDS];
   int exp_shift;
 
