@@ -1,12 +1,12 @@
 Control unit
 ============
 
-``oui_ctl`` sequences each packet through the receiver. It gives every packet a tag and a copy
-of the configuration, issues one descriptor per symbol to the FFT ahead of the symbol's window,
-takes the decoded header back from the external decoder, tells the channel estimator when the
-MIMO training is complete, re-arms the sync at the end of the packet, and buffers the LLR beats
-of ``oui_det`` in front of the AXI4-Stream port. It also holds the APB4 registers, the status
-and the interrupt. The registers are listed in the "Registers" section of
+``oui_ctl`` sequences each packet through the receiver. Every packet is given a tag and a copy
+of the configuration, and one descriptor per symbol is sent to the FFT ahead of the symbol's
+window. The unit takes the decoded header back from the external decoder and tells the channel
+estimator when the MIMO training is complete. At the end of the packet it re-arms the sync. The
+LLR beats of ``oui_det`` are buffered here in front of the AXI4-Stream port, and the unit also
+holds the APB4 registers, the status and the interrupt. The registers are listed in the "Registers" section of
 ``doc/interface.rst``.
 
 The unit is built from four blocks:

@@ -1,11 +1,11 @@
 oui_fft
 =======
 
-``oui_fft`` turns the derotated sample stream into tones. It removes the guard interval by the
-window descriptors that ``oui_ctl`` sends ahead of each symbol, transforms the four antennas of
-each window in one 128-point single-delay-feedback (SDF) pipeline, scales the result by a block
-exponent chosen from the window's input energy, and sends the tones out in two ways: as a
-stream of tone beats to ``oui_chest`` and ``oui_trk``, and into a one-symbol tone buffer that
+``oui_fft`` turns the derotated sample stream into tones. The guard interval is removed by the
+window descriptors that ``oui_ctl`` sends ahead of each symbol. The four antennas of each window
+are transformed in one 128-point single-delay-feedback (SDF) pipeline, and the result is scaled
+by a block exponent chosen from the window's input energy. The tones leave in two ways, as a
+stream of tone beats to ``oui_chest`` and ``oui_trk`` and through a one-symbol tone buffer that
 ``oui_det`` reads in natural bin order.
 
 The pipeline is the radix-2² SDF form, time-shared by the four antennas through dataflow
