@@ -268,8 +268,8 @@ Packet context
 ~~~~~~~~~~~~~~
 
 Bandwidth, data GI, smoothing, the sigma² floor and the LLR scale are copied from the registers
-at detection and travel with every symbol of the packet, so a register write during a packet
-takes effect from the next detection. The detection threshold and plateau length are read live
+at detection and travel with every symbol of the packet. If you write one of them during a
+packet, the new value takes effect from the next detection. The detection threshold and plateau length are read live
 while searching, so a new threshold takes effect at once, even on a receiver that has found
 nothing since reset.
 
@@ -277,8 +277,8 @@ Header return
 -------------
 
 ``o_hdr_ready`` is high in every cycle outside reset, and a transfer takes place in a cycle
-with ``i_hdr_valid`` and ``o_hdr_ready`` both high. A header is awaited from the fine-timing
-event of a packet until a header is accepted or the deadline passes. The deadline is the 160th
+with ``i_hdr_valid`` and ``o_hdr_ready`` both high. The receiver awaits your header from the
+fine-timing event of a packet until a header is accepted or the deadline passes. The deadline is the 160th
 cycle after the strobe of packet sample 735, the last sample of the first MTF symbol. A
 transfer on that cycle is on time.
 
@@ -409,8 +409,8 @@ leaves reset searching with the reset configuration.
 Registers
 ---------
 
-The register map is given below. Addresses are byte offsets, registers are 32 bits wide, and
-an access to an unmapped address completes with ``pslverr``.
+You reach the registers through the APB4 port. Addresses are byte offsets, registers are
+32 bits wide, and an access to an unmapped address completes with ``pslverr``.
 
 The slave completes every transfer in its access phase, because ``o_apb_pready`` is high in
 every cycle outside reset. Address bits 1:0 and ``pprot`` are ignored. ``pstrb`` selects the
