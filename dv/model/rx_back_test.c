@@ -55,7 +55,7 @@ static void test_header(void) {
     }
 }
 
-/* Check the tone plans against interface.rst */
+/* Check the tone counts, edges, DC gap and pilots of both plans */
 static void test_plan(void) {
   static const int pilots40[] = {-53, -25, -11, 11, 25, 53};
   static const int pilots20[] = {-21, -7, 7, 21};
