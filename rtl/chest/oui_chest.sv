@@ -200,7 +200,7 @@ module oui_chest
       .o_beat     (q_beat)
   );
 
-  // rotation factor for the second long symbol
+  // start the rotation factor of long symbol 1
   assign cordic_start = i_fine_valid && fine_armed_r;
 
   always_ff @(posedge i_clk) begin
@@ -226,7 +226,7 @@ module oui_chest
       .o_sin  (rot_sin)
   );
 
-  // reads of oui_sqrd take the port first, then the update, then the pilots
+  // give the read port to oui_sqrd, then the update, then the pilots
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       left_r  <= 1'b0;
@@ -325,7 +325,7 @@ module oui_chest
       .o_pil_h    (pil_h_path)
   );
 
-  // pass events from written beats
+  // derive pass events from written beats
   assign done_used = used_count(done_info.bw40);
   assign ltf_event = done_valid && !done_info.mtf && (done_info.idx == 2'd1);
   assign ltf_begin = ltf_event && done_info.first;
@@ -372,7 +372,7 @@ module oui_chest
     end
   end
 
-  // pass registers and ready count
+  // track the pass and its ready count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_valid_r  <= 1'b0;
@@ -413,7 +413,7 @@ module oui_chest
     end
   end
 
-  // pilot sweep once the last symbol of a pass is written
+  // sweep the pilots once a pass is written
   assign pil_start = sigma_final || (mtf_begin && cur_done_r) ||
                      (mtf_active && mtf_event && done_info.last);
 
@@ -448,7 +448,7 @@ module oui_chest
     end
   end
 
-  // noise variance
+  // estimate the noise variance
   oui_chest_noise u_noise (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

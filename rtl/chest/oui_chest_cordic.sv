@@ -57,7 +57,7 @@ module oui_chest_cordic
   // fold the angle into the right half plane
   assign fold = i_angle[ANGLE_W-1] ^ i_angle[ANGLE_W-2];
 
-  // one micro-rotation per cycle
+  // rotate once per cycle
   assign x_shift = x_r >>> step_r;
   assign y_shift = y_r >>> step_r;
   assign z_step = Z_W'(ATAN[step_r]);

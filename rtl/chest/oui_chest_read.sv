@@ -144,7 +144,7 @@ module oui_chest_read
     end
   end
 
-  // pilot entries leave unsmoothed
+  // pass pilot entries unsmoothed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pil_valid_r <= 1'b0;

@@ -80,7 +80,7 @@ module oui_chest_update
   assign o_rd_en      = accept;
   assign o_rd_tone    = i_beat.info.tone;
 
-  // exponents of the symbol, fixed by its first beat
+  // fix the symbol exponents at its first beat
   always_comb begin
     ctrl_in          = '0;
     ctrl_in.info     = i_beat.info;

@@ -49,7 +49,7 @@ module oui_ctl_hdr
   logic                         strobe_735;
   hdr_result_e                  check;
 
-  // ready outside reset
+  // raise ready outside reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ready_r <= 1'b0;
     else ready_r <= 1'b1;

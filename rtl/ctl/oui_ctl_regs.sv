@@ -118,14 +118,14 @@ module oui_ctl_regs
   };
   assign wbits = i_apb_pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0];
 
-  // error energy words, zero above the build's streams
+  // read error energy as zero above the build's streams
   always_comb begin
     for (int s = 0; s < NUM_ERR_REGS; s++) begin
       err_word[s] = (s < MAX_STREAMS) ? err_energy_r[s%MAX_STREAMS] : '0;
     end
   end
 
-  // read mux and decode
+  // decode the address and select the read data
   always_comb begin
     rdata  = '0;
     mapped = 1'b1;
@@ -175,7 +175,7 @@ module oui_ctl_regs
     endcase
   end
 
-  // APB response
+  // drive the APB response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pready_r  <= 1'b0;
@@ -289,7 +289,7 @@ module oui_ctl_regs
     end
   end
 
-  // outputs
+  // drive the outputs
   assign o_apb_prdata        = prdata_r;
   assign o_apb_pready        = pready_r;
   assign o_apb_pslverr       = pslverr_r;

@@ -178,7 +178,7 @@ module oui_ctl_seq
 
   assign present = running && !ending && !desc_valid_r && !all_issued_r && next_resolved_r && due;
 
-  // descriptor fields
+  // form the descriptor fields
   assign is_data = (next_kind_r == SYM_DATA);
   assign is_training = (next_kind_r == SYM_LTF) || (next_kind_r == SYM_HDR);
   assign slip_ext = (is_data && slip_held_r) ? SMP_IDX_W'(slip_r) : '0;
@@ -187,7 +187,7 @@ module oui_ctl_seq
   assign ltf_step = (desc_r.idx == '0) ? LTF_STEP : HDR_STEP;
   assign ltf_step_lead = (desc_r.idx == '0) ? LTF_STEP_LEAD : HDR_STEP_LEAD;
 
-  // training symbols by stream count
+  // size the MIMO training by stream count
   assign hdr_n_ltf_log2 = (i_hdr_info.nss == 3'd1) ? 2'd0 : (i_hdr_info.nss == 3'd2) ? 2'd1 : 2'd2;
   assign n_ltf = N_LTF_W'(1) << n_ltf_log2_r;
   assign flush_mtf = running && i_flush_valid && (i_flush_tag == ctx_r.tag) &&

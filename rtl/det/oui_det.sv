@@ -264,7 +264,7 @@ module oui_det
   assign vc_im      = sic_im[MAX_STREAMS];
   assign level_at_v = sic_d[MAX_STREAMS];
 
-  // axis functions, Q carries no level for BPSK
+  // compute the axis functions, with no Q level for BPSK
   assign bpsk       = (sym.modu == MOD_BPSK);
 
   oui_det_levels u_levels (
@@ -325,7 +325,7 @@ module oui_det
     );
   end
 
-  // error energy against the decisions
+  // measure the error against the decisions
   oui_det_error u_error (
       .i_clk   (i_clk),
       .i_err_re(err_re),

@@ -30,12 +30,12 @@ module oui_det_phase
     end
   end
 
-  // phase step of the tone
+  // scale the slope by the tone
   always_ff @(posedge i_clk) begin
     step_r <= i_slope * i_tone;
   end
 
-  // tone phase modulo one turn
+  // add the phase modulo one turn
   always_ff @(posedge i_clk) begin
     theta_r <= ANGLE_W'(i_phase) + ANGLE_W'(step_r);
   end

@@ -69,14 +69,14 @@ module oui_ram_1r1w #(
     logic [     WORD_W-1:0] wr_word;
     logic [     WORD_W-1:0] rd_word  [ROWS];
 
-    // Split addresses into tile row and tile address
+    // split addresses into tile row and tile address
     assign wr_addr = FULL_ADDR_W'(i_wr_addr);
     assign rd_addr = FULL_ADDR_W'(i_rd_addr);
     assign wr_row  = wr_addr[TILE_ADDR_W+:ROW_W];
     assign rd_row  = rd_addr[TILE_ADDR_W+:ROW_W];
     assign wr_word = WORD_W'(i_wr_data);
 
-    // Tile array
+    // tile array
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         oui_ram_tile #(
@@ -109,12 +109,12 @@ module oui_ram_1r1w #(
     logic [WIDTH-1:0] mem_r     [DEPTH];
     logic [WIDTH-1:0] rd_data_r;
 
-    // Write port
+    // write port
     always_ff @(posedge i_clk) begin
       if (i_wr_en) mem_r[i_wr_addr] <= i_wr_data;
     end
 
-    // Read port, one cycle
+    // read port, one cycle
     always_ff @(posedge i_clk) begin
       if (i_rd_en) rd_data_r <= mem_r[i_rd_addr];
     end

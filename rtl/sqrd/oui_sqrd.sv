@@ -245,7 +245,7 @@ module oui_sqrd
     end
   end
 
-  // pass sequencing
+  // sequence the passes
   assign used = req_bw40_r ? (USED_IDX_W + 1)'(USED_40) : (USED_IDX_W + 1)'(USED_20);
   // Only a symbol of another packet holds a pass off its bank. A symbol of the pass's own packet
   // waits for the pass, so counting it would deadlock when the two meet without a free cycle.
@@ -345,7 +345,7 @@ module oui_sqrd
 
   assign rd_meta_in = '{bank: req_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
 
-  // column 0 of the word, the one-stream channel
+  // take column 0 as the one-stream channel
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) col0[a] = i_h_rd_data[0][a];
   end
@@ -374,7 +374,7 @@ module oui_sqrd
       .o_snr     (res_snr)
   );
 
-  // read grid of the sorted QR
+  // count the read grid of the sorted QR
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) grid_r <= '0;
     else grid_r <= grid_r + 1'b1;
@@ -456,7 +456,7 @@ module oui_sqrd
     );
   end
 
-  // layers from the one-stream path, or each from its column step
+  // write layers from the one-stream path or the column steps
   always_comb begin
     for (int l = 0; l < MS; l++) begin
       wr_en[l]    = mgs_r ? st_layer_valid[l] : res_valid;

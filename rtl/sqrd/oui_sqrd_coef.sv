@@ -120,7 +120,7 @@ module oui_sqrd_coef
   assign o_rs_valid = rs_req_r;
   assign o_rs_x     = nf_r;
 
-  // the exponent j of the shared unit, found here as well
+  // find the exponent j of the shared unit here as well
   always_comb begin
     lead = '0;
     for (int i = 0; i < RS_X_W; i++) begin
@@ -161,7 +161,7 @@ module oui_sqrd_coef
     entry_in.tone = tone_r;
   end
 
-  // two tones at most wait for their answer
+  // hold up to two tones until their answer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= 1'b0;
@@ -211,7 +211,7 @@ module oui_sqrd_coef
 
   always_ff @(posedge i_clk) my_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
 
-  // the tone along the products
+  // carry the tone along the products
   oui_delay #(
       .WIDTH(TINFO_W + RS_J_W),
       .DEPTH(1)

@@ -97,7 +97,7 @@ module oui_sqrd_newton
 
   always_ff @(posedge i_clk) u_r <= U_W'((mt_r + MT_W'(1 << 14)) >> 15);
 
-  // three minus the product, never below zero
+  // subtract the product from three, clamped at zero
   assign diff = THREE - (U_W + 1)'(u_r);
 
   always_ff @(posedge i_clk) v_r <= diff[U_W] ? '0 : VN_W'(diff);

@@ -34,7 +34,7 @@ module oui_sqrd_noise
   logic [ RS_Y_W-1:0] inv_m_r;
   logic [INV_E_W-1:0] inv_e_r;
 
-  // the exponent along the three stages
+  // carry the exponent along the three stages
   oui_delay #(
       .WIDTH(RS_J_W),
       .DEPTH(1)

@@ -150,7 +150,7 @@ module oui_sqrd_norm
     col_r[s] <= (SQ_W + 3)'(pair_r[s][0]) + (SQ_W + 3)'(pair_r[s][1]);
   end
 
-  // sigma^2 over two stages, from stage 3 to stage 5
+  // carry sigma^2 from stage 3 to stage 5
   oui_sqrd_mul #(
       .A_W(V_W),
       .B_W(V_W),
@@ -163,7 +163,7 @@ module oui_sqrd_norm
       .o_p  (sig_sq)
   );
 
-  // sixteen times the column norm of H, plus sigma^2 in the active slots
+  // scale the column norm of H by 16 and add sigma^2 in active slots
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MAX_STREAMS; s++) begin
       if (s <= int'(nss5)) norm6_r[s] <= (NRM_W'(col_r[s]) << 4) + NRM_W'(sig_sq);

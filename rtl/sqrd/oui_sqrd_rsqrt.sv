@@ -37,7 +37,7 @@ module oui_sqrd_rsqrt
   logic [RS_J_W-1:0] mid_j;
   logic [RS_Y_W-1:0] mid_y;
 
-  // position of the leading one
+  // find the leading one
   always_comb begin
     lead = '0;
     for (int i = 0; i < RS_X_W; i++) begin

@@ -82,7 +82,7 @@ module oui_sqrd_single
       .o_data ({n_meta, n_h})
   );
 
-  // squared norm of the column
+  // sum the squared column
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       sq_r[a][0] <= SQ_W'(i_h[a].re * i_h[a].re);
@@ -102,13 +102,13 @@ module oui_sqrd_single
 
   always_ff @(posedge i_clk) n2_r <= RS_X_W'(half_r[0]) + RS_X_W'(half_r[1]);
 
-  // reciprocal square root of max(n2, 1)
+  // ask for the reciprocal square root of max(n2, 1)
   assign o_rs_valid      = n_valid;
   assign o_rs_x          = {n2_r[RS_X_W-1:1], n2_r[0] | (n2_r == '0)};
   assign o_rs_tag        = {n_meta, n_h};
   assign {rs_meta, rs_h} = i_rs_tag;
 
-  // the tone and the exponent after the answer
+  // hold the tone and exponent for the answer
   oui_delay #(
       .WIDTH(META_W + RS_J_W),
       .DEPTH(1)

@@ -146,7 +146,7 @@ module oui_sqrd_step
   layer_t                                  layer_r;
   meta_t                                   layer_meta_r;
 
-  // pivot of the tone, taken with its first row
+  // take the pivot with the first row of the tone
   assign a_pivot  = (a_idx_r == '0) ? a_pivot_r : pivot_hold_r;
   assign a_done   = (a_idx_r == '0) ? side_in_r.done : done_hold_r;
   assign a_active = (a_idx_r == '0) ? (int'(side_in_r.nss_m1) >= STEP) : active_hold_r;
@@ -251,7 +251,7 @@ module oui_sqrd_step
       .o_rsq         (rsq)
   );
 
-  // rows wait for their update in a delay RAM
+  // delay the rows in RAM until their update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cnt_r      <= '0;
@@ -293,7 +293,7 @@ module oui_sqrd_step
     side_r   <= side_t'(side_data);
   end
 
-  // row valid and index from the input to the answer of the shared unit
+  // carry row valid and index to the shared unit answer
   oui_delay #(
       .WIDTH(ROW_IDX_W),
       .DEPTH(TAP_R)
@@ -306,7 +306,7 @@ module oui_sqrd_step
       .o_data (s0_idx)
   );
 
-  // update parameters of the tone, latched with its first row
+  // latch the update parameters with the first row
   always_comb begin
     done_next = r_done;
     done_next[SLOT_IDX_W'(r_pivot)] = 1'b1;
@@ -462,7 +462,7 @@ module oui_sqrd_step
     end
   end
 
-  // travelling state for the next step, with the next pivot picked at R + 7
+  // pass the state on, picking the next pivot at R + 7
   always_ff @(posedge i_clk) begin
     if (side_first) begin
       out_side_r            <= side_r;
@@ -475,7 +475,7 @@ module oui_sqrd_step
     end
   end
 
-  // layer of this step, written once the antenna rows of q are known
+  // write the layer once the antenna rows of q are known
   always_ff @(posedge i_clk) begin
     if (s3_valid && (s3_idx < ROW_IDX_W'(NUM_ANT))) begin
       q_col_r[s3_idx[1:0]].re <= Q_W'(sat_q14(g_r[0]));

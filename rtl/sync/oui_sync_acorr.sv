@@ -183,7 +183,7 @@ module oui_sync_acorr
     if (slot_r[SLOTS-1]) meta_slot_r <= meta_in_r;
   end
 
-  // stage valids after the last product
+  // stage the valids after the last product
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) stage_r <= '0;
     else stage_r <= {stage_r[STAGES-2:0], slot_r[SLOT_CHAIN-1]};
@@ -205,7 +205,7 @@ module oui_sync_acorr
     end
   end
 
-  // difference against the term leaving the window
+  // subtract the oldest term of the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < DET_WIN; k++) chist_r[k] <= '0;

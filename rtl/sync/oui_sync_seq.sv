@@ -268,7 +268,7 @@ module oui_sync_seq
     if (settle_load_r) settle_idx_r <= restart_idx_r + settle_len;
   end
 
-  // CFO progress through the packet
+  // track CFO progress through the packet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_wait_r    <= 1'b0;
@@ -340,7 +340,7 @@ module oui_sync_seq
     end
   end
 
-  // events, gain lock and packet information
+  // report events, gain lock and packet information
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abort_r         <= 1'b0;

@@ -111,7 +111,7 @@ module oui_trk
     if (i_tone_valid) beat_r <= i_tone;
   end
 
-  // polarity index n mod 127, folded since 128 = 1 mod 127
+  // fold the polarity index mod 127, since 128 = 1 mod 127
   assign pol_n = (beat_r.desc.kind == SYM_DATA) ? N_W'(beat_r.desc.idx) + N_W'(2)
                                                 : N_W'(beat_r.desc.idx);
   assign pol_fold = (PN_IDX_W + 1)'(pol_n[N_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(pol_n[PN_IDX_W-1:0]);
