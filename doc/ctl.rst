@@ -6,8 +6,8 @@ of the configuration, and one descriptor per symbol is sent to the FFT ahead of 
 window. The unit takes the decoded header back from the external decoder and tells the channel
 estimator when the MIMO training is complete. At the end of the packet it re-arms the sync. The
 LLR beats of ``oui_det`` are buffered here in front of the AXI4-Stream port, and the unit also
-holds the APB4 registers, the status and the interrupt. The registers are listed in the "Registers" section of
-``doc/interface.rst``.
+holds the APB4 registers, the status and the interrupt. The registers are listed in the
+"Registers" section of ``doc/interface.rst``.
 
 The unit is built from four blocks:
 

@@ -269,18 +269,18 @@ Packet context
 
 Bandwidth, data GI, smoothing, the sigma² floor and the LLR scale are copied from the registers
 at detection and travel with every symbol of the packet. If you write one of them during a
-packet, the new value takes effect from the next detection. The detection threshold and plateau length are read live
-while searching, so a new threshold takes effect at once, even on a receiver that has found
-nothing since reset.
+packet, the new value takes effect from the next detection. The detection threshold and
+plateau length are read live while searching, so a new threshold takes effect at once, even on
+a receiver that has found nothing since reset.
 
 Header return
 -------------
 
 ``o_hdr_ready`` is high in every cycle outside reset, and a transfer takes place in a cycle
 with ``i_hdr_valid`` and ``o_hdr_ready`` both high. The receiver awaits your header from the
-fine-timing event of a packet until a header is accepted or the deadline passes. The deadline is the 160th
-cycle after the strobe of packet sample 735, the last sample of the first MTF symbol. A
-transfer on that cycle is on time.
+fine-timing event of a packet until a header is accepted or the deadline passes. The deadline
+is the 160th cycle after the strobe of packet sample 735, the last sample of the first MTF
+symbol. A transfer on that cycle is on time.
 
 .. list-table::
    :header-rows: 1
