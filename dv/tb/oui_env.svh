@@ -625,7 +625,7 @@ class oui_env;
     quiet = 0;
     while (!wd.fired && quiet < cfg.drain_cycles) begin
       @(negedge sys.clk);
-      // blocks that the DUT reported as dropped and that no later block has shown yet
+      // stay busy while pending blocks exceed the reported drops not yet seen
       if (llr_vif.tvalid || apb.busy() || sb.pending_blocks() > n_tb_drop - sb.n_dropped) quiet = 0;
       else quiet++;
     end
@@ -640,7 +640,7 @@ class oui_env;
     bit [31:0] discard_cnt;
     bit [31:0] clip_cnt;
 
-    // status registers against what the testbench saw
+    // check the status registers against what the testbench saw
     read_reg(oui_regs::IRQ_STATUS, irq);
     read_reg(oui_regs::DROP_CNT, drop_cnt);
     read_reg(oui_regs::DISCARD_CNT, discard_cnt);
@@ -670,7 +670,7 @@ class oui_env;
           "DISCARD_CNT %0d, header returns not awaited since reset %0d", discard_cnt, hdr.n_discard
           ));
 
-    // the decoder agent against the transmitted headers, when every packet gave one
+    // compare decoded headers with the transmitted ones when every packet gave one
     if (hdr.decoded_info.size() == pkts.size()) begin
       foreach (pkts[i]) begin
         int sent;
