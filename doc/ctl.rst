@@ -1,13 +1,13 @@
 Control unit
 ============
 
-``oui_ctl`` sequences each packet through the receiver. It gives every packet a tag and a copy
-of the configuration, issues one descriptor per symbol to the FFT ahead of the symbol's window,
-takes the decoded header back from the external decoder, tells the channel estimator when the
-MIMO training is complete, re-arms the sync at the end of the packet, and buffers the LLR beats
-of ``oui_det`` in front of the AXI4-Stream port. It also holds the APB4 registers, the status
-and the interrupt. The registers are listed in the "Registers" section of
-``doc/interface.rst``.
+``oui_ctl`` sequences each packet through the receiver. Every packet is given a tag and a copy
+of the configuration, and one descriptor per symbol is sent to the FFT ahead of the symbol's
+window. The unit takes the decoded header back from the external decoder and tells the channel
+estimator when the MIMO training is complete. At the end of the packet it re-arms the sync. The
+LLR beats of ``oui_det`` are buffered here in front of the AXI4-Stream port, and the unit also
+holds the APB4 registers, the status and the interrupt. The registers are listed in the
+"Registers" section of ``doc/interface.rst``.
 
 The unit is built from four blocks:
 
@@ -238,7 +238,7 @@ Within one accepted sample the order is fixed. Descriptors whose issue sample is
 are issued first, and an abort that ``oui_sync`` decides on that sample applies after them, so
 it stops the descriptors of every later sample. ``oui_sync`` reports such an abort
 (``o_restart_valid`` with the fall of ``o_gain_lock``) in the cycle of ``o_in_valid`` of the
-deciding sample. When that sample is ``E``, the restart wins: the packet ends as pre-empted and
+deciding sample. When that sample is ``E``, the restart wins. The packet ends as pre-empted and
 no ``o_arm`` follows. A header transfer applies before every descriptor presented after it,
 which for a descriptor with issue sample ``n`` means a transfer no later than the second cycle
 after the port strobe of sample ``n - 1``.

@@ -3,10 +3,10 @@ Ouidah-RX interface
 
 Ouidah-RX runs on one 400 MHz clock with one synchronous active-low reset. You give it four
 antennas of 12-bit I/Q samples at 40 Msps and it gives you six 6-bit LLRs per tone and stream
-on an AXI4-Stream port. Between the two it needs one answer from you for every packet: the
-decoded header, on the header-return port. This document states everything that is seen at
-the ports and registers. The arithmetic of each unit is given in the unit documents
-(``doc/sync.rst`` to ``doc/ctl.rst``), which together with this one define the reference model.
+on an AXI4-Stream port. For every packet you must also return the decoded header on the
+header-return port. The ports, the packet format and the registers are given here, and the
+arithmetic of each unit is given in the unit documents (``doc/sync.rst`` to ``doc/ctl.rst``).
+These documents together define the reference model.
 
 Ports
 -----
@@ -177,8 +177,8 @@ begins 0, 0, 0, 0, 1, 1, 1, 0. Indices are taken modulo 127.
    * - MTF
      - Symbol ``i``, stream ``s``, every used tone: ``P[s][i] L[u]``
 
-Symbol ``n`` of the polarity counts the header and data symbols of a packet: the header symbols
-are 0 and 1 and data symbol ``j`` is ``j+2``. The MIMO training cover is
+Symbol ``n`` of the polarity counts the header and data symbols of a packet. The header symbols
+are 0 and 1, and data symbol ``j`` is ``j+2``. The MIMO training cover is
 
 .. code-block:: text
 
@@ -268,19 +268,19 @@ Packet context
 ~~~~~~~~~~~~~~
 
 Bandwidth, data GI, smoothing, the sigma² floor and the LLR scale are copied from the registers
-at detection and travel with every symbol of the packet, so a register write during a packet
-takes effect from the next detection. The detection threshold and plateau length are read live
-while searching, so a new threshold takes effect at once, even on a receiver that has found
-nothing since reset.
+at detection and travel with every symbol of the packet. If you write one of them during a
+packet, the new value takes effect from the next detection. The detection threshold and
+plateau length are read live while searching, so a new threshold takes effect at once, even on
+a receiver that has found nothing since reset.
 
 Header return
 -------------
 
 ``o_hdr_ready`` is high in every cycle outside reset, and a transfer takes place in a cycle
-with ``i_hdr_valid`` and ``o_hdr_ready`` both high. A header is awaited from the fine-timing
-event of a packet until a header is accepted or the deadline passes. The deadline is the 160th
-cycle after the strobe of packet sample 735, the last sample of the first MTF symbol. A
-transfer on that cycle is on time.
+with ``i_hdr_valid`` and ``o_hdr_ready`` both high. The receiver awaits your header from the
+fine-timing event of a packet until a header is accepted or the deadline passes. The deadline
+is the 160th cycle after the strobe of packet sample 735, the last sample of the first MTF
+symbol. A transfer on that cycle is on time.
 
 .. list-table::
    :header-rows: 1
@@ -409,8 +409,8 @@ leaves reset searching with the reset configuration.
 Registers
 ---------
 
-The register map is given below. Addresses are byte offsets, registers are 32 bits wide, and
-an access to an unmapped address completes with ``pslverr``.
+You reach the registers through the APB4 port. Addresses are byte offsets, registers are
+32 bits wide, and an access to an unmapped address completes with ``pslverr``.
 
 The slave completes every transfer in its access phase, because ``o_apb_pready`` is high in
 every cycle outside reset. Address bits 1:0 and ``pprot`` are ignored. ``pstrb`` selects the
