@@ -1,6 +1,11 @@
 # Ouidah-RX timing constraints, units ps
 
-current_design oui_rx
+# Take the top from the flow, because every unit is laid out as its own top
+if { [info exists ::env(DESIGN_NAME)] } {
+  current_design $::env(DESIGN_NAME)
+} else {
+  current_design oui_rx
+}
 
 set clk_name core_clk
 set clk_port_name i_clk
