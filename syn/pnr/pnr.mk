@@ -5,13 +5,13 @@ PNR_CORES ?= 4
 PNR_DIR   := $(BUILD)/pnr
 
 # Units from small to large, and the build each is laid out in
-PNR_UNITS ?= oui_cfo oui_trk oui_sync oui_ctl oui_chest oui_fft oui_sqrd oui_det
+PNR_UNITS ?= oui_ctl oui_cfo oui_trk oui_fft oui_sync oui_chest oui_sqrd oui_det
 PNR_BUILD_oui_sync  ?= default
 PNR_BUILD_oui_cfo   ?= default
 PNR_BUILD_oui_fft   ?= default
 PNR_BUILD_oui_chest ?= default
 PNR_BUILD_oui_sqrd  ?= default
-PNR_BUILD_oui_trk   ?= default
+PNR_BUILD_oui_trk   ?= min
 PNR_BUILD_oui_det   ?= default
 PNR_BUILD_oui_ctl   ?= default
 
@@ -22,8 +22,14 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makef
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) --no-print-directory pnr-report
+# Carry on past a failed unit so that the summary covers every unit
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || { echo "FAIL pnr $$unit: layout stopped"; status=1; }; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
 # Synthesize one unit only, to learn its size
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
