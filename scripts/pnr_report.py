@@ -104,8 +104,8 @@ def unit_line(base, unit, build):
     result_dir = base / unit / "results" / tail
 
     values, ports = parse_corners(report_dir / "7_corners.rpt")
-    if values["clocks"] != 1:
-        raise ReportError(f"{unit}: {values['clocks']:.0f} clocks, expected one")
+    if values["clocks"] < 1:
+        raise ReportError(f"{unit}: no clock defined")
 
     # Every data port must carry both a minimum and a maximum delay
     delays = sdc_port_delays(result_dir / "6_final.sdc")
