@@ -45,6 +45,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@echo "== pnr $* ($(PNR_BUILD_$*) build): layout"
 	TMPDIR=/tmp $(call PNR_FLOW,$*) finish
 	@echo "== pnr $* ($(PNR_BUILD_$*) build): timing at both corners"
+	@rm -f $(PNR_DIR)/$*/reports/asap7/$*/$(PNR_BUILD_$*)/7_corners.rpt
 	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=7_corners
 
 pnr-report:
