@@ -149,5 +149,7 @@ ten times larger.
      - Not tried
 
 The synthesis of ``oui_sqrd`` was stopped after 69 minutes in ABC, and ``oui_det`` was not
-started. The layout of ``oui_trk`` in the minimum build was started but could not finish in
-the time available.
+started. The layout of ``oui_trk`` in the minimum build was stopped halfway through the first pass
+of the detailed router, when it held 9.8 GB. Up to global routing it had no setup or hold
+violation (592.6 ps of setup and 25.6 ps of hold slack after 2,925 hold buffers), but these
+figures are not results.
