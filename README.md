@@ -108,27 +108,134 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare (4 streams, 40 MHz, 0.4 us GI, smoothing on), 624 in the minimum build | `make test` (`qr_deadline`) |
 | No stall and no loss under backpressure within the buffer | no loss | 0 beats lost, every beat bit-exact | `make test` (`bp_buffer`) |
 | Decoder budget, last header LLR to the header deadline | about 1,000 cycles | 1,092 cycles, 1,156 in the minimum build | `make test` (`latency`) |
-| Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | ACCRTL_FIGURE | `make accuracy-rtl` |
+| Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | 0.06 dB worst mean gap over 1 to 4 streams (error energy read over APB, rule in `doc/interface.rst`), every LLR and `ERR_ENERGY` read checked against the model | `make accuracy-rtl` |
 | The same on the C model | within 0.5 dB | 0.02 dB worst mean gap over 1 to 4 streams | `make accuracy` |
 | FFT SQNR, 64-QAM input | 44 dB at least | 67.9 dB at -12 dBFS, 44.6 dB at -36 dBFS | `make test` (`test-unit-fft`) |
 | Residual CFO after fine estimation, +/-50 ppm at 5.9 GHz, 15 dB | 1% of the tone spacing (3,125 Hz) rms | 400 Hz rms over 400 packets | `make test` (`test-unit-sync-stats`) |
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | LIST_FIGURE | `make test` |
+| Top-level list, both builds | every run passes | 202 of 205 runs pass, and the 3 failures are the known issues `random_fa_coarse` and `hunt_hdr_window_bad` below | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 399 of 400 runs pass; the failure is the known false-alarm case below | `make regress` |
-| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | COV_FIGURE | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | MUT_FIGURE | `make mutants` |
+| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.4% of branches (default build), 205 of 205 cover-point bins and cover properties hit, none waived | `make coverage` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 580 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
-| Synthesis, slow corner before placement | no negative slack at 2,500 ps | SYNTH_FIGURE | `make synth` |
-| Gate-level checks | netlist passes a top-level test; control outputs known after reset from X | GATE_FIGURE | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on this machine (8 cores) | about half an hour | CI_FIGURE | `bash .ci/run` |
+| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
+| Gate-level checks | netlist passes a top-level test; control outputs known after reset from X | `smoke` passes with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as netlists in the RTL top, measured before this release's pipelining; the whole netlist and the reset check did not fit in 4 GB (known issues) | `make gate-sim`, `make gate-reset` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 35 minutes (2,102 s: lint, test and elab 954 s, accuracy 104 s, formal 70 s, coverage 388 s, mutants 580 s), measured from a clean clone with an empty HOME while synthesis and other runs shared the machine | `bash .ci/run` |
 
-PNR_SECTION
+### Synthesis per unit
+
+`make synth` synthesizes each unit as its own top and the top as a shell, joins the netlists
+and times the whole at the slow corner (WC) before placement, on data pins only because the
+reset is not yet buffered (`doc/synthesis.rst`). `oui_sqrd` is mapped with ABC's area script,
+because the speed script did not finish it in 91 minutes. Slack is in ps at 2,500 ps.
+
+| Design | Cells | Area (um²) | Macros | Worst slack alone | Worst slack in `oui_rx` |
+|---|---|---|---|---|---|
+| `oui_sqrd` | 1,719,120 | 224,821.8 | 116 | 320.0 | 723.4 |
+| `oui_det` | 138,950 | 18,896.9 | 0 | 583.7 | 583.7 |
+| `oui_chest` | 127,651 | 20,454.5 | 12 | 1,044.7 | 1,044.7 |
+| `oui_sync` | 108,587 | 15,357.2 | 2 | 974.0 | 974.0 |
+| `oui_fft` | 62,830 | 10,827.2 | 6 | 1,103.6 | 1,103.6 |
+| `oui_trk` | 58,179 | 7,937.7 | 0 | 1,050.6 | 1,050.6 |
+| `oui_cfo` | 11,981 | 1,440.3 | 0 | 918.7 | 918.7 |
+| `oui_ctl` | 6,722 | 2,882.2 | 7 | 1,132.7 | 1,363.6 |
+| `oui_rx` | 2,234,020 | 302,617.9 | 143 | 583.7 | |
+
+The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
+inside `oui_rx` covers its internal and unit-to-unit paths.
+
+### Layout per unit
+
+`make pnr` lays out each unit as its own top with its own register-file macros, from one
+`syn/pnr/config.mk` and `syn/constraint.sdc`, and `make pnr-report` prints one line per unit
+(`doc/layout.rst`). The full design is far past 40,000 cells, so it is not laid out whole.
+Slack is in ps at 2,500 ps.
+
+| Unit | Build | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `oui_ctl` | default | 7,934 | 7 | 1,302.6 | 37.2 | 1,672.5 | 9.6 | 0 | 0 | `make pnr-oui_ctl` |
+| `oui_cfo` | default | 12,044 | 0 | 622.6 | 39.6 | 1,503.3 | 32.3 | 0 | 0 | `make pnr-oui_cfo` |
+| `oui_trk`, `oui_fft`, `oui_sync`, `oui_chest`, `oui_det`, `oui_sqrd` | | 52,606 to over 300,000 | | not laid out | | | | | | |
+
+Both layouts ran on the RTL before this release's pipelining of `oui_sqrd`, `oui_det`,
+`oui_trk`, `oui_chest` and `oui_fft`, which leaves `oui_ctl` unchanged but for comments and
+`oui_cfo` unchanged but for its antenna-index delay line. `oui_cfo` was laid out before the
+ports moved to the virtual clock `core_io_clk` and was timed against the present SDC by a
+one-off script, not by its make target (622.6 and 72.9 ps of setup and hold slack at WC, and
+1,433.3 and 9.1 ps at BC).
 
 ## Known issues
 
 Each line is a miss, a limit found by a test or by reasoning, or a question the specification
-leaves open.
+leaves open. This tree is not release 1.0, because six units have not been laid out and the
+gate-level reset check has not run (the first two lines).
 
-KNOWN_ISSUES
+- The whole netlist needs more than the 4 GB that the gate-level targets allow in Verilator
+  and Icarus. `make gate-sim` passed `smoke` with `oui_fft`, `oui_trk`, `oui_cfo` and
+  `oui_ctl` as netlists (`GATE_UNITS="fft trk cfo ctl"`), and `oui_sync`, `oui_chest`,
+  `oui_det` and `oui_sqrd` have not run as netlists. `make gate-reset` stops with an
+  allocation error in Icarus, so the check that every control output is known after reset
+  from X has not been run.
+- `make pnr` has laid out `oui_ctl` and `oui_cfo` only. `oui_trk` in the minimum build was
+  stopped in detailed routing at 9.8 GB, with +592.6 ps of setup and +25.6 ps of hold slack
+  after global routing (not a result). `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and
+  `oui_sqrd` (60,000 to 1.7 million cells after synthesis) have not been laid out, and no
+  reduced size exists yet for `oui_sync`, `oui_chest` and `oui_fft`, whose minimum build keeps
+  four antennas and the 128-point FFT. The layouts so far took 40 to 80 minutes at about
+  4.7 GB each on a loaded machine.
+- The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
+  their fast-corner timing is their slow-corner timing.
+- `random_fa_coarse` (minimum build) fails. A false detection whose too-late check fails at
+  `n_d + 67`, one sample before the coarse load at `n_d + 68`, still gets that load in the RTL
+  (which also updates `COARSE_FREQ` and derotates three samples with it until the NCO clear),
+  and not in the model. No LLR differs. `doc/sync.rst` does not say whether a false alarm
+  before the load cancels it. The RTL takes the fine-timing decision of a sample after the next
+  strobe, so its answer may also depend on the strobe spacing (reasoned, not tested). Seen in 4 of 800
+  `make regress` runs, all in the minimum build.
+- `hunt_hdr_window_bad` fails. An invalid header returned in the first cycle of the header
+  wait makes the RTL withdraw long symbol 0, while the model has issued it at the fine-timing
+  sample and taken its QR bank. `doc/ctl.rst` does not fix the cycle in which long symbol 0 is
+  presented, and the per-sample model cannot follow a one-cycle window. Only a stale return
+  whose tag has wrapped to the new packet's tag can do this.
+- Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
+  over flat Rayleigh fading, deep fades lower it to 479 of 500 packets (95.8%), printed by
+  `make test-unit-sync-stats`.
+- Use case 2 holds for the mean over 200 packets per stream. Per packet, SIC decisions that
+  differ in a few places spread to lower layers, and on the RTL 1, 3, 9 and 24 of 200, 400,
+  600 and 800 packet-streams (1 to 4 streams) differ by more than 0.5 dB (`make accuracy-rtl`).
+- At 20 MHz a CFO step of about 0.45 tone spacing at the long training loses the header,
+  because the long symbols carry that residual until packet sample 264. The RTL and the model
+  agree, and `cfo_edge` expects the header-invalid abort there.
+- The sorted-QR accuracy is set by the reciprocal square root (about 2^-13.7). On nearly
+  rank-deficient channels the weak layers' q and r are mostly rounding, although the LLRs stay
+  finite (`doc/sqrd.rst`, Accuracy).
+- A restart loses the new packet if the AGC settle time plus the plateau length exceeds about
+  170 samples (`doc/sync.rst`).
+- A slip request reaches `oui_ctl` about 36 cycles before the descriptor that must carry it,
+  at one sample every ten cycles (worked out from the latencies, not measured). Added latency
+  in `oui_cfo` or `oui_fft` would break it, and only the simulation assertion
+  `a_slip_carrier` checks it.
+- The FFT meets 44 dB SQNR only for input of at least 33 LSB rms (-36 dBFS).
+- The QR store has no top-level net, so its words are compared with an independent integer
+  model in `test-unit-sqrd` only. The per-stream error energy is compared through the
+  `ERR_ENERGY` registers by `err_energy_*` and `make accuracy-rtl`.
+- The reference model does not model tone-buffer drops, because they depend on cycle timing.
+  The testbench matches drops from the design's drop pulse and checks their count.
+- Mutant rows 28 (`oui_chest`) and 31 (`oui_trk_loop`) survive and are waived as equivalent
+  by reasoning, not proved (`dv/mutants/waivers.txt`). Row 20 is proved equivalent with eqy.
+- The 18x9 and 18x4 products in `oui_det` and the 24x11 product in `oui_trk_loop` stay in one
+  stage each. They are shallower than a 16x16 product, and the unit synthesis runs show more
+  than 500 ps of slack.
+- The random test does not overlap packets, so pre-emption is covered by the `restart` and
+  `hunt_restart` tests only, and it does not compare decoded headers with the transmitted ones.
+  The header agent takes header plans in decode order, so a packet whose header is never
+  decoded shifts the plans of the later ones.
+- `restart` with an overlap that reaches the first packet's header symbols (750) fails the
+  testbench's decoded-header check although the RTL and the model agree, so `restart_header`
+  uses 650.
+- The channel cover points count the planned packets of passing runs, and the delay-spread
+  bins are 0 and 50 ns. `make coverage-min` (the minimum build's 148 bins) is not run by CI.
+- The four antennas share one NCO phase, because they share one local oscillator, where the
+  requirements name a per-antenna NCO.
