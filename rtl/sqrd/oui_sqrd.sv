@@ -545,7 +545,7 @@ module oui_sqrd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       res_valid |-> (state_r == PASS_READ) || (state_r == PASS_DRAIN));
 
-  // a pass request held off by the busy bit of its bank
+  // a pass request held off by another packet's symbol
   c_pass_bank_wait :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == PASS_WAIT) && held_by_older);
 `endif
