@@ -56,6 +56,7 @@ $(BUILD)/synth/$(GATE_BUILD)/%.files:
 
 $(GATE_TB): $(GATE_SOURCES) $(GATE_DIR)/asap7_cells.v dv/gate/oui_gate_regfile.v $(TB_DEPS) $(TB_MODEL_LIB) $(TB_C_OBJS)
 	@echo "== gate-sim $(GATE_BUILD) $(GATE_NAME): build"
+	@mkdir -p $(dir $@)
 	@rm -f $@
 	@ulimit -v $(GATE_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(dir $@)build.time \
 	  $(VERILATOR) $(TB_VFLAGS) $(GATE_DEFINES) -j $(GATE_JOBS) $(GATE_FLAGS) \
