@@ -6,6 +6,8 @@ GATE_NETLIST := $(BUILD)/synth/results/asap7/oui_rx/$(GATE_BUILD)/1_2_yosys.v
 GATE_DEFINES := $(shell grep -h '^+define+' $(FLIST_$(GATE_BUILD)) 2>/dev/null)
 GATE_TEST    ?= +test=smoke +seed=1
 GATE_JOBS    ?= 2
+# Keep the cells as modules, because inlining a million of them exhausts memory
+GATE_VFLAGS  ?= -fno-inline
 # Virtual memory limit of the gate builds and runs, in KB
 GATE_MEM_KB  ?= 4000000
 GATE_STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -59,7 +61,7 @@ $(GATE_TB): $(GATE_SOURCES) $(GATE_DIR)/asap7_cells.v dv/gate/oui_gate_regfile.v
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@ulimit -v $(GATE_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(dir $@)build.time \
-	  $(VERILATOR) $(TB_VFLAGS) $(GATE_DEFINES) -j $(GATE_JOBS) $(GATE_FLAGS) \
+	  $(VERILATOR) $(TB_VFLAGS) $(GATE_VFLAGS) $(GATE_DEFINES) -j $(GATE_JOBS) $(GATE_FLAGS) \
 	  $(filter %.v %.sv,$(GATE_SOURCES)) $(GATE_DIR)/asap7_cells.v dv/gate/oui_gate_regfile.v \
 	  $(TB_SV) $(abspath $(TB_MODEL_LIB)) $(abspath $(TB_C_OBJS)) \
 	  -Mdir $(dir $@)obj -o ../oui_tb > $(dir $@)build.log 2>&1 \
