@@ -24,10 +24,10 @@ class oui_apb_driver;
   oui_tb_cfg         cfg;
 
   oui_apb_op         op_q [$];
-  oui_apb_op         cur;
+  oui_apb_op         current;
   state_e            state     = IDLE;
 
-  // callback for completed writes, so the register shadow and the model follow
+  // shadow told of completed writes
   oui_regs           regs;
 
   function new(virtual oui_apb_if vif, oui_tb_cfg cfg, oui_regs regs);
@@ -70,12 +70,12 @@ class oui_apb_driver;
     return state != IDLE || op_q.size() > 0;
   endfunction
 
-  // a reset abandons the access in flight
+  // abandon the access in flight
   function void reset_begins();
-    if (cur != null) begin
-      cur.aborted = 1;
-      cur.done = 1;
-      cur = null;
+    if (current != null) begin
+      current.aborted = 1;
+      current.done = 1;
+      current = null;
     end
     vif.done_q.delete();
     state = IDLE;
@@ -83,31 +83,35 @@ class oui_apb_driver;
   endfunction
 
   function void tick(longint now, bit rst_n_next);
-    // complete the access that the edge just past took
+    // complete the access of the last edge
     if (state == ACCESS && vif.done_q.size() > 0) begin
       logic [32:0] raw;
       raw = vif.done_q.pop_front();
-      cur.rdata = raw[31:0];
-      cur.slverr = raw[32];
-      cur.done_cycle = now;
-      cur.done = 1;
-      if (cur.write) regs.write_done(now, cur.addr, cur.data, cur.strb, cur.slverr);
+      current.rdata = raw[31:0];
+      current.slverr = raw[32];
+      current.done_cycle = now;
+      current.done = 1;
+      if (current.write)
+        regs.write_done(now, current.addr, current.data, current.strb, current.slverr);
       oui_log::debug($sformatf(
                      "APB %0s %03h data %08h slverr %0d at cycle %0d",
-                     cur.write ? "write" : "read",
-                     cur.addr,
-                     cur.write ? cur.data : cur.rdata,
-                     cur.slverr,
+                     current.write ? "write" : "read",
+                     current.addr,
+                     current.write ? current.data : current.rdata,
+                     current.slverr,
                      now
                      ));
-      cur   = null;
+      current   = null;
       state = IDLE;
     end
+
+    // flag a stray completion
     if (vif.done_q.size() > 0) begin
       oui_log::error("APB completion with no access in flight");
       vif.done_q.delete();
     end
 
+    // advance the bus phase
     case (state)
       SETUP: begin
         vif.penable = 1'b1;
@@ -117,13 +121,13 @@ class oui_apb_driver;
       default: begin
         idle_bus();
         if (op_q.size() > 0 && rst_n_next) begin
-          cur = op_q.pop_front();
+          current = op_q.pop_front();
           vif.psel = 1'b1;
           vif.penable = 1'b0;
-          vif.pwrite = cur.write;
-          vif.paddr = cur.addr;
-          vif.pwdata = cur.write ? cur.data : $urandom();
-          vif.pstrb = cur.write ? cur.strb : 4'h0;
+          vif.pwrite = current.write;
+          vif.paddr = current.addr;
+          vif.pwdata = current.write ? current.data : $urandom();
+          vif.pstrb = current.write ? current.strb : 4'h0;
           state = SETUP;
         end
       end

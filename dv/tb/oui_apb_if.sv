@@ -23,12 +23,12 @@ interface oui_apb_if (
     if (rst_n && psel && penable && pready) done_q.push_back({pslverr, prdata});
   end
 
-  // the first edge has no past, and registers hold random power-up values there
+  // Mask the first edge, because it has no past and sees random power-up values.
   logic past_valid = 1'b0;
 
   always @(posedge clk) past_valid <= 1'b1;
 
-  // check the requester side keeps the protocol
+  // check the requester protocol
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
   else $error("APB setup phase not followed by an access phase");
@@ -40,7 +40,7 @@ interface oui_apb_if (
   ))
   else $error("APB access changed while waiting");
 
-  // check the completer side
+  // check the completer response
   a_pready_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> !$isunknown(
       {pready, pslverr}

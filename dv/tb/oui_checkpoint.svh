@@ -13,7 +13,7 @@ class oui_checkpoint;
   bit          enabled;
   bit          required;
 
-  // event cycle: strobe of the set named by a model value, plus an offset, plus a latency
+  // event cycle from a model set index, an offset and a latency
   oui_timeline timeline;
   int          time_value       = -1;
   int          time_offset;
@@ -21,7 +21,7 @@ class oui_checkpoint;
   int          n_late           = 0;
   oui_tb_cfg   cfg;
 
-  // value names and compared widths, 0 leaves a value out
+  // value names and compared widths (0 skips a value)
   string       label       [$];
   int          width       [$];
 
@@ -48,7 +48,7 @@ class oui_checkpoint;
     time_cycles = cycles;
   endfunction
 
-  // expected cycle of the DUT event, -1 if it cannot be known
+  // predict the DUT event cycle, -1 if unknown
   function longint expected_cycle(oui_rec ref_rec);
     longint strobe;
     if (time_value < 0 || time_value >= ref_rec.v.size()) return -1;
@@ -90,6 +90,8 @@ class oui_checkpoint;
       string  diff;
       dut = dut_q.pop_front();
       ref_rec = ref_q.pop_front();
+
+      // compare the values
       diff = "";
       foreach (label[i]) begin
         longint mask;
@@ -102,6 +104,8 @@ class oui_checkpoint;
         if ((longint'(dut.v[i]) & mask) != (longint'(ref_rec.v[i]) & mask))
           diff = {diff, $sformatf(" %0s", label[i])};
       end
+
+      // check the event cycle
       if (diff == "" && time_value >= 0) begin
         longint expected;
         expected = expected_cycle(ref_rec);
@@ -118,6 +122,8 @@ class oui_checkpoint;
                            ));
         end
       end
+
+      // count the record
       if (diff == "") begin
         n_match++;
       end else begin
@@ -144,6 +150,8 @@ class oui_checkpoint;
 
   function void final_check();
     if (!enabled) return;
+
+    // report leftover records
     if (dut_q.size() > 0)
       oui_log::error($sformatf(
                      "checkpoint %0s: %0d DUT events with no model record, first at cycle %0d:%0s",
@@ -164,6 +172,8 @@ class oui_checkpoint;
                          ref_q[0]
                      )
                      ));
+
+    // report the totals
     if (required && n_match + n_mismatch == 0)
       oui_log::error($sformatf("checkpoint %0s compared nothing", name));
     oui_log::info($sformatf(

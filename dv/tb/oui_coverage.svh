@@ -4,7 +4,7 @@ typedef class oui_env;
 
 class oui_coverage;
 
-  // packet phase as the testbench follows it
+  // packet phase seen by the testbench
   typedef enum int {
     PHASE_IDLE,
     PHASE_DETECTED,
@@ -54,12 +54,12 @@ class oui_coverage;
   longint run_stall = 0;
   bit overflow_seen = 0;
 
-  // keep the header fields driven for the coming edge
+  // header fields driven for the coming edge
   int unsigned hdr_xfer_prev = 0;
   int hdr_tag;
   bit hdr_ok;
 
-  // keep the agent and model counts of the last tick
+  // agent and model counts of the last tick
   int outcome_prev[4];
   int timeout_prev = 0;
   int pkt_end_prev[6];
@@ -187,6 +187,7 @@ class oui_coverage;
     }
   endgroup
 
+  // count restarts and resets by phase
   covergroup cg_restart with function sample (int at);
     option.per_instance = 0;
     cp_phase: coverpoint at {
@@ -291,7 +292,7 @@ class oui_coverage;
     cg_irq = new;
   endfunction
 
-  // classify the header transfer of this cycle, or a deadline that passes
+  // classify header transfers and deadlines
   function void take_header(longint now);
     int outcome[4];
     bit xfer;
@@ -299,6 +300,7 @@ class oui_coverage;
     xfer = env.hdr_vif.xfer_count != hdr_xfer_prev;
     hdr_xfer_prev = env.hdr_vif.xfer_count;
 
+    // classify a transfer
     if (xfer) begin
       hdr_case_e kind;
       bit late;
@@ -325,22 +327,24 @@ class oui_coverage;
     end
     outcome_prev = outcome;
 
+    // count a timeout
     if (env.hdr.n_timeout != timeout_prev) begin
       cg_header.sample(HDR_TIMEOUT);
       awaiting = 0;
     end
     timeout_prev = env.hdr.n_timeout;
 
-    // keep the fields driven for the next edge
+    // keep the fields for the next edge
     hdr_tag = int'(env.hdr_vif.tag);
     hdr_ok = env.hdr_vif.ok;
   endfunction
 
-  // take the sync, descriptor and tone buffer events of the edge just past
+  // follow the probe events of the last edge
   function void take_probe();
     virtual oui_probe_if probe;
     probe = env.probe;
 
+    // follow sync events
     if (probe.restart_valid) begin
       cg_restart.sample(phase);
       oui_log::info($sformatf("cover: restart in phase %0s", phase.name()));
@@ -354,6 +358,7 @@ class oui_coverage;
       awaiting = 1;
     end
 
+    // follow descriptors
     if (probe.desc_valid && probe.desc_ready) begin
       win_first = env.timeline.full_index(int'(probe.desc.win));
       if (probe.desc.kind == SYM_HDR && probe.desc.idx == 0 && phase == PHASE_LTF)
@@ -364,6 +369,7 @@ class oui_coverage;
                        int'(probe.desc.nss_m1), int'(probe.desc.modu));
     end
 
+    // count slips and drops
     if (probe.slip_valid) cg_slip.sample(int'(probe.slip));
     if (probe.tb_drop) cg_drop.sample(1'b1);
 
@@ -375,6 +381,7 @@ class oui_coverage;
     gain_prev = probe.gain_lock;
   endfunction
 
+  // count packet ends
   function void take_pkt_end();
     for (int cause = 0; cause < 6; cause++) begin
       for (int n = pkt_end_prev[cause]; n < env.model.n_pkt_end[cause]; n++) cg_end.sample(cause);
@@ -382,7 +389,7 @@ class oui_coverage;
     end
   endfunction
 
-  // take the LLR port for the coming edge
+  // count LLR stalls per block
   function void take_llr();
     if (!env.llr_vif.tvalid) return;
     if (!env.llr_vif.tready) begin
@@ -397,7 +404,7 @@ class oui_coverage;
     end
   endfunction
 
-  // take the APB access that completes at the coming edge
+  // count the completing APB access
   function void take_apb();
     bit [11:0] addr;
     if (!env.apb_vif.psel || !env.apb_vif.penable || env.apb_vif.pready !== 1'b1) return;
@@ -409,6 +416,7 @@ class oui_coverage;
     end
   endfunction
 
+  // forget the packet
   function void reset_state();
     phase = PHASE_IDLE;
     awaiting = 0;
@@ -437,6 +445,7 @@ class oui_coverage;
       reset_state();
     end
 
+    // follow events out of reset
     if (applied_rst_n) begin
       take_header(now);
       take_probe();
@@ -445,6 +454,8 @@ class oui_coverage;
       hdr_xfer_prev = env.hdr_vif.xfer_count;
       gain_prev = 0;
     end
+
+    // sample the ports
     if (env.rst_n_now) begin
       newest_set = env.timeline.count() - 1;
       take_llr();
@@ -453,7 +464,7 @@ class oui_coverage;
     applied_rst_n = env.rst_n_now;
   endfunction
 
-  // count the planned packets and the run's backpressure once the stream has played
+  // count channels and backpressure after the stream
   function void run_end();
     foreach (env.pkts[i]) begin
       oui_pkt_item pkt;
@@ -463,7 +474,7 @@ class oui_coverage;
                         DELAY_SPREAD_NS : 0);
     end
 
-    // a drop without the flag is an error of the final check, not a bin
+    // Leave a drop without the overflow flag to the final check, which fails it.
     if (env.n_tb_drop > 0) begin
       if (overflow_seen) cg_backpressure.sample(BP_RUN_DROP);
     end else begin

@@ -127,7 +127,7 @@ class oui_env;
     return rec;
   endfunction
 
-  // checkpoints, built once the test has set its knobs
+  // build the checkpoints after the test knobs
   function void build_checkpoints();
     string tone_label[$];
     int tone_width[$];
@@ -137,7 +137,8 @@ class oui_env;
     string tb_sym_label[$];
     int tb_sym_width[$];
 
-    // sync events carry the o_info they leave, and the model adds the event's sample last
+    // Compare sync events on the o_info they leave. The model appends the event's sample,
+    // which is logged and not compared.
     sync_label = '{"p0", "power", "coarse_freq", "fine_freq", "fine_angle", "sample"};
     chk[REC_DET] =
         new("sync.det", REC_DET, cfg.chk_sync, 1, cfg, sync_label, '{16, 32, NCO_W, NCO_W, 0, 0});
@@ -153,12 +154,13 @@ class oui_env;
     chk[REC_RESTART] = new("sync.restart", REC_RESTART, cfg.chk_sync, 0, cfg, sync_label,
                            '{16, 32, NCO_W, NCO_W, 0, 0});
 
-    // event cycles from the latency table of the sync unit
+    // time sync events by the unit latencies
     chk[REC_DET].set_timing(timeline, 5, 0, 21);
     chk[REC_TIM].set_timing(timeline, 5, 7, 31);
     chk[REC_FINE].set_timing(timeline, 5, -9, 41);
     chk[REC_RESTART].set_timing(timeline, 5, 0, 1);
 
+    // check the tone stream
     tone_label = '{
         "bin",
         "first",
@@ -217,6 +219,7 @@ class oui_env;
     };
     chk[REC_TONE] = new("fft.tone", REC_TONE, cfg.chk_tone, 1, cfg, tone_label, tone_width);
 
+    // check tracking and noise
     chk[REC_CORR] = new(
         "trk.corr",
         REC_CORR,
@@ -231,7 +234,7 @@ class oui_env;
     chk[REC_SLIP] = new("trk.slip", REC_SLIP, cfg.chk_corr, 0, cfg, '{"slip"}, '{2});
     chk[REC_SIGMA2] = new("chest.sigma2", REC_SIGMA2, cfg.chk_misc, 1, cfg, '{"sigma2"}, '{32});
 
-    // derotated samples, one record per accepted set
+    // check derotated samples per accepted set
     chk[REC_ROT] = new(
         "cfo.rot",
         REC_ROT,
@@ -242,7 +245,7 @@ class oui_env;
         '{SMP_IDX_W, SMP_W, SMP_W, SMP_W, SMP_W, SMP_W, SMP_W, SMP_W, SMP_W}
     );
 
-    // descriptors and training events
+    // check descriptors and training events
     chk[REC_DESC] = new("ctl.desc", REC_DESC, cfg.chk_misc, 1, cfg, desc_label, desc_width);
     chk[REC_FLUSH] = new("fft.flush", REC_FLUSH, cfg.chk_misc, 1, cfg, desc_label, desc_width);
     chk[REC_TRAIN] = new(
@@ -263,6 +266,7 @@ class oui_env;
         '{"tag", "n_ltf_log2", "nss_m1", "qr_bank", "mtf", "expo"},
         '{TAG_W, 2, NSS_W, 1, 1, EXP_W}
     );
+    // check the pilot channel
     pil_label = '{"mtf", "tag", "pilot", "expo"};
     pil_width = '{1, TAG_W, PILOT_IDX_W, EXP_W};
     for (int c = 0; c < H_COLS; c++)
@@ -274,7 +278,7 @@ class oui_env;
     end
     chk[REC_PIL] = new("chest.pil", REC_PIL, cfg.chk_misc, 1, cfg, pil_label, pil_width);
 
-    // the model takes every symbol into the tone buffer, so this one holds only without drops
+    // Check tone buffer symbols only without drops, because the model takes every symbol in.
     tb_sym_label = '{"expo"};
     tb_sym_width = '{EXP_W};
     foreach (desc_label[i]) begin
@@ -293,7 +297,7 @@ class oui_env;
     model.chk = chk;
   endfunction
 
-  // scenario building, before the stream is played
+  // add a packet to the scenario
   function void add_packet(oui_pkt_item pkt);
     int ret;
     pkt.index = pkts.size();
@@ -325,6 +329,8 @@ class oui_env;
           ret + MTF_START + MTF_LEN * 4 +
                               pkt.len * ((pkt.gi_short ? GI_SHORT : GI_LONG) + FFT_N) + 200);
     end
+
+    // plan the header return
     if (pkt.hdr_timing inside {HDR_LATE, HDR_NEVER})
       oui_dpi_scn_hdr_plan(pkt.index, HDR_PLAN_TIMEOUT);
     else if (pkt.hdr_bad) oui_dpi_scn_hdr_plan(pkt.index, HDR_PLAN_INVALID);
@@ -336,7 +342,7 @@ class oui_env;
     oui_log::info($sformatf("scenario %0s", pkt.describe()));
   endfunction
 
-  // register writes the generator made before each packet
+  // collect the generator's register writes
   function void plan_stream();
     int smp;
     int bw40;
@@ -348,7 +354,7 @@ class oui_env;
     end
   endfunction
 
-  // write the CTRL fields that the generator planned for the coming packet
+  // write the planned CTRL fields
   function void auto_cfg();
     bit [31:0] word;
     if (!cfg.auto_cfg || cfg_smp.size() == 0) return;
@@ -368,8 +374,9 @@ class oui_env;
     void'(cfg_gi_short.pop_front());
   endfunction
 
-  // DUT events for the checkpoints
+  // pass DUT events to the checkpoints
   function void take_probe_events(longint now);
+    // pass sync events and count drops
     while (probe.event_q.size() > 0) begin
       oui_rec rec;
       int kind;
@@ -388,6 +395,7 @@ class oui_env;
       else if (chk.exists(rec_kind_e'(kind))) chk[rec_kind_e'(kind)].put_dut(rec);
     end
 
+    // pass tone beats
     while (probe.tone_q.size() > 0) begin
       tone_beat_t tone;
       oui_rec rec;
@@ -416,6 +424,7 @@ class oui_env;
       chk[REC_TONE].put_dut(rec);
     end
 
+    // pass derotated samples
     while (probe.rot_q.size() > 0) begin
       oui_rec rec;
       rec = new_rec(now);
@@ -428,6 +437,7 @@ class oui_env;
       chk[REC_ROT].put_dut(rec);
     end
 
+    // pass descriptors and flushes
     while (probe.desc_q.size() > 0) begin
       oui_rec rec;
       rec = new_rec(now);
@@ -442,6 +452,7 @@ class oui_env;
       chk[REC_FLUSH].put_dut(rec);
     end
 
+    // pass training and channel events
     while (probe.train_q.size() > 0) begin
       oui_rec rec;
       train_done_t train;
@@ -480,6 +491,7 @@ class oui_env;
       chk[REC_PIL].put_dut(rec);
     end
 
+    // pass tone buffer symbols
     while (probe.tb_sym_q.size() > 0) begin
       oui_rec rec;
       rec = new_rec(now);
@@ -489,6 +501,7 @@ class oui_env;
       chk[REC_TB_SYM].put_dut(rec);
     end
 
+    // pass tracker corrections
     while (probe.corr_q.size() > 0) begin
       trk_corr_t corr;
       oui_rec rec;
@@ -506,12 +519,13 @@ class oui_env;
     end
   endfunction
 
-  // reset control: hold i_rst_n low for the requested cycles
+  // hold i_rst_n low for the requested cycles
   function bit reset_tick(longint now);
     bit next;
     next = (rst_hold > 0) ? 1'b0 : 1'b1;
     if (rst_hold > 0) rst_hold--;
 
+    // reset the components
     if (!next && rst_n_now) begin
       drv.reset_begins();
       apb.reset_begins();
@@ -519,6 +533,8 @@ class oui_env;
       regs.reset(now + 1);
       oui_log::info($sformatf("reset asserted from cycle %0d", now + 1));
     end
+
+    // touch the ports after the release
     if (next && !rst_n_now) begin
       reset_end_cycle = now + 1;
       oui_log::info($sformatf("reset released, first cycle %0d", now + 1));
@@ -534,6 +550,7 @@ class oui_env;
     return next;
   endfunction
 
+  // advance every component by one cycle
   function void tick(longint now);
     bit rst_n_next;
     take_probe_events(now);
@@ -625,7 +642,7 @@ class oui_env;
     quiet = 0;
     while (!wd.fired && quiet < cfg.drain_cycles) begin
       @(negedge sys.clk);
-      // stay busy while pending blocks exceed the reported drops not yet seen
+      // Stay busy while more blocks are pending than drops reported and not yet matched.
       if (llr_vif.tvalid || apb.busy() || sb.pending_blocks() > n_tb_drop - sb.n_dropped) quiet = 0;
       else quiet++;
     end
@@ -698,7 +715,7 @@ class oui_env;
                      cfg.expect_complete
                      ));
 
-    // data and checkpoints
+    // check the data and checkpoints
     sb.final_check();
     if (irq[oui_regs::IRQ_OVERFLOW] != (sb.n_dropped > 0))
       oui_log::error($sformatf(
@@ -716,6 +733,8 @@ class oui_env;
     if (cfg.expect_drop && sb.n_dropped == 0)
       oui_log::error("backpressure was meant to drop symbols, and none was dropped");
     foreach (chk[kind]) chk[kind].final_check();
+
+    // report the run
     lat.report();
     hdr.report();
     oui_log::info($sformatf(

@@ -22,17 +22,17 @@ interface oui_hdr_if
     if (rst_n && valid && ready) xfer_count <= xfer_count + 1;
   end
 
-  // the first edge has no past, and registers hold random power-up values there
+  // Mask the first edge, because it has no past and sees random power-up values.
   logic past_valid = 1'b0;
 
   always @(posedge clk) past_valid <= 1'b1;
 
-  // check ready against reset
+  // check ready is known
   a_ready_known :
   assert property (@(posedge clk) !$isunknown(ready))
   else $error("o_hdr_ready unknown");
 
-  // ready is low from the first edge in reset until the edge that ends it, then high
+  // check ready is low in reset and high after it
   a_ready_in_reset :
   assert property (@(posedge clk) past_valid && $past(!rst_n) |-> !ready)
   else $error("o_hdr_ready high in reset");

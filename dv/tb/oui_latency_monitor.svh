@@ -21,7 +21,8 @@ class oui_latency_monitor;
     this.timeline = timeline;
   endfunction
 
-  // the model gives the last window sample, which is WIN_BACKOFF sets before the symbol's end
+  // Store the symbol's last sample, which is WIN_BACKOFF sets after the model's last window
+  // sample.
   function void add_symbol(int tag, int hdr, int idx, int last_win);
     last_smp[make_key(tag, hdr, idx)] = timeline.full_index(last_win + WIN_BACKOFF);
   endfunction
@@ -35,6 +36,8 @@ class oui_latency_monitor;
     longint strobe;
     longint latency;
     if (!beat.last) return;
+
+    // find the symbol's last sample
     key = beat_key(beat.user);
     if (!last_smp.exists(key)) begin
       oui_log::error($sformatf(
@@ -49,6 +52,8 @@ class oui_latency_monitor;
       n_measured++;
       return;
     end
+
+    // measure and check the latency
     latency = beat.cycle - strobe;
     n_measured++;
     if (latency > max_latency) begin

@@ -7,7 +7,7 @@ typedef struct {
   longint              cycle;
 } llr_beat_s;
 
-// block key: tag, header flag and symbol
+// block key of tag, header flag and symbol
 function automatic int beat_key(bit [LLR_USER_W-1:0] user);
   return int'(user[LLR_USER_W-1:TONE_NUM_W+STREAM_W]);
 endfunction

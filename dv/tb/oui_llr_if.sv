@@ -20,7 +20,7 @@ interface oui_llr_if
     if (rst_n && tvalid && tready) xfer_q.push_back({tlast, tuser, tdata});
   end
 
-  // the first edge has no past, and registers hold random power-up values there
+  // Mask the first edge, because it has no past and sees random power-up values.
   logic past_valid = 1'b0;
 
   always @(posedge clk) past_valid <= 1'b1;
@@ -47,7 +47,7 @@ interface oui_llr_if
   ))
   else $error("LLR beat changed before the handshake");
 
-  // check the port is quiet once reset has been seen at an edge
+  // check the port is quiet in reset
   a_reset_quiet :
   assert property (@(posedge clk) past_valid && $past(!rst_n) |-> !tvalid)
   else $error("tvalid high in reset");

@@ -15,7 +15,7 @@ class oui_llr_monitor;
   int                 n_beats   = 0;
   int                 n_stall   = 0;
 
-  // a test may hold TREADY low over and above the profile
+  // extra TREADY hold set by a test
   bit                 hold      = 0;
 
   function new(virtual oui_llr_if vif, oui_tb_cfg cfg, oui_scoreboard sb, oui_latency_monitor lat,
@@ -28,7 +28,7 @@ class oui_llr_monitor;
     vif.tready = 1'b0;
   endfunction
 
-  // TREADY for the next cycle from the profile
+  // draw TREADY for the next cycle
   function bit next_ready();
     int depth;
     depth = LLR_BUF_DEPTH;
@@ -37,7 +37,7 @@ class oui_llr_monitor;
       BP_NONE:  return 1'b1;
       BP_LIGHT: return $urandom_range(99) >= 10;
 
-      // on and off runs, each stall shorter than a quarter of the buffer
+      // alternate runs with stalls under a quarter of the buffer
       BP_BUFFER: begin
         if (run_left == 0) begin
           run_ready = !run_ready;
@@ -47,7 +47,7 @@ class oui_llr_monitor;
         return run_ready ? ($urandom_range(99) >= 20) : 1'b0;
       end
 
-      // heavy stalls on data beats only, so that the header still meets its deadline
+      // Stall data beats heavily and pass header beats, to keep the header deadline.
       default: begin
         if (vif.tvalid && vif.tuser[LLR_USER_W-TAG_W-1]) return 1'b1;
         return $urandom_range(99) < 5;
@@ -56,7 +56,7 @@ class oui_llr_monitor;
   endfunction
 
   function void tick(longint now, bit rst_n_next);
-    // collect the transfers of the edge just past
+    // collect the last edge's transfers
     while (vif.xfer_q.size() > 0) begin
       logic [LLR_DATA_W+LLR_USER_W:0] raw;
       llr_beat_s beat;

@@ -25,7 +25,7 @@ class oui_model;
 
   event_s             event_q     [         $];
 
-  // record kinds that no check reads, which the model stops keeping
+  // record kinds that no check reads
   int                 unused_kinds[         $]  = '{5, 17, 18, 19, 25, 26, 27, 28};
   int                 n_pushed                  = 0;
   int                 n_beats                   = 0;
@@ -38,72 +38,72 @@ class oui_model;
     this.hdr = hdr;
   endfunction
 
-  // keep events in cycle order, and in op order within a cycle
-  function void post(event_s ev);
+  // queue events by cycle, then by op
+  function void post(event_s entry);
     int at;
     at = event_q.size();
-    while (at > 0 && (event_q[at-1].cycle > ev.cycle ||
-                      event_q[at-1].cycle == ev.cycle && event_q[at-1].op > ev.op))
+    while (at > 0 && (event_q[at-1].cycle > entry.cycle ||
+                      event_q[at-1].cycle == entry.cycle && event_q[at-1].op > entry.op))
     at--;
-    event_q.insert(at, ev);
+    event_q.insert(at, entry);
   endfunction
 
   function void post_reset(longint cycle);
-    event_s ev;
-    ev.cycle = cycle;
-    ev.op = OP_RESET;
-    post(ev);
+    event_s entry;
+    entry.cycle = cycle;
+    entry.op = OP_RESET;
+    post(entry);
   endfunction
 
   function void post_cfg(longint cycle, int value[11]);
-    event_s ev;
-    ev.cycle = cycle;
-    ev.op = OP_CFG;
-    ev.arg = value;
-    post(ev);
+    event_s entry;
+    entry.cycle = cycle;
+    entry.op = OP_CFG;
+    entry.arg = value;
+    post(entry);
   endfunction
 
   function void post_hdr(longint cycle, int tag, int ok, int nss, int modu, int len,
                          bit with_strobe);
-    event_s ev;
-    ev.cycle = cycle;
-    ev.op = OP_HDR;
-    ev.arg[0] = tag;
-    ev.arg[1] = ok;
-    ev.arg[2] = nss;
-    ev.arg[3] = modu;
-    ev.arg[4] = len;
-    ev.arg[5] = with_strobe;
-    post(ev);
+    event_s entry;
+    entry.cycle = cycle;
+    entry.op = OP_HDR;
+    entry.arg[0] = tag;
+    entry.arg[1] = ok;
+    entry.arg[2] = nss;
+    entry.arg[3] = modu;
+    entry.arg[4] = len;
+    entry.arg[5] = with_strobe;
+    post(entry);
   endfunction
 
   function void post_push(longint cycle, bit [95:0] smp);
-    event_s ev;
-    ev.cycle = cycle;
-    ev.op = OP_PUSH;
-    ev.smp = smp;
-    post(ev);
+    event_s entry;
+    entry.cycle = cycle;
+    entry.op = OP_PUSH;
+    entry.smp = smp;
+    post(entry);
   endfunction
 
   function void post_timeout(longint cycle);
-    event_s ev;
-    ev.cycle = cycle;
-    ev.op = OP_TIMEOUT;
-    post(ev);
+    event_s entry;
+    entry.cycle = cycle;
+    entry.op = OP_TIMEOUT;
+    post(entry);
   endfunction
 
-  // apply every event up to this cycle, then collect what the model produced
+  // apply due events and collect the results
   function void tick(longint now);
     while (event_q.size() > 0 && event_q[0].cycle <= now) begin
-      event_s ev;
-      ev = event_q.pop_front();
-      apply(ev);
+      event_s entry;
+      entry = event_q.pop_front();
+      apply(entry);
       collect();
     end
   endfunction
 
-  function void apply(event_s ev);
-    case (ev.op)
+  function void apply(event_s entry);
+    case (entry.op)
       OP_RESET: begin
         oui_dpi_rx_reset(MAX_STREAMS, int'(BW40_EN));
         foreach (unused_kinds[i]) oui_dpi_rx_keep(unused_kinds[i], 0);
@@ -111,23 +111,27 @@ class oui_model;
         lat.flush();
         hdr.flush();
         foreach (chk[kind]) chk[kind].flush();
-        oui_log::debug($sformatf("model: reset at cycle %0d", ev.cycle));
+        oui_log::debug($sformatf("model: reset at cycle %0d", entry.cycle));
       end
       OP_CFG: begin
-        oui_dpi_rx_cfg(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4], ev.arg[5], ev.arg[6],
-                       ev.arg[7], ev.arg[8], ev.arg[9], ev.arg[10]);
+        oui_dpi_rx_cfg(entry.arg[0], entry.arg[1], entry.arg[2], entry.arg[3], entry.arg[4],
+                       entry.arg[5], entry.arg[6], entry.arg[7], entry.arg[8], entry.arg[9],
+                       entry.arg[10]);
       end
       OP_HDR: begin
         int outcome;
-        // a transfer in the cycle of a strobe precedes that set's descriptors, not its search
-        if (ev.arg[5] != 0)
-          outcome = oui_dpi_rx_hdr_strobe(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4]);
-        else outcome = oui_dpi_rx_hdr(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4]);
+        // Apply a transfer in a strobe cycle after that set's search and before its descriptors.
+        if (entry.arg[5] != 0)
+          outcome = oui_dpi_rx_hdr_strobe(entry.arg[0], entry.arg[1], entry.arg[2], entry.arg[3],
+                                          entry.arg[4]);
+        else
+          outcome = oui_dpi_rx_hdr(entry.arg[0], entry.arg[1], entry.arg[2], entry.arg[3],
+                                   entry.arg[4]);
         hdr.record_outcome(outcome);
-        oui_log::info($sformatf("model: header tag %0d outcome %0d", ev.arg[0], outcome));
+        oui_log::info($sformatf("model: header tag %0d outcome %0d", entry.arg[0], outcome));
       end
       OP_PUSH: begin
-        oui_dpi_rx_push(ev.smp);
+        oui_dpi_rx_push(entry.smp);
         n_pushed++;
       end
       default: begin
@@ -153,7 +157,7 @@ class oui_model;
     bit last;
     oui_rec rec;
 
-    // expected beats
+    // queue the expected beats
     while (oui_dpi_rx_beat(
         data, user, last
     ) != 0) begin
@@ -166,7 +170,7 @@ class oui_model;
       sb.put_expected(beat);
     end
 
-    // symbols issued, for latency and the header deadline
+    // pass issued symbols to latency and deadline
     for (rec = pop_rec(REC_SYM); rec != null; rec = pop_rec(REC_SYM)) begin
       if (rec.v.size() < 4) begin
         oui_log::error("model: SYM record with fewer than four values");
@@ -176,7 +180,7 @@ class oui_model;
       hdr.add_symbol(rec.v[0], rec.v[1], rec.v[2], rec.v[3]);
     end
 
-    // packet ends
+    // count packet ends
     for (rec = pop_rec(REC_PKT); rec != null; rec = pop_rec(REC_PKT)) begin
       if (rec.v.size() < 2) begin
         oui_log::error("model: PKT record with fewer than two values");
@@ -189,7 +193,7 @@ class oui_model;
                     ));
     end
 
-    // records matched against internal nets, sync events also logged
+    // pass records to the checkpoints
     foreach (chk[kind])
     for (rec = pop_rec(kind); rec != null; rec = pop_rec(kind)) begin
       if (kind inside {REC_DET, REC_TIM, REC_FAIL} && rec.v.size() >= 6)

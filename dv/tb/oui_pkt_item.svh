@@ -38,13 +38,14 @@ class oui_pkt_item;
   int               index         = -1;
   int               p0            = -1;
 
+  // keep the mode within the build
   constraint c_build {
     nss inside {[1 : MAX_STREAMS]};
     !BW40_EN -> !bw40;
     modu inside {[0 : 3]};
   }
 
-  // mostly short packets and normal gaps, some long packets and short gaps
+  // favour short packets and normal gaps
   constraint c_size {
     len inside {[1 : max_len]};
     max_len > 40 ->
@@ -64,7 +65,7 @@ class oui_pkt_item;
     };
   }
 
-  // SNR by band: header often lost, marginal, and clean
+  // draw the SNR from three bands (header often lost, marginal, clean)
   constraint c_channel {
     chan dist {
       CHAN_IDENTITY := 10,

@@ -121,7 +121,7 @@ interface oui_probe_if
     return '{kind, a, b, 32'd0, 32'd0, 32'd0};
   endfunction
 
-  // slips requested by the tracker and not yet carried by a descriptor, counted per packet
+  // count slips not yet carried by a descriptor
   int slip_open;
 
   always @(posedge clk) begin
@@ -134,7 +134,7 @@ interface oui_probe_if
   assert property (@(posedge clk) disable iff (!rst_n) slip_open <= 1)
   else $error("more than one window slip outstanding");
 
-  // a tone buffer symbol is held until released, so record it once
+  // Record a tone buffer symbol once, because it stays valid until it is released.
   logic tb_sym_new;
 
   always @(posedge clk) begin
@@ -151,6 +151,7 @@ interface oui_probe_if
       coarse_due <= 1'b0;
       gain_prev  <= 1'b0;
     end else begin
+      // record sync and value events
       if (gain_lock !== gain_prev) event_q.push_back(value_event(EV_GAIN, 32'(gain_lock), 32'd0));
       if (det_valid) begin
         event_q.push_back(sync_event(EV_DET, info.coarse_freq));
@@ -168,6 +169,8 @@ interface oui_probe_if
       if (slip_valid) event_q.push_back(value_event(EV_SLIP, 32'(slip), 32'd0));
       if (sigma2_valid) event_q.push_back(value_event(EV_SIGMA2, sigma2, 32'd0));
       if (tb_drop) event_q.push_back(value_event(EV_DROP, 32'd0, 32'd0));
+
+      // record the streams
       if (tone_valid) tone_q.push_back(tone);
       if (rot_valid) rot_q.push_back('{rot_idx, rot_data});
       if (desc_valid && desc_ready) desc_q.push_back(desc);
@@ -190,6 +193,7 @@ interface oui_probe_if
   assign first_data_tone = tone_valid && tone.first && tone.desc.kind == SYM_DATA
       && tone.desc.idx == '0;
 
+  // measure the QR margin
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;

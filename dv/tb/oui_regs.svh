@@ -75,55 +75,56 @@ class oui_regs;
     value = reset_value;
   endfunction
 
-  function void set_field(field_e f, bit [11:0] a, int low, int bits, int reset);
-    addr[f] = a;
+  function void set_field(field_e f, bit [11:0] address, int low, int bits, int reset);
+    addr[f] = address;
     lsb[f] = low;
     width[f] = bits;
     reset_value[f] = reset;
   endfunction
 
-  // register word from the shadow, with one field replaced
+  // build a word from the shadow with one field replaced
   function bit [31:0] word_with(field_e f, int new_value);
     bit [31:0] word;
     word = '0;
     for (int i = 0; i < F_COUNT; i++) begin
-      int v;
+      int field_value;
       if (addr[i] != addr[f]) continue;
-      v = (i == int'(f)) ? new_value : value[i];
-      word |= (32'(v) & ((32'd1 << width[i]) - 1)) << lsb[i];
+      field_value = (i == int'(f)) ? new_value : value[i];
+      word |= (32'(field_value) & ((32'd1 << width[i]) - 1)) << lsb[i];
     end
     return word;
   endfunction
 
-  // a reset returns the shadow to the documented reset values
+  // return the shadow to the reset values
   function void reset(longint cycle);
     value = reset_value;
     model.post_cfg(cycle, value);
   endfunction
 
-  // a completed write updates the shadow and the model in the same cycle
-  function void write_done(longint cycle, bit [11:0] a, bit [31:0] data, bit [3:0] strb,
+  // update the shadow and the model on a completed write
+  function void write_done(longint cycle, bit [11:0] address, bit [31:0] data, bit [3:0] strb,
                            bit slverr);
     bit hit;
     bit [31:0] keep;
     hit  = 0;
 
-    // take the bytes that pstrb leaves alone from the shadow
+    // keep the bytes that pstrb leaves out
     keep = '0;
     for (int b = 0; b < 4; b++) if (!strb[b]) keep[8*b+:8] = 8'hff;
     for (int i = 0; i < F_COUNT; i++) begin
-      if (addr[i] != {a[11:2], 2'b00}) continue;
+      if (addr[i] != {address[11:2], 2'b00}) continue;
       data = (data & ~keep) | (word_with(field_e'(i), value[i]) & keep);
       break;
     end
 
+    // update the fields and the model
     for (int i = 0; i < F_COUNT; i++) begin
-      if (addr[i] != {a[11:2], 2'b00}) continue;
+      if (addr[i] != {address[11:2], 2'b00}) continue;
       value[i] = int'((data >> lsb[i]) & ((32'd1 << width[i]) - 1));
       hit = 1;
     end
     if (hit) begin
-      if (slverr) oui_log::error($sformatf("APB write to %03h completed with pslverr", a));
+      if (slverr) oui_log::error($sformatf("APB write to %03h completed with pslverr", address));
       model.post_cfg(cycle, value);
     end
   endfunction

@@ -9,7 +9,7 @@ class oui_scoreboard;
   bit        in_block             = 0;
   bit        exp_block_open       = 0;
 
-  // packet numbering by order of the first expected header beat
+  // packets numbered by their first expected header beat
   int        pkt_of_tag[int];
   int        pkt_count            = 0;
 
@@ -22,7 +22,7 @@ class oui_scoreboard;
   int        n_unexpected         = 0;
   int        dropped_keys    [$];
 
-  // spread of the compared LLR values, zero, inside the range and saturated
+  // compared LLR values by range
   int        n_llr_zero           = 0;
   int        n_llr_mid            = 0;
   int        n_llr_sat            = 0;
@@ -34,6 +34,8 @@ class oui_scoreboard;
   function void put_expected(llr_beat_s beat);
     int key;
     key = beat_key(beat.user);
+
+    // number a new packet
     if (!exp_block_open && key_hdr(key) && key_sym(key) == 0) begin
       pkt_of_tag[key_tag(key)] = pkt_count;
       pkt_count++;
@@ -48,7 +50,7 @@ class oui_scoreboard;
     compare();
   endfunction
 
-  // forget everything in flight, for a DUT reset
+  // forget everything in flight
   function void flush();
     exp_q.delete();
     act_q.delete();
@@ -61,7 +63,7 @@ class oui_scoreboard;
     return -1;
   endfunction
 
-  // index of the first beat of the expected block with this key, -1 if none
+  // find the expected block with this key, -1 if none
   function int find_block(int key);
     bit start;
     start = 1;
@@ -142,10 +144,12 @@ class oui_scoreboard;
         in_block = 1;
       end
 
-      // compare one beat
+      // take one beat
       expected = exp_q.pop_front();
       void'(act_q.pop_front());
       n_beats++;
+
+      // count the LLR spread
       for (int k = 0; k < LLR_PER_BEAT; k++) begin
         logic signed [LLR_W-1:0] llr;
         llr = actual.data[LLR_W*k+:LLR_W];
@@ -153,6 +157,8 @@ class oui_scoreboard;
         else if (llr == 31 || llr == -31) n_llr_sat++;
         else n_llr_mid++;
       end
+
+      // check the beat
       if (expected.data !== actual.data || expected.user !== actual.user ||
           expected.last !== actual.last)
         report_mismatch(expected, actual, "beat differs");
@@ -169,7 +175,7 @@ class oui_scoreboard;
     end
   endfunction
 
-  // complete blocks still expected
+  // count complete blocks still expected
   function int pending_blocks();
     int n;
     n = 0;
@@ -177,7 +183,7 @@ class oui_scoreboard;
     return n;
   endfunction
 
-  // end of test: nothing may be left over
+  // check nothing is left over
   function void final_check();
     if (act_q.size() > 0)
       oui_log::error($sformatf(
@@ -203,6 +209,8 @@ class oui_scoreboard;
                     )
                     ));
     end
+
+    // report the totals
     oui_log::info($sformatf(
                   "scoreboard: %0d packets, %0d blocks (%0d header), %0d beats compared, %0d mismatches, %0d dropped",
                   pkt_count,

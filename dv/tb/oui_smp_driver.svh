@@ -38,13 +38,14 @@ class oui_smp_driver;
     running = 1;
   endfunction
 
-  // a set is clipped when any of its eight components is at either end of the range
+  // flag a set with any component at either end of the range
   function bit clipped(bit [95:0] smp);
     for (int k = 0; k < 2 * NUM_ANT; k++)
     if (smp[SMP_W*k+:SMP_W] == 12'h800 || smp[SMP_W*k+:SMP_W] == 12'h7ff) return 1;
     return 0;
   endfunction
 
+  // tell whether set n lies in a packet
   function bit busy(int n);
     foreach (busy_first[i]) if (n >= busy_first[i] && n <= busy_last[i]) return 1;
     return 0;
@@ -54,7 +55,7 @@ class oui_smp_driver;
     return running && next >= total;
   endfunction
 
-  // a reset forgets the last accepted strobe and restarts the set count
+  // forget the last accepted strobe and restart the set count
   function void reset_begins();
     last_accept = -1;
     n_clipped   = 0;
@@ -81,6 +82,8 @@ class oui_smp_driver;
     oui_dpi_scn_sample(next, smp);
     vif.valid = 1'b1;
     vif.data  = smp;
+
+    // accept the strobe or count it as in reset or early
     if (rst_n_next && (last_accept < 0 || cycle - last_accept >= SMP_PERIOD)) begin
       last_accept = cycle;
       timeline.add(cycle);
@@ -92,11 +95,13 @@ class oui_smp_driver;
     end else begin
       n_early++;
     end
+
+    // schedule the next set
     last_strobe = cycle;
     next++;
     if (next < total) next_cycle = cycle + oui_dpi_scn_gap_cycles(next);
 
-    // bring every n-th strobe in early between packets, which the DUT must drop
+    // bring every n-th strobe in early between packets
     if (cfg.early_every > 0 && next < total && next % cfg.early_every == 0 && !busy(next))
       next_cycle = cycle + $urandom_range(SMP_PERIOD - 1, 1);
   endfunction

@@ -26,13 +26,16 @@ class oui_tb_cfg;
   bit          chk_corr         = 1;
   bit          chk_misc         = 1;
 
-  // read the command line, which overrides the test's own settings
+  // let the plusargs override the test's settings
   function void load_plusargs();
     string text;
     int value;
 
+    // pick the test and seed
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("seed=%d", seed));
+
+    // set the stimulus knobs
     if ($value$plusargs("bp=%s", text)) begin
       case (text)
         "none":   bp = BP_NONE;
@@ -47,13 +50,15 @@ class oui_tb_cfg;
     if ($value$plusargs("early_every=%d", value)) early_every = value;
     if ($value$plusargs("watchdog=%d", value)) watchdog = value;
     if ($value$plusargs("verbose=%d", value)) oui_log::verbose = value;
+
+    // turn checkpoints off
     if ($test$plusargs("no_chk_sync")) chk_sync = 0;
     if ($test$plusargs("no_chk_tone")) chk_tone = 0;
     if ($test$plusargs("no_chk_corr")) chk_corr = 0;
     if ($test$plusargs("no_chk_misc")) chk_misc = 0;
   endfunction
 
-  // plusarg helpers for the tests
+  // read an integer plusarg for a test
   function int arg_int(string name, int fallback);
     int value;
     if ($value$plusargs({name, "=%d"}, value)) return value;

@@ -13,7 +13,7 @@ module oui_tb_top;
   logic clk;
   logic rst_n;
 
-  // clock and cycle count
+  // generate the clock and count cycles
   initial begin
     clk = 1'b0;
     forever #(CLK_PERIOD / 2) clk = ~clk;
@@ -82,7 +82,7 @@ module oui_tb_top;
   );
 
 `ifndef OUI_GATE
-  // internal nets for the checkpoint monitors
+  // tap internal nets for the checkpoints
   assign probe.det_valid = u_dut.det_valid;
   assign probe.tim_valid = u_dut.tim_valid;
   assign probe.fine_valid = u_dut.fine_valid;
@@ -154,7 +154,7 @@ module oui_tb_top;
   assign probe.qr_done = '0;
 `endif
 
-  // the first edge has no past, and registers hold random power-up values there
+  // Mask the first edge, because it has no past and sees random power-up values.
   logic past_valid = 1'b0;
 
   always @(posedge clk) past_valid <= 1'b1;
@@ -177,6 +177,7 @@ module oui_tb_top;
     oui_env  env;
     oui_test test;
 
+    // seed the generator
     sys.cycle = 0;
     env = new(sys, smp, llr, hdr, apb, probe);
     env.cfg.load_plusargs();
@@ -190,6 +191,8 @@ module oui_tb_top;
         env.regs.reset_value[3], env.regs.reset_value[4], env.regs.reset_value[5],
         env.regs.reset_value[6], env.regs.reset_value[7], env.regs.reset_value[8],
         env.regs.reset_value[9], env.regs.reset_value[10]);
+
+    // create and run the test
     void'($urandom(env.cfg.seed));
     test = oui_tests_pkg::create(env.cfg.test);
     if (test == null) begin
@@ -207,6 +210,7 @@ module oui_tb_top;
     env.cfg.load_plusargs();
     env.run(test);
 
+    // print the verdict
     if (oui_log::errors == 0) begin
       $display("TEST %0s SEED %0d: PASS", test.name, env.cfg.seed);
       $finish;

@@ -8,15 +8,15 @@ virtual class oui_test;
     this.name = name;
   endfunction
 
-  // knobs and scenario, before the stream is built
+  // set knobs and build the scenario
   virtual function void configure(oui_env env);
   endfunction
 
-  // actions while the stream plays
+  // act while the stream plays
   virtual task body(oui_env env);
   endtask
 
-  // checks of its own once the DUT has drained
+  // check once the DUT has drained
   virtual task check(oui_env env);
   endtask
 

@@ -27,7 +27,7 @@ class oui_timeline;
     return k;
   endfunction
 
-  // cycle of the strobe of full index k, -1 while it has not happened
+  // look up the strobe cycle of full index k, -1 if not yet seen
   function longint cycle_of(longint k);
     if (k < 0 || k >= strobe.size()) return -1;
     return strobe[k];
