@@ -1,6 +1,6 @@
 // Use case 2 packet
 
-// One packet of the use case 2 set, with ERR_ENERGY read after every block
+// send one use case 2 packet and read ERR_ENERGY after every block
 class oui_test_accuracy extends oui_test;
   localparam int REC_ERR = 25;
   localparam bit [11:0] ERR_ENERGY0 = 12'h080;
@@ -31,12 +31,15 @@ class oui_test_accuracy extends oui_test;
     env.cfg.auto_cfg = 0;
     foreach (energy[s]) energy[s] = 0;
 
-    // keep the model's error energy records, which the reads are checked against
+    // keep the model's error energy records for the reads
     env.model.unused_kinds = '{5, 17, 18, 19, 26, 27, 28};
 
+    // set the AGC, noise and configuration
     oui_dpi_scn_agc(1, -1500);
     oui_dpi_scn_noise(-4500);
     oui_dpi_scn_cfg(1, bw40, gi_short, smooth, 'h1800, 32, 16, 32, 3, 64, 'h99);
+
+    // add the packet
     pkt = new;
     pkt.bw40 = bw40;
     pkt.gi_short = gi_short;
@@ -61,6 +64,7 @@ class oui_test_accuracy extends oui_test;
     bit [31:0] value[4];
     string text;
 
+    // read the registers and the model record
     for (int s = 0; s < 4; s++) env.read_reg(ERR_ENERGY0 + 12'(4 * s), value[s]);
     n_err_read++;
     rec = env.model.pop_rec(rec_kind_e'(REC_ERR));
@@ -68,6 +72,8 @@ class oui_test_accuracy extends oui_test;
       oui_log::error("accuracy: no error energy record of the model for the block just read");
       return;
     end
+
+    // compare every stream
     if (rec.v[1] != int'(hdr))
       oui_log::error($sformatf(
                      "accuracy: model record of %0s symbol %0d against a %0s block",
@@ -88,6 +94,8 @@ class oui_test_accuracy extends oui_test;
                        ));
       text = {text, $sformatf(" %0d", value[s])};
     end
+
+    // sum the data symbols
     if (!hdr) begin
       for (int s = 0; s < 4; s++) energy[s] += longint'(value[s]);
       oui_log::info($sformatf("accuracy: data symbol %0d ERR_ENERGY%0s", rec.v[2], text));
@@ -114,6 +122,7 @@ class oui_test_accuracy extends oui_test;
     end
   endtask
 
+  // check every data symbol was read
   virtual task check(oui_env env);
     if (n_data_read != len)
       oui_log::error(

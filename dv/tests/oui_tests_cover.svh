@@ -1,6 +1,6 @@
 // Directed tests for the cover points
 
-// CFO across +/-50 ppm at 5.9 GHz and on both sides of the short-training limit
+// sweep the CFO over +/-50 ppm at 5.9 GHz and past the short-training limit
 class oui_test_cover_cfo extends oui_test;
   function new();
     super.new("cover_cfo");
@@ -33,7 +33,7 @@ class oui_test_cover_cfo extends oui_test;
       pkt.cfo_hz = cfo[i];
       pkt.gap = 700;
 
-      // past the limit the coarse estimate wraps and the packet is lost
+      // Allow a packet past the limit to be lost, because the coarse estimate wraps there.
       pkt.hdr_may_fail = cfo[i] > 590000 || cfo[i] < -590000;
       env.add_packet(pkt);
     end
@@ -52,7 +52,7 @@ class oui_test_cover_cfo extends oui_test;
   endtask
 endclass
 
-// SNR from 3 dB up, over flat and multipath Rayleigh channels
+// sweep the SNR from 3 dB up over Rayleigh channels
 class oui_test_cover_snr extends oui_test;
   function new();
     super.new("cover_snr");
@@ -78,7 +78,7 @@ class oui_test_cover_snr extends oui_test;
   endtask
 endclass
 
-// header returns with a wrong tag, an unsupported stream count and a zero length
+// return headers with a wrong tag, too many streams and a zero length
 class oui_test_cover_hdr extends oui_test;
   function new();
     super.new("cover_hdr");
@@ -96,7 +96,7 @@ class oui_test_cover_hdr extends oui_test;
     oui_dpi_scn_hdr_plan(2, HDR_PLAN_ZERO_LEN);
   endfunction
 
-  // the queued return of the header just decoded
+  // find the queued return of the header just decoded
   function int pending_return(oui_env env);
     foreach (env.hdr.ret_q[i]) if (!env.hdr.ret_q[i].stray) return i;
     oui_log::error("no header return queued after the decode");
@@ -107,7 +107,7 @@ class oui_test_cover_hdr extends oui_test;
     int at;
     oui_hdr_agent::ret_s stray;
 
-    // a return with another tag while packet 0 waits
+    // send another tag while packet 0 waits
     wait_headers(env, 1);
     at = pending_return(env);
     if (at >= 0) begin
@@ -121,13 +121,13 @@ class oui_test_cover_hdr extends oui_test;
           "return with tag %0d sent while tag %0d waits", stray.tag, env.hdr.ret_q[at+1].tag));
     end
 
-    // unsupported stream count for packet 1
+    // return too many streams for packet 1
     wait_headers(env, 2);
     at = pending_return(env);
     if (at >= 0) env.hdr.ret_q[at].nss = MAX_STREAMS + 1;
     oui_log::info($sformatf("header of packet 1 returned with %0d streams", MAX_STREAMS + 1));
 
-    // zero length for packet 2
+    // return a zero length for packet 2
     wait_headers(env, 3);
     at = pending_return(env);
     if (at >= 0) env.hdr.ret_q[at].len = 0;
@@ -146,7 +146,7 @@ class oui_test_cover_hdr extends oui_test;
   endtask
 endclass
 
-// detections of loud noise under a low threshold, which fine timing rejects
+// detect loud noise under a low threshold and let fine timing reject it
 class oui_test_cover_false_alarm extends oui_test;
   function new();
     super.new("cover_false_alarm");
@@ -163,6 +163,8 @@ class oui_test_cover_false_alarm extends oui_test;
   virtual task body(oui_env env);
     int fails;
     fails = 0;
+
+    // lower the threshold during noise
     env.write_field(oui_regs::F_PLATEAU_LEN, 2);
     env.write_field(oui_regs::F_DET_THR, 'h0100);
     oui_log::info("threshold lowered while only noise is played");
@@ -170,6 +172,8 @@ class oui_test_cover_false_alarm extends oui_test;
       env.wait_cycles(1);
       if (env.probe.fail_valid) fails++;
     end
+
+    // restore the threshold
     env.write_field(oui_regs::F_DET_THR, 'h1800);
     env.write_field(oui_regs::F_PLATEAU_LEN, 32);
     oui_log::info($sformatf("threshold restored after %0d false alarms", fails));
@@ -180,9 +184,9 @@ class oui_test_cover_false_alarm extends oui_test;
   endtask
 endclass
 
-// reset while idle, after a detection, in the header, in the MIMO training and in the data
+// reset at five points from idle to the data
 class oui_test_cover_reset extends oui_test;
-  // packets that take a reset, and where, as packet samples from the stream position of p = 0
+  // packets that take a reset, and the reset sample relative to their p = 0
   int victim[5] = '{1, 2, 4, 6, 7};
   int offset[5] = '{-1100, -250, 350, 800, 1400};
   string point[5] = '{
@@ -212,17 +216,18 @@ class oui_test_cover_reset extends oui_test;
   virtual task body(oui_env env);
     foreach (victim[i]) begin
       int at;
+      // wait for the reset point
       at = env.pkts[victim[i]].p0 + offset[i];
       while (env.drv.next < at && !env.wd.fired) env.wait_cycles(1);
 
-      // the LLR reset waits for a block that has started to leave
+      // Wait for a block that has started to leave before the LLR reset.
       if (i == 4) while (!env.sb.in_block && !env.wd.fired) env.wait_cycles(1);
       oui_log::info($sformatf("asserting reset %0s, packet %0d", point[i], victim[i]));
       env.reset_pulse(16, 1);
     end
   endtask
 
-  // every packet that no reset touched must complete
+  // check that every packet without a reset completes
   virtual task check(oui_env env);
     int clean;
     clean = env.pkts.size() - $size(victim);

@@ -46,7 +46,7 @@ package oui_tests_pkg;
     else oui_log::info($sformatf("%0s: register %03h reads %08h as expected", what, addr, data));
   endtask
 
-  // one small packet
+  // send one small packet
   class oui_test_smoke extends oui_test;
     function new();
       super.new("smoke");
@@ -57,7 +57,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // one stream, BPSK to 64-QAM, at the bandwidth and GI given on the command line
+  // send one stream at each modulation
   class oui_test_one_stream extends oui_test;
     function new();
       super.new("one_stream");
@@ -74,7 +74,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // LLRs spread over the six-bit range by a small scale and a moderate SNR
+  // spread the LLRs over their range by a small scale and a moderate SNR
   class oui_test_llr_range extends oui_test;
     function new();
       super.new("llr_range");
@@ -106,7 +106,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // MRC through multipath with CFO and noise
+  // run MRC through multipath with CFO and noise
   class oui_test_mrc extends oui_test;
     function new();
       super.new("mrc");
@@ -125,7 +125,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // several streams through multipath with CFO, SFO and noise
+  // send several streams through multipath with CFO, SFO and noise
   class oui_test_mimo extends oui_test;
     function new();
       super.new("mimo");
@@ -146,7 +146,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // SIC at every modulation, one packet each, at the stream count and bandwidth given
+  // run SIC at every modulation
   class oui_test_sic extends oui_test;
     function new();
       super.new("sic");
@@ -166,7 +166,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // every symbol's latency against the limit, TREADY held high
+  // check every symbol's latency with TREADY high
   class oui_test_latency extends oui_test;
     function new();
       super.new("latency");
@@ -185,7 +185,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // random backpressure that stays within the buffer loses nothing
+  // check that backpressure within the buffer loses nothing
   class oui_test_bp_buffer extends oui_test;
     function new();
       super.new("bp_buffer");
@@ -203,7 +203,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // heavy backpressure drops whole symbols only
+  // check that heavy backpressure drops whole symbols only
   class oui_test_bp_heavy extends oui_test;
     function new();
       super.new("bp_heavy");
@@ -221,7 +221,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // header returned on the last allowed cycle is accepted
+  // return the header on the last allowed cycle
   class oui_test_hdr_deadline extends oui_test;
     function new();
       super.new("hdr_deadline");
@@ -249,7 +249,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // header returned one cycle late: timeout abort, gain lock released, search re-armed
+  // return the header one cycle late and expect the timeout abort
   class oui_test_hdr_late extends oui_test;
     function new();
       super.new("hdr_late");
@@ -293,7 +293,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // header outcomes in the cycle of a sample strobe: an invalid header, then an accepted one
+  // return an invalid and then a valid header in a strobe cycle
   class oui_test_hdr_strobe extends oui_test;
     function new();
       super.new("hdr_strobe");
@@ -319,7 +319,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // AGC model on, packets hot enough that the first STF samples clip until the gain steps
+  // clip the first STF samples until the AGC model steps the gain
   class oui_test_clip_agc extends oui_test;
     function new();
       super.new("clip_agc");
@@ -343,7 +343,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // long packets at the SFO limit, so that the window slips several times
+  // slip the window several times in long packets at the SFO limit
   class oui_test_sfo_slip extends oui_test;
     function new();
       super.new("sfo_slip");
@@ -375,7 +375,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // first packet after reset, then one 20 dB weaker, then one 20 dB stronger
+  // step the SNR down and up by 20 dB between packets
   class oui_test_snr_step extends oui_test;
     function new();
       super.new("snr_step");
@@ -395,7 +395,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // residual CFO near the fine-estimate range, and CFO near the short-training limit
+  // place the CFO near the fine-estimate range and the short-training limit
   class oui_test_cfo_edge extends oui_test;
     function new();
       super.new("cfo_edge");
@@ -416,7 +416,8 @@ package oui_tests_pkg;
           default: pkt.cfo_hz = (env.cfg.seed % 2 == 1) ? -580000 : 580000;
         endcase
 
-        // a 20 MHz header does not survive a residual of 0.45 tone spacing on the LTF
+        // Allow a 20 MHz header to fail, because it does not survive a residual of 0.45 tone
+        // spacing on the LTF.
         pkt.hdr_may_fail = (i < 2) && !pkt.bw40 && step > 80000;
         env.add_packet(pkt);
       end
@@ -432,7 +433,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // rank-deficient channels, every transmit antenna seen through antenna 0's channel
+  // send every stream through antenna 0's channel, which is rank-deficient
   class oui_test_same_cols extends oui_test;
     function new();
       super.new("same_cols");
@@ -449,7 +450,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // a packet 20 dB stronger arrives during the preamble or the data of a weaker one
+  // restart on a packet 20 dB stronger during a weaker one
   class oui_test_restart extends oui_test;
     function new();
       super.new("restart");
@@ -478,7 +479,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // data-pass QR finished before the first data tone, all streams, 0.4 us GI, smoothing on
+  // check the data-pass QR is done before the first data tone
   class oui_test_qr_deadline extends oui_test;
     function new();
       super.new("qr_deadline");
@@ -512,7 +513,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // last symbols of a four-stream packet held in the back end while the next packet trains
+  // hold a four-stream packet's last symbols while the next packet trains
   class oui_test_bp_stall_next extends oui_test;
     function new();
       super.new("bp_stall_next");
@@ -533,7 +534,7 @@ package oui_tests_pkg;
       env.add_packet(second);
     endfunction
 
-    // stall from the middle of the first packet's data until the second packet's header pass
+    // stall from the first packet's data until the second packet's header pass
     virtual task body(oui_env env);
       wait_headers(env, 1);
       env.wait_cycles(12000);
@@ -547,7 +548,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // back-to-back packets 16 us apart, configuration changed during each packet
+  // change the configuration during each of three packets 16 us apart
   class oui_test_back_to_back extends oui_test;
     bit bw[3];
     bit gi[3];
@@ -587,7 +588,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // registers written while searching apply to the next packet
+  // check that writes while searching apply to the next packet
   class oui_test_cfg_search extends oui_test;
     function new();
       super.new("cfg_search");
@@ -604,17 +605,17 @@ package oui_tests_pkg;
     endfunction
 
     virtual task body(oui_env env);
-      // while searching before the first packet
+      // write while searching before the first packet
       env.write_field(oui_regs::F_LLR_SCALE, 20);
       env.write_field(oui_regs::F_SIGMA2_FLOOR, 64);
       env.write_field(oui_regs::F_SMOOTH, 1);
 
-      // during the first packet, for the second
+      // write during the first packet for the second
       wait_headers(env, 1);
       env.write_field(oui_regs::F_LLR_SCALE, 48);
       env.write_field(oui_regs::F_SMOOTH, 0);
 
-      // during the gap after the second packet, for the third
+      // write in the gap after the second packet for the third
       wait_headers(env, 2);
       while (env.probe.gain_lock && !env.wd.fired) env.wait_cycles(1);
       env.wait_cycles(500);
@@ -623,7 +624,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // reset in mid-packet, then a sample, an APB read and a header return in the first cycle
+  // reset in mid-packet and touch every input in the first cycle after it
   class oui_test_reset_mid extends oui_test;
     function new();
       super.new("reset_mid");
@@ -642,10 +643,14 @@ package oui_tests_pkg;
 
     virtual task body(oui_env env);
       bit [31:0] ctrl_reset;
+
+      // reset after the first data block
       while (env.sb.n_blocks < 3 && !env.wd.fired) env.wait_cycles(1);
       env.wait_cycles(200);
       oui_log::info("asserting reset in mid-packet, after the first data block");
       env.reset_pulse(20, 1);
+
+      // check the read and the sample of the first cycle
       while (env.touch_read == null || !env.touch_read.done) env.wait_cycles(1);
       ctrl_reset = {28'd0, 1'b0, 1'b1, 1'(BW40_EN), 1'b1};
       if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
@@ -667,7 +672,7 @@ package oui_tests_pkg;
 
   `include "oui_tests_random.svh"
 
-  // header symbol from sw/oui_rx_regs.h through the DPI
+  // look up a symbol of sw/oui_rx_regs.h
   function automatic bit [31:0] hdr_sym(string name);
     int found;
     bit [31:0] value;
@@ -676,7 +681,7 @@ package oui_tests_pkg;
     return value;
   endfunction
 
-  // one APB transfer that waits for its completion
+  // run one APB transfer to completion
   task automatic apb_access(oui_env env, bit write, bit [11:0] addr, bit [31:0] data,
                             bit [3:0] strb, output oui_apb_op op);
     op = write ? env.apb.write(addr, data) : env.apb.read(addr);
@@ -685,7 +690,7 @@ package oui_tests_pkg;
     if (op.aborted) oui_log::error($sformatf("APB access to %03h aborted", addr));
   endtask
 
-  // register map, reset values, access types and collisions
+  // check the register map, reset values, access types and collisions
   class oui_test_regs extends oui_test;
     typedef enum int {
       ACC_RO,
@@ -721,7 +726,7 @@ package oui_tests_pkg;
       reg_reset.push_back(reset);
     endfunction
 
-    // expect the documented reset values
+    // list the registers with their documented reset values
     function void build_table();
       bit [31:0] build_word;
       bit [31:0] ctrl_reset;
@@ -780,7 +785,7 @@ package oui_tests_pkg;
                        "OUI_RX_VERSION_VALUE %08h, doc %08h", hdr_sym("VERSION_VALUE"), reg_reset[1]
                        ));
 
-      // the header gives the default build's reset values
+      // Compare the reset values with the header, which gives those of the default build.
       foreach (name[n]) begin
         int i;
         i = index(name[n]);
@@ -793,12 +798,14 @@ package oui_tests_pkg;
       end
     endfunction
 
+    // find a register by name
     function int index(string name);
       foreach (reg_name[i]) if (reg_name[i] == name) return i;
       oui_log::error($sformatf("register %0s not in the table", name));
       return 0;
     endfunction
 
+    // read a register and compare it
     task expect_read(oui_env env, int i, bit [31:0] value, string what);
       oui_apb_op op;
       apb_access(env, 0, reg_offset[i], 0, 0, op);
@@ -814,6 +821,7 @@ package oui_tests_pkg;
                        ));
     endtask
 
+    // write a register without pslverr
     task write(oui_env env, int i, bit [31:0] data, bit [3:0] strb);
       oui_apb_op op;
       apb_access(env, 1, reg_offset[i], data, strb, op);
@@ -822,7 +830,7 @@ package oui_tests_pkg;
                        ));
     endtask
 
-    // patterns, byte strobes and a write with pstrb zero on one RW register
+    // check one RW register with patterns and byte strobes
     task check_rw(oui_env env, int i);
       bit [31:0] pattern[4] = '{32'hffff_ffff, 32'ha5a5_a5a5, 32'h5a5a_5a5a, 32'h0000_0000};
       bit [31:0] expect_word;
@@ -842,6 +850,8 @@ package oui_tests_pkg;
         expect_word[8*b+:8] = 8'hff;
         expect_read(env, i, expect_word & low_enable & reg_mask[i], $sformatf("pstrb %0h", 1 << b));
       end
+
+      // write with no byte strobe
       write(env, i, 32'h0, 4'h0);
       expect_read(env, i, low_enable & reg_mask[i], "pstrb 0");
 
@@ -870,6 +880,7 @@ package oui_tests_pkg;
       bit [31:0] done_mask;
       bit [31:0] smp_err_mask;
 
+      // build the table and check the header
       build_table();
       check_header();
       ctrl = index("CTRL");
@@ -878,11 +889,11 @@ package oui_tests_pkg;
       done_mask = hdr_sym("IRQ_DONE_MASK");
       smp_err_mask = hdr_sym("IRQ_SMP_ERR_MASK");
 
-      // reset values
+      // read every reset value
       oui_log::info("reading every register against its reset value");
       foreach (reg_name[i]) expect_read(env, i, reg_reset[i], "reset value");
 
-      // address bits 1:0 are ignored
+      // check that address bits 1:0 are ignored
       for (int b = 1; b < 4; b++) begin
         apb_access(env, 0, reg_offset[0] | 12'(b), 0, 0, op);
         if (op.slverr || op.rdata != reg_reset[0])
@@ -892,13 +903,13 @@ package oui_tests_pkg;
               ));
       end
 
-      // read and write patterns
+      // write patterns to the RW registers
       oui_log::info("writing patterns to the RW registers");
       write(env, ctrl, reg_reset[ctrl] & ~hdr_sym("CTRL_ENABLE_MASK"), 4'hf);
       foreach (reg_name[i]) if (reg_access[i] == ACC_RW && i != ctrl) check_rw(env, i);
       check_rw(env, ctrl);
 
-      // RO, WO and W1C registers ignore a write of the inverted reset value
+      // check that other registers ignore a write of the inverted reset value
       oui_log::info("writing the RO, WO and W1C registers");
       foreach (reg_name[i]) begin
         if (reg_access[i] == ACC_RW) continue;
@@ -906,7 +917,7 @@ package oui_tests_pkg;
         expect_read(env, i, reg_reset[i], "after a write");
       end
 
-      // unmapped addresses
+      // access unmapped addresses
       oui_log::info("accessing unmapped addresses");
       foreach (unmapped[u]) begin
         apb_access(env, 0, unmapped[u], 0, 0, op);
@@ -924,10 +935,10 @@ package oui_tests_pkg;
       end
       foreach (reg_name[i]) expect_read(env, i, reg_reset[i], "after unmapped writes");
 
-      // W1C against a new event, scanned over the write cycle
+      // scan a W1C against a new event
       check_w1c_collision(env, irq_status, smp_err_mask);
 
-      // interrupt from a completed packet
+      // wait for the DONE interrupt
       oui_log::info("waiting for the packet to complete");
       do begin
         apb_access(env, 0, reg_offset[irq_status], 0, 0, op);
@@ -936,6 +947,7 @@ package oui_tests_pkg;
       env.wait_cycles(4);
       check_irq(env, 0, "IRQ_ENABLE zero");
 
+      // enable, mask and clear the interrupt
       write(env, irq_enable, done_mask, 4'hf);
       check_irq(env, 1, "DONE enabled");
       apb_access(env, 0, reg_offset[irq_status], 0, 0, op);
@@ -951,7 +963,7 @@ package oui_tests_pkg;
       expect_read(env, irq_status, smp_err_mask, "W1C of DONE");
       check_irq(env, 0, "DONE cleared");
 
-      // last packet and header
+      // check the last packet and header
       apb_access(env, 0, reg_offset[index("LAST_PKT")], 0, 0, op);
       if (!(op.rdata & hdr_sym(
               "LAST_PKT_VALID_MASK"
@@ -979,7 +991,7 @@ package oui_tests_pkg;
       write(env, irq_enable, 0, 4'hf);
     endtask
 
-    // o_irq two cycles after the write that changed its inputs
+    // check o_irq two cycles after the write
     task check_irq(oui_env env, bit expected, string what);
       env.wait_cycles(2);
       if (env.sys.irq !== expected)
@@ -1020,7 +1032,7 @@ package oui_tests_pkg;
       end
       oui_log::info($sformatf("W1C cycle after the strobe : bit kept,%0s", text));
 
-      // one step at a set cycle 0 to 2 after the strobe
+      // find one step at a set cycle 0 to 2 after the strobe
       found = 0;
       for (int set = 0; set <= 2; set++) begin
         bit match;
@@ -1051,7 +1063,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // reset alone at several points of a packet, each followed by a clean packet
+  // reset at several points of a packet, each followed by a clean packet
   class oui_test_reset_points extends oui_test;
     string point[4] = '{"preamble", "header wait", "data", "elastic buffer full"};
 
@@ -1080,17 +1092,19 @@ package oui_tests_pkg;
       int drops;
       case (i)
         0: begin
-          // reset in the long training field, too late for the short one to be found again
+          // Reset in the long training field, too late for the short one to be found again.
           while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
           env.wait_cycles(100);
         end
         1: begin
+          // reset while the header is awaited
           wait_mask = hdr_sym("STATUS_HDR_WAIT_MASK");
           do begin
             env.read_reg(12'(hdr_sym("STATUS_OFFSET")), status);
           end while (!(status & wait_mask) && !env.wd.fired);
         end
         2: begin
+          // reset in the data
           while (env.sb.n_blocks < blocks + 4 && !env.wd.fired) env.wait_cycles(1);
           env.wait_cycles(100);
         end
@@ -1123,6 +1137,8 @@ package oui_tests_pkg;
         // release TREADY with the reset, so that the first cycle after it has TREADY high
         env.mon.hold = 0;
         env.reset_pulse(12 + 4 * i, 1);
+
+        // check the read and the sample of the first cycle
         while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired)
         env.wait_cycles(1);
         if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
@@ -1143,7 +1159,7 @@ package oui_tests_pkg;
                          env.reset_end_cycle + 1
                          ));
 
-        // the clean packet after it
+        // wait for the clean packet after it
         decoded   = env.hdr.n_decoded;
         completed = env.model.n_pkt_end[PKT_OK];
         while (env.hdr.n_decoded == decoded && !env.wd.fired) env.wait_cycles(1);
@@ -1160,6 +1176,7 @@ package oui_tests_pkg;
   `include "oui_tests_review.svh"
   `include "oui_tests_hunt.svh"
 
+  // create a test by name
   function automatic oui_test create(string name);
     oui_test_smoke smoke;
     oui_test_one_stream one_stream;

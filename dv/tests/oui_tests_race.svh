@@ -1,8 +1,8 @@
 // Register race tests
 
-// APB accesses and header returns placed on chosen cycles. Cycles count as the header agent
-// counts them: a transfer driven at the negedge of cycle n is in cycle n + 1, and an APB access
-// that completes at the negedge of cycle n had its setup cycle in n - 1.
+// Place APB accesses and header returns on chosen cycles, counted as the header agent counts
+// them. A transfer driven at the negedge of cycle n is in cycle n + 1, and an APB access that
+// completes at the negedge of cycle n had its setup cycle in n - 1.
 virtual class oui_test_race extends oui_test;
   localparam bit [11:0] STATUS_ADDR = 12'h040;
   localparam bit [11:0] LAST_HDR_ADDR = 12'h048;
@@ -19,7 +19,7 @@ virtual class oui_test_race extends oui_test;
     super.new(name);
   endfunction
 
-  // place one packet after a long quiet start, which the races use
+  // place one packet after a long quiet start
   function void quiet_start(oui_env env, int gap);
     oui_pkt_item pkt;
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
@@ -50,12 +50,13 @@ virtual class oui_test_race extends oui_test;
     op = op_in;
   endtask
 
-  // cycle name relative to a reference, for example S-1
-  function string rel(string base, longint delta);
+  // name a cycle relative to a reference (S-1)
+  function string relative(string base, longint delta);
     if (delta == 0) return base;
     return $sformatf("%0s%0s%0d", base, (delta > 0) ? "+" : "-", (delta > 0) ? delta : -delta);
   endfunction
 
+  // build an access without queueing it
   function oui_apb_op new_op(bit write, bit [11:0] addr, bit [31:0] data);
     oui_apb_op op;
     op = new;
@@ -65,6 +66,7 @@ virtual class oui_test_race extends oui_test;
     return op;
   endfunction
 
+  // wait for an access and check its setup cycle
   task wait_done(oui_env env, oui_apb_op op, longint s, string what);
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
     if (op.aborted || op.slverr) oui_log::error($sformatf("%0s: APB access failed", what));
@@ -72,6 +74,7 @@ virtual class oui_test_race extends oui_test;
       oui_log::error($sformatf("%0s: setup cycle %0d, planned %0d", what, op.done_cycle - 1, s));
   endtask
 
+  // count a trial and compare the read
   task expect_value(string what, bit [31:0] got, bit [31:0] mask, bit [31:0] want);
     n_trials++;
     if ((got & mask) != (want & mask))
@@ -81,7 +84,7 @@ virtual class oui_test_race extends oui_test;
   endtask
 endclass
 
-// DISCARD_CNT read with its setup cycle around the increment of a discarded header transfer
+// read DISCARD_CNT around the increment of a discarded return
 class oui_test_race_count_read extends oui_test_race;
   function new();
     super.new("race_count_read");
@@ -110,7 +113,7 @@ class oui_test_race_count_read extends oui_test_race;
 
       // check the read returns the count held in its setup cycle
       want = (h <= s - 1) ? 32'(count + 1) : 32'(count);
-      expect_value({"DISCARD_CNT read with the increment in cycle ", rel("S", h - s)}, op.rdata,
+      expect_value({"DISCARD_CNT read with the increment in cycle ", relative("S", h - s)}, op.rdata,
                    32'hffff, want);
       env.wait_cycles(8);
 
@@ -124,7 +127,7 @@ class oui_test_race_count_read extends oui_test_race;
   endtask
 endclass
 
-// STATUS and LAST_HDR read with their setup cycles around a header acceptance
+// read STATUS and LAST_HDR around a header acceptance
 class oui_test_race_status_read extends oui_test_race;
   int nss [5] = '{1, 2, 1, 2, 1};
   int modu[5] = '{1, 2, 3, 0, 1};
@@ -179,18 +182,18 @@ class oui_test_race_status_read extends oui_test_race;
       wait_done(env, hdr_op, s + 2, "LAST_HDR read");
 
       // check HDR_WAIT falls and LAST_HDR changes in cycle h while BUSY stays high
-      expect_value({"STATUS read with the header accepted in cycle ", rel("S", h - s)},
+      expect_value({"STATUS read with the header accepted in cycle ", relative("S", h - s)},
                    status_op.rdata, 32'h3, (h <= s - 1) ? 32'h1 : 32'h3);
       after = 32'h8000_0000 | (32'(tag) << 24) | (32'(len[i]) << 8) | (32'(modu[i]) << 4) |
           32'(nss[i]);
-      expect_value({"LAST_HDR read with the header accepted in cycle ", rel("S", h - s - 2)},
+      expect_value({"LAST_HDR read with the header accepted in cycle ", relative("S", h - s - 2)},
                    hdr_op.rdata, 32'h8f0f_ff37, (h <= s + 1) ? after : last_hdr);
       last_hdr = after;
     end
   endtask
 endclass
 
-// CNT_CLEAR of DISCARD_CNT with the write's access cycle around an increment
+// clear DISCARD_CNT around an increment
 class oui_test_race_clear extends oui_test_race;
   function new();
     super.new("race_clear");
@@ -223,6 +226,8 @@ class oui_test_race_clear extends oui_test_race;
       read_op = env.apb.read(DISCARD_ADDR);
       wait_done(env, clear_op, a - 1, "CNT_CLEAR write");
       wait_done(env, read_op, a + 1, "DISCARD_CNT read after the clear");
+
+      // read again later
       env.wait_cycles(10);
       late_s = env.sys.cycle + 4;
       place(env, new_op(0, DISCARD_ADDR, 0), late_s, late_op);
@@ -231,9 +236,9 @@ class oui_test_race_clear extends oui_test_race;
       // check an increment in A counts after the clear and one in A + 1 shows from A + 2
       want_now  = (h == a) ? 32'd1 : 32'd0;
       want_late = (h >= a) ? 32'd1 : 32'd0;
-      expect_value({"DISCARD_CNT in cycle A+1, increment in cycle ", rel("A", h - a)},
+      expect_value({"DISCARD_CNT in cycle A+1, increment in cycle ", relative("A", h - a)},
                    read_op.rdata, 32'hffff, want_now);
-      expect_value({"DISCARD_CNT later, increment in cycle ", rel("A", h - a)}, late_op.rdata,
+      expect_value({"DISCARD_CNT later, increment in cycle ", relative("A", h - a)}, late_op.rdata,
                    32'hffff, want_late);
 
       // hand the expected count to the final check of DISCARD_CNT
@@ -243,7 +248,7 @@ class oui_test_race_clear extends oui_test_race;
   endtask
 endclass
 
-// CNT_CLEAR of a saturated DISCARD_CNT with the write's access cycle around an increment
+// clear a saturated DISCARD_CNT around an increment
 class oui_test_race_clear_sat extends oui_test_race;
   localparam int CNT_MAX = 65535;
   localparam int BATCH = 200;
@@ -266,6 +271,8 @@ class oui_test_race_clear_sat extends oui_test_race;
       for (int i = 0; i < BATCH; i++) env.hdr.stray_return(first + i);
       env.wait_cycles(BATCH + 4);
     end
+
+    // check the count saturated
     env.wait_cycles(8);
     s = env.sys.cycle + 4;
     place(env, new_op(0, DISCARD_ADDR, 0), s, op);
@@ -294,15 +301,17 @@ class oui_test_race_clear_sat extends oui_test_race;
       read_op = env.apb.read(DISCARD_ADDR);
       wait_done(env, clear_op, a - 1, "CNT_CLEAR write");
       wait_done(env, read_op, a + 1, "DISCARD_CNT read after the clear");
+
+      // read again later
       env.wait_cycles(10);
       late_s = env.sys.cycle + 4;
       place(env, new_op(0, DISCARD_ADDR, 0), late_s, late_op);
       wait_done(env, late_op, late_s, "DISCARD_CNT read later");
 
       // check an increment in A counts after the clear of the saturated counter
-      expect_value({"saturated DISCARD_CNT in cycle A+1, increment in cycle ", rel("A", h - a)},
+      expect_value({"saturated DISCARD_CNT in cycle A+1, increment in cycle ", relative("A", h - a)},
                    read_op.rdata, 32'hffff, (h == a) ? 32'd1 : 32'd0);
-      expect_value({"saturated DISCARD_CNT later, increment in cycle ", rel("A", h - a)},
+      expect_value({"saturated DISCARD_CNT later, increment in cycle ", relative("A", h - a)},
                    late_op.rdata, 32'hffff, (h >= a) ? 32'd1 : 32'd0);
 
       // hand the expected count to the final check of DISCARD_CNT

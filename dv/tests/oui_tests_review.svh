@@ -1,7 +1,7 @@
 // Design review tests
 
-// Row 14: an old symbol released a few cycles before the next packet's symbol is accepted.
-// Each step holds a packet's data symbol 2 in the tone buffer under TREADY low and lets the
+// Release an old symbol a few cycles before the next packet's symbol is accepted (review row
+// 14). Each step holds a packet's data symbol 2 in the tone buffer under TREADY low and lets the
 // next packet's header symbols drop, so that packet takes only a header pass. The held symbol
 // is then released gap cycles before header symbol 0 of the packet after that is accepted,
 // whose header pass waits on the held symbol's bank.
@@ -54,7 +54,7 @@ class oui_test_bank_window extends oui_test;
     end
   endfunction
 
-  // strobe cycle of a set index, predicted from the newest strobe
+  // predict the strobe cycle of a set index from the newest strobe
   function longint strobe_cycle(oui_env env, longint idx);
     longint newest;
     newest = env.timeline.count() - 1;
@@ -104,7 +104,7 @@ class oui_test_bank_window extends oui_test;
       p0 = env.timeline.full_index(int'(env.probe.desc.win)) + WIN_BACKOFF;
       hdr0_strobe = strobe_cycle(env, p0 + HDR0_LAST);
 
-      // place the release, far ahead on step 0, which measures the two delays
+      // place the release, far ahead on step 0 to measure the two delays
       gap = first_gap + k - 1;
       if (k == 0) begin
         release_at  = strobe_cycle(env, p0 + calib_lead);
@@ -121,6 +121,8 @@ class oui_test_bank_window extends oui_test;
                        env.sys.cycle
                        ));
       while (env.sys.cycle < release_at && !env.wd.fired) env.wait_cycles(1);
+
+      // check the symbol was held, then release TREADY
       if (env.mon.n_beats != beats)
         oui_log::error($sformatf(
                        "step %0d: %0d beats left under TREADY low", k, env.mon.n_beats - beats));
@@ -178,6 +180,7 @@ class oui_test_bank_window extends oui_test;
                        held.qr_bank
                        ));
 
+      // measure the delays on step 0 and check the placement after it
       if (k == 0) begin
         release_delay = release_cycle - release_at;
         accept_offset = accept_cycle - hdr0_strobe;
@@ -214,6 +217,7 @@ class oui_test_bank_window extends oui_test;
     end
   endtask
 
+  // check every later step was placed
   virtual task check(oui_env env);
     if (n_placed != n_steps - 1)
       oui_log::error(
