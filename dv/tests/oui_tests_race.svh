@@ -113,8 +113,8 @@ class oui_test_race_count_read extends oui_test_race;
 
       // check the read returns the count held in its setup cycle
       want = (h <= s - 1) ? 32'(count + 1) : 32'(count);
-      expect_value({"DISCARD_CNT read with the increment in cycle ", relative("S", h - s)}, op.rdata,
-                   32'hffff, want);
+      expect_value({"DISCARD_CNT read with the increment in cycle ", relative("S", h - s)},
+                   op.rdata, 32'hffff, want);
       env.wait_cycles(8);
 
       // check the increment is kept
@@ -309,8 +309,9 @@ class oui_test_race_clear_sat extends oui_test_race;
       wait_done(env, late_op, late_s, "DISCARD_CNT read later");
 
       // check an increment in A counts after the clear of the saturated counter
-      expect_value({"saturated DISCARD_CNT in cycle A+1, increment in cycle ", relative("A", h - a)},
-                   read_op.rdata, 32'hffff, (h == a) ? 32'd1 : 32'd0);
+      expect_value(
+          {"saturated DISCARD_CNT in cycle A+1, increment in cycle ", relative("A", h - a)},
+          read_op.rdata, 32'hffff, (h == a) ? 32'd1 : 32'd0);
       expect_value({"saturated DISCARD_CNT later, increment in cycle ", relative("A", h - a)},
                    late_op.rdata, 32'hffff, (h >= a) ? 32'd1 : 32'd0);
 
