@@ -151,7 +151,7 @@ module tb_ctl;
       .o_irq          (irq)
   );
 
-  // clock and cycle count
+  // generate the clock and count cycles
   longint cyc;
   int     errors;
 
@@ -178,7 +178,7 @@ module tb_ctl;
     errors++;
   endtask
 
-  // sample strobes, i_in_valid one cycle after the port strobe
+  // strobe samples, with i_in_valid one cycle after the port strobe
   logic                   port_strobe;
   int                     strobe_gap;
   int                     strobe_extra;
@@ -216,7 +216,7 @@ module tb_ctl;
     do @(posedge clk); while (!(in_valid && (int'(in_idx) == (n & 16'hFFFF))));
   endtask
 
-  // FFT model: a queue of two windows, a flush after each window's last sample
+  // model the FFT queue of two windows and its flushes
   sym_desc_t fft_q           [$];
   int        fft_len_r;
 
@@ -276,7 +276,7 @@ module tb_ctl;
   int         held_for_header;
   int         stalled_cycles;
 
-  // expected kind, index and window offset of position k of the sequence
+  // give the expected kind, index and window offset at position k
   function automatic void expected_desc(input int k, output sym_kind_e kind, output int idx,
                                         output int w);
     int n_ltf;
@@ -315,10 +315,14 @@ module tb_ctl;
       int n_ltf;
       int carried;
       longint due_cyc;
+
+      // check the descriptor belongs to the packet
       if (!pm.active || pm.ended) fail("descriptor transferred outside a running packet");
       n_ltf = (pm.nss == 1) ? 1 : (pm.nss == 2) ? 2 : 4;
       if ((pm.pos >= 5) && !pm.accepted) fail("descriptor after MTF 0 before the header");
       if (pm.accepted && (pm.pos >= 4 + n_ltf + pm.len)) fail("descriptor past the last symbol");
+
+      // carry a pending slip
       carried = 0;
       if ((pm.pos >= 4 + n_ltf) && pm.slip_pending) begin
         carried = pm.slip_value;
@@ -326,6 +330,8 @@ module tb_ctl;
         pm.slip_pending = 1'b0;
       end
       if (int'(desc.slip) != carried) fail("slip field");
+
+      // compare with the window table
       expected_desc(pm.pos, kind, idx, w);
       win = (pm.p0 + w) & 16'hFFFF;
       if ((desc.kind != kind) || (int'(desc.idx) != idx) || (int'(desc.win) != win))
@@ -354,7 +360,8 @@ module tb_ctl;
           fail("header-pass descriptor bank");
       end
 
-      // presented in the 13th cycle after the issue sample, or after the header allows it
+      // Expect the descriptor in the 13th cycle after the issue sample, or later when it waits
+      // for the header.
       if (pm.pos > 0) begin
         if (!in_cyc.exists((win - 9 - carried) & 16'hFFFF))
           fail($sformatf(
@@ -376,6 +383,8 @@ module tb_ctl;
                pm.accept_cyc
                ));
       end
+
+      // check the bank and note the packet end
       if ((pm.pos == 0) && (desc.qr_bank != 1'(1 - last_started_bank)))
         fail("header pass took the bank of the previous pass");
       if (pm.pos == 0) last_started_bank = desc.qr_bank;
@@ -429,7 +438,7 @@ module tb_ctl;
     end
   end
 
-  // sync model: gain lock from detection until o_arm, a false alarm or a pre-emption
+  // hold gain lock from detection until o_arm, a false alarm or a pre-emption
   logic lock_drop;
 
   always @(posedge clk) begin
@@ -438,7 +447,7 @@ module tb_ctl;
     else if (arm || lock_drop || fail_valid) gain_lock <= 1'b0;
   end
 
-  // APB master
+  // write over APB
   task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -454,6 +463,7 @@ module tb_ctl;
     @(posedge clk);
   endtask
 
+  // read over APB
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output logic err);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -470,6 +480,7 @@ module tb_ctl;
     @(posedge clk);
   endtask
 
+  // read a register and compare masked bits
   task automatic expect_reg(logic [11:0] addr, logic [31:0] mask, logic [31:0] value, string name);
     logic [31:0] data;
     logic err;
@@ -479,6 +490,7 @@ module tb_ctl;
       fail($sformatf("%s: read %h, expected %h under mask %h", name, data, value, mask));
   endtask
 
+  // read a register without pslverr
   task automatic apb_read_quiet(logic [11:0] addr, output logic [31:0] data);
     logic err;
     apb_read(addr, data, err);
@@ -497,7 +509,7 @@ module tb_ctl;
     lock_drop     <= 1'b0;
   endtask
 
-  // one packet: detection, timing, header return and the end
+  // run one packet from detection to its end
   task automatic run_packet(int nss, int modu, int len, int plan, int ok, int end_cause,
                             int slip_at = -1, int slip_value = 0, int stale_before = 0,
                             int restart_at = -1, bit restart_at_end = 1'b0);
@@ -509,9 +521,10 @@ module tb_ctl;
     logic [31:0] data;
     logic err;
 
-    // a stream count above the build's limit is unsupported
+    // expect a stream count above the build's limit to be unsupported
     if ((end_cause == C_COMPLETED) && (nss > MAX_STREAMS)) end_cause = C_UNSUPPORTED;
 
+    // plan the packet
     n_d = int'(next_idx) + 40;
     p0 = n_d + 150;
     pm = '{default: 0};
@@ -525,7 +538,7 @@ module tb_ctl;
     pm.accept_cyc = 0;
     tag_count++;
 
-    // detection
+    // signal the detection
     wait_sample(n_d);
     det_valid <= 1'b1;
     sync_info.power <= 32'(n_d);
@@ -540,7 +553,7 @@ module tb_ctl;
     @(posedge clk);
     det_valid <= 1'b0;
 
-    // false alarm before timing
+    // end in a false alarm before timing
     if (end_cause == C_FALSE_ALARM) begin
       wait_sample(n_d + 100);
       fail_valid <= 1'b1;
@@ -553,7 +566,7 @@ module tb_ctl;
       return;
     end
 
-    // fine timing
+    // signal fine timing
     wait_sample(p0 + 8);
     pm.p0 = p0;
     pm.hdr_bank = 1 - last_started_bank;
@@ -574,7 +587,7 @@ module tb_ctl;
         lock_drop <= 1'b0;
       end
       wait_sample(p0 + 900);
-      // MTF 0 is issued on sample 596 and belongs to a pre-emption decided on that sample
+      // Count MTF 0 for a pre-emption decided on sample 596, because it is issued on that sample.
       if (pm.descs != ((restart_at >= 596) ? 5 : 4))
         fail($sformatf("%0d descriptors before the pre-emption", pm.descs));
       expect_reg(A_LAST_PKT, 32'h17F, {23'd0, 1'b1, 1'b0, 3'(C_PREEMPTED), 4'(pm.tag)},
@@ -582,7 +595,7 @@ module tb_ctl;
       return;
     end
 
-    // a stale return while the header is awaited
+    // send a stale return while the header is awaited
     if (stale_before != 0) begin
       wait_sample(p0 + 600);
       hdr_valid <= 1'b1;
@@ -595,7 +608,7 @@ module tb_ctl;
       hdr_valid <= 1'b0;
     end
 
-    // header return
+    // return the header
     deadline_smp = p0 + 735;
     if (plan == H_EARLY) begin
       wait_sample(p0 + 650);
@@ -614,6 +627,8 @@ module tb_ctl;
     hdr_len   <= LEN_W'(len);
     @(posedge clk);
     hdr_valid <= 1'b0;
+
+    // expect the header outcome
     if (cyc != hdr_cyc) fail("header driven in the wrong cycle");
     if (end_cause == C_COMPLETED) begin
       pm.accepted   = 1'b1;
@@ -626,7 +641,7 @@ module tb_ctl;
       pm.ended = 1'b1;
     end
 
-    // slip request between two data windows
+    // request a slip between two data windows
     if ((end_cause == C_COMPLETED) && (slip_at >= 0)) begin
       int n_ltf;
       n_ltf = (nss == 1) ? 1 : (nss == 2) ? 2 : 4;
@@ -639,7 +654,7 @@ module tb_ctl;
       pm.slip_value   = slip_value;
     end
 
-    // a restart decided on the last data sample wins over the completed end
+    // restart on the last data sample, which wins over the completed end
     if ((end_cause == C_COMPLETED) && restart_at_end) begin
       while (pm.end_smp < 0) @(posedge clk);
       sync_restart(pm.end_smp);
@@ -651,7 +666,7 @@ module tb_ctl;
       return;
     end
 
-    // end of the packet
+    // check the end of the packet
     if (end_cause == C_COMPLETED) begin
       while (!pm.ended) @(posedge clk);
       if (!pm.train_seen) fail("no training complete in a completed packet");
@@ -672,10 +687,12 @@ module tb_ctl;
              len, plan, end_cause, pm.descs);
   endtask
 
-  // registers after reset and access rules
+  // check the registers after reset and their access rules
   task automatic register_checks();
     logic [31:0] data;
     logic err;
+
+    // read the reset values
     expect_reg(A_ID, '1, 32'h4F55_5258, "ID");
     expect_reg(A_VERSION, '1, 32'h0001_0000, "VERSION");
     expect_reg(A_BUILD, '1, {6'd0, 10'(LLR_BUF_DEPTH), 11'd0, 1'(BW40_EN), 1'b0, 3'(MAX_STREAMS)},
@@ -691,13 +708,13 @@ module tb_ctl;
     expect_reg(A_LAST_PKT, '1, 32'd0, "LAST_PKT reset");
     expect_reg(A_IRQ_STATUS, '1, 32'd0, "IRQ_STATUS reset");
 
-    // unmapped addresses
+    // read unmapped addresses
     apb_read(12'h030, data, err);
     if (!err || (data != 0)) fail("read of 0x030 gave no pslverr");
     apb_read(12'hFFC, data, err);
     if (!err) fail("read of 0xFFC gave no pslverr");
 
-    // byte strobes
+    // write with byte strobes
     apb_write(A_DET_THR, 32'hAAAA_1234, 4'b0010);
     expect_reg(A_DET_THR, '1, 32'h0000_1200, "DET_THR after a byte write");
     apb_write(A_DET_THR, 32'h0000_1800, 4'b0000);
@@ -757,11 +774,11 @@ module tb_ctl;
         fail("o_cfg differs from the restored registers");
     end
 
-    // read-only register keeps its value
+    // check a read-only register keeps its value
     apb_write(A_ID, 32'h0);
     expect_reg(A_ID, '1, 32'h4F55_5258, "ID after a write");
 
-    // sticky error, its counter-free clear, and the interrupt
+    // set and clear the sticky error and its interrupt
     apb_write(A_IRQ_ENABLE, 32'h20);
     @(posedge clk);
     smp_err <= 1'b1;
@@ -775,7 +792,7 @@ module tb_ctl;
     if (irq) fail("o_irq high after the clear");
     expect_reg(A_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS after the clear");
 
-    // error energy and detection power captures
+    // capture an error energy
     @(posedge clk);
     err_valid <= 1'b1;
     err_energy <= '0;
@@ -786,7 +803,7 @@ module tb_ctl;
     expect_reg(12'h080, '1, 32'hDEAD_BEEF, "ERR_ENERGY0");
     expect_reg(12'h08C, '1, 32'h0, "ERR_ENERGY3");
 
-    // clipped samples and the counter clear
+    // count clipped samples and clear the counter
     repeat (5) begin
       smp_clip <= 1'b1;
       @(posedge clk);
@@ -799,7 +816,7 @@ module tb_ctl;
     apb_write(A_IRQ_ENABLE, 32'h0);
   endtask
 
-  // clear of an interrupt bit in the cycle its event comes
+  // clear an interrupt bit in the cycle of its event
   task automatic collision_check();
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -872,11 +889,12 @@ module tb_ctl;
     @(posedge clk);
   endtask
 
-  // reads and clears in the cycle of a counter or status change
+  // race reads and clears against counter and status changes
   task automatic race_checks();
     logic [31:0] data;
 
-    // counter read, increment from two cycles before the setup cycle to the access cycle
+    // read the counter against an increment from two cycles before the setup cycle to the
+    // access cycle
     apb_write(A_CNT_CLEAR, 32'h7);
     for (int offset = -2; offset <= 1; offset++) begin
       logic [31:0] old_value;
@@ -890,7 +908,7 @@ module tb_ctl;
     end
     $display("register race: counter read against its increment checked");
 
-    // status capture read in the cycle it updates
+    // read a status capture in the cycle it updates
     for (int offset = -1; offset <= 1; offset++) begin
       logic [31:0] old_value;
       apb_read_quiet(12'h080, old_value);
@@ -904,7 +922,7 @@ module tb_ctl;
     end
     $display("register race: status read against its update checked");
 
-    // counter clear against an increment one cycle before, in and after the access cycle
+    // clear the counter against an increment around the access cycle
     for (int offset = -1; offset <= 1; offset++) begin
       repeat (3) begin
         smp_clip <= 1'b1;
@@ -953,6 +971,7 @@ module tb_ctl;
   endtask
 
   initial begin
+    // start out of reset with the inputs low
     errors = 0;
     cyc = 0;
     desc_valid_prev = 1'b0;
@@ -975,26 +994,29 @@ module tb_ctl;
     {psel, penable, pwrite, paddr, pwdata, pstrb} = '0;
     pm = '{default: 0};
     pm.end_smp = -1;
+
+    // release the reset
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     @(posedge clk);
     if (!hdr_ready || !pready) fail("ready low in the first cycle out of reset");
 
+    // check the registers
     register_checks();
     collision_check();
     race_checks();
     $display("register checks done");
 
-    // completed packets, one and four streams
+    // complete packets of one, two and four streams
     run_packet(1, 3, 3, H_EARLY, 1, C_COMPLETED);
     run_packet(4, 3, 2, H_DEADLINE, 1, C_COMPLETED, 0, 1);
     run_packet(2, 2, 4, H_EARLY, 1, C_COMPLETED, 1, -1);
 
-    // one stream, short GI, header on the deadline cycle: data 0 waits for the header
+    // make data 0 wait for a header returned on the deadline cycle
     run_packet(1, 1, 2, H_DEADLINE, 1, C_COMPLETED);
 
-    // long GI copied at detection, written while a packet runs
+    // write a long GI while a packet runs, which the next packet copies at detection
     fork
       run_packet(3, 0, 3, H_EARLY, 1, C_COMPLETED);
       begin
@@ -1004,7 +1026,7 @@ module tb_ctl;
     join
     run_packet(2, 3, 2, H_EARLY, 1, C_COMPLETED);
 
-    // header outcomes
+    // end packets by every header outcome
     run_packet(2, 3, 2, H_LATE, 1, C_HDR_TIMEOUT);
     expect_reg(A_DISCARD_CNT, '1, 32'd1, "DISCARD_CNT after a late return");
     run_packet(1, 3, 2, H_EARLY, 0, C_HDR_INVALID);
@@ -1013,14 +1035,14 @@ module tb_ctl;
     run_packet(1, 3, 2, H_EARLY, 1, C_COMPLETED, -1, 0, 1);
     expect_reg(A_DISCARD_CNT, '1, 32'd2, "DISCARD_CNT after a stale tag");
 
-    // sync-decided ends
+    // end packets by false alarms and pre-emptions
     run_packet(1, 3, 2, H_EARLY, 1, C_FALSE_ALARM);
     run_packet(2, 3, 2, H_EARLY, 1, C_PREEMPTED);
     run_packet(2, 3, 2, H_EARLY, 1, C_PREEMPTED, -1, 0, 0, 595);
     run_packet(2, 3, 2, H_EARLY, 1, C_PREEMPTED, -1, 0, 0, 596);
     run_packet(1, 3, 2, H_EARLY, 1, C_COMPLETED, -1, 0, 0, -1, 1'b1);
 
-    // uneven strobes, bank after an aborted packet
+    // space strobes unevenly and take a bank after an aborted packet
     strobe_extra = 4;
     stall_pct = 60;
     apb_write(A_CTRL, 32'h7);
@@ -1028,6 +1050,7 @@ module tb_ctl;
     run_packet(1, 3, 2, H_DEADLINE, 1, C_COMPLETED);
     expect_reg(A_IRQ_STATUS, 32'h7, 32'h7, "IRQ_STATUS after done, abort and false alarm");
 
+    // report the run
     $display("descriptors held back for the header: %0d, cycles of FFT backpressure: %0d",
              held_for_header, stalled_cycles);
     if (stalled_cycles == 0) fail("no descriptor met backpressure");

@@ -53,13 +53,13 @@ module tb_ctl_llr_buf;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // random beat numbered by the running count
+  // make a random beat numbered by the running count
   function automatic llr_beat_t make_beat(int n);
-    llr_beat_t b;
-    b.data = {$urandom(), $urandom()};
-    b.user = LLR_USER_W'({$urandom(), n});
-    b.last = 1'($urandom_range(0, 7) == 0);
-    return b;
+    llr_beat_t beat;
+    beat.data = {$urandom(), $urandom()};
+    beat.user = LLR_USER_W'({$urandom(), n});
+    beat.last = 1'($urandom_range(0, 7) == 0);
+    return beat;
   endfunction
 
   // drive the detector side and the sink on the falling edge
@@ -85,20 +85,25 @@ module tb_ctl_llr_buf;
     end
   end
 
-  // check on the rising edge
+  // check the port on the rising edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      // note the first tvalid
       if (tvalid && !tvalid_seen) begin
         tvalid_seen = 1'b1;
         first_tvalid_cycle = cycle;
       end
+
+      // take a written beat
       if (llr_valid) begin
         sent_q.push_back(llr);
         write_cycle_q.push_back(cycle);
         sent   = sent + 1;
         credit = credit - 1;
       end
+
+      // follow the credit
       if (credit_ret) credit = credit + 1;
       if (credit > DEPTH) begin
         $display("ERROR: credit %0d above the depth", credit);
@@ -109,6 +114,8 @@ module tb_ctl_llr_buf;
         $display("ERROR: overflow flagged");
         errors++;
       end
+
+      // compare a beat out
       if (tvalid && tready) begin
         llr_beat_t exp_beat;
         if (sent_q.size() == 0) begin
@@ -170,7 +177,8 @@ module tb_ctl_llr_buf;
     ready_pct  = 100;
     ready_hold = 0;
     repeat (4) @(posedge clk);
-    // latency of one beat into an empty buffer
+
+    // measure the latency of one beat into an empty buffer
     tvalid_seen = 1'b0;
     send_pct = 100;
     while (sent_q.size() == 0) @(posedge clk);
@@ -191,12 +199,15 @@ module tb_ctl_llr_buf;
     while (credit != 0) @(posedge clk);
     send_pct = 0;
     repeat (10) @(posedge clk);
-    // the RAM and the four-beat output queue are full
+
+    // expect the RAM and the four-beat output queue to be full
     if (sent_q.size() != DEPTH + 4) begin
       $display("ERROR: %0d beats held with the sink stopped, expected %0d", sent_q.size(),
                DEPTH + 4);
       errors++;
     end
+
+    // release the sink and count idle cycles
     @(negedge clk);
     ready_pct = 100;
     n_out = 0;
@@ -218,6 +229,7 @@ module tb_ctl_llr_buf;
   endtask
 
   initial begin
+    // reset the buffer
     errors      = 0;
     sent        = 0;
     received    = 0;
@@ -234,6 +246,7 @@ module tb_ctl_llr_buf;
     @(negedge clk);
     rst_n = 1'b1;
 
+    // run the rate check and the traffic phases
     rate_check();
     phase("ready-high", 100, 100);
     phase("ready-50", 100, 50);
@@ -257,6 +270,8 @@ module tb_ctl_llr_buf;
     sent_q.delete();
     write_cycle_q.delete();
     credit = DEPTH;
+
+    // restart after the reset
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -267,6 +282,7 @@ module tb_ctl_llr_buf;
     end
     phase("after-reset", 80, 50);
 
+    // check every beat arrived
     if (received != sent) begin
       $display("ERROR: %0d beats sent, %0d received", sent, received);
       errors++;

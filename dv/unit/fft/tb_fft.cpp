@@ -72,10 +72,11 @@ Cplx twiddle(int e) {
   return {std::lround(16384.0 * std::cos(a)), std::lround(-16384.0 * std::sin(a))};
 }
 
-// Array form of the radix-2^2 transform, one antenna, A[q] in bit-reversed bin order
+// transform one antenna in array form, with A[q] in bit-reversed bin order
 void model_transform(const Cplx *x, Cplx *a) {
   for (int q = 0; q < kN; q++) a[q] = x[q];
   for (int s = 1; s <= 7; s++) {
+    // butterfly, with the -j turn at even stages
     int h = 1 << (7 - s);
     for (int q = 0; q < kN; q++) {
       if (q & h) continue;
@@ -85,6 +86,7 @@ void model_transform(const Cplx *x, Cplx *a) {
       a[q] = {u.re + v.re, u.im + v.im};
       a[q + h] = {u.re - v.re, u.im - v.im};
     }
+    // rotate by the twiddles after stages 2, 4 and 6
     if (s == 2 || s == 4 || s == 6) {
       int m_log2 = 9 - s;
       int m = 1 << m_log2;
@@ -100,6 +102,7 @@ void model_transform(const Cplx *x, Cplx *a) {
         a[q] = {sat_bits((pr + 8192) >> 14, 13 + s), sat_bits((pi + 8192) >> 14, 13 + s)};
       }
     }
+    // check the stage width
     int64_t bound = int64_t(1) << (12 + s);
     for (int q = 0; q < kN; q++) {
       CHECK(std::llabs(a[q].re) < bound && std::llabs(a[q].im) < bound, "model level %d exceeds its width", s);
@@ -250,6 +253,7 @@ class Bench {
     std::vector<SampleSet> body(kN);
     static const int levels[8] = {-7, -5, -3, -1, 1, 3, 5, 7};
     for (int a = 0; a < kAnt; a++) {
+      // synthesize random 64-QAM tones at the requested level
       std::vector<std::complex<double>> x(kN);
       if (sp.content == kQam) {
         std::vector<std::complex<double>> f(kN);
@@ -268,6 +272,8 @@ class Bench {
           x[n] = acc * (scale / kN);
         }
       }
+
+      // quantize the QAM signal or fill in the other contents
       for (int n = 0; n < kN; n++) {
         Cplx c{};
         switch (sp.content) {
@@ -278,8 +284,8 @@ class Bench {
           case kAltFull: c = (n & 1) ? Cplx{-2048, 2047} : Cplx{2047, -2048}; break;
           case kRandFull: c = {urand(0, 1) ? 2047 : -2048, urand(0, 1) ? 2047 : -2048}; break;
           case kTone: {
-            // zero phase at the window start (four samples into the guard interval), turned by j^a,
-            // so the four antennas drive the clamps on +I, +Q, -I and -Q
+            // Start at zero phase four samples into the guard interval (the window start) and
+            // turn antenna a by j^a, to drive the clamps on +I, +Q, -I and -Q.
             double ph = 2.0 * M_PI * (5 + 7 * a) * (n + 4) / kN + M_PI / 2.0 * a;
             c = {std::llround(sp.tone_amp * std::cos(ph)), std::llround(sp.tone_amp * std::sin(ph))};
             break;
@@ -293,6 +299,7 @@ class Bench {
   }
 
   void compute(Symbol &s) {
+    // take the window and its energy
     uint64_t energy = 0;
     std::array<std::array<Cplx, kN>, kAnt> x;
     for (int n = 0; n < kN; n++) {
@@ -302,6 +309,8 @@ class Bench {
       }
     }
     s.expo = model_expo(energy);
+
+    // run the model and the exact DFT
     for (int a = 0; a < kAnt; a++) {
       Cplx arr[kN];
       model_transform(x[a].data(), arr);
@@ -394,6 +403,7 @@ int Bench::run() {
   };
   std::deque<PendingRead> rd_pending;
 
+  // reset the unit
   reset_state();
   for (int i = 0; i < 4; i++) tick();
   dut_->i_rst_n = 1;
@@ -408,12 +418,13 @@ int Bench::run() {
       return 1;
     }
 
-    // outputs of this cycle, o_desc_ready rises in the second cycle after reset
+    // check o_desc_ready rises in the second cycle after reset
     if (after_reset < 2) {
       CHECK(bool(dut_->o_desc_ready) == (after_reset == 1), "o_desc_ready %d in cycle %d after reset",
             int(dut_->o_desc_ready), after_reset);
       after_reset++;
     }
+    // check a flush against its symbol's last sample
     bool tone_valid = dut_->o_tone_valid;
     if (dut_->o_flush_valid && flush_next >= int(syms_.size())) {
       CHECK(false, "flush with no symbol left");
@@ -431,13 +442,13 @@ int Bench::run() {
       const Symbol &fs = syms_[flush_next];
       if (cfg_.reader_edge && rd_state == kHold && edge_release < 0 &&
           (fs.spec.kind == kKindHdr || fs.spec.kind == kKindData)) {
-        // release one cycle before the first beat, or in its cycle, which must drop the symbol
+        // Release one cycle before the first beat or in its cycle, which must drop the symbol.
         edge_release = g_cycle + kBeatLat - ((edge_releases & 1) ? 0 : 1);
       }
       flush_next++;
     }
 
-    // tone buffer outputs against the reference state
+    // check the tone buffer outputs against the reference state
     CHECK(bool(dut_->o_tb_drop) == drop_due, "o_tb_drop %d, expected %d", int(dut_->o_tb_drop), int(drop_due));
     drop_due = false;
     CHECK(bool(dut_->o_tb_sym_valid) == (tb_state == kFull), "o_tb_sym_valid %d in state %d",
@@ -453,7 +464,7 @@ int Bench::run() {
             int(dut_->o_tb_sym_expo), syms_[tb_sym].expo);
     }
 
-    // read data two cycles after the request
+    // check read data two cycles after the request
     while (!rd_pending.empty() && rd_pending.front().cycle + 2 == g_cycle) {
       int bin = rd_pending.front().bin;
       int rsym = rd_pending.front().sym;
@@ -466,7 +477,7 @@ int Bench::run() {
       }
     }
 
-    // tone beats
+    // check the tone beats and the latency
     if (tone_valid) {
       Symbol &s = syms_[out_sym];
       if (beat_q == 0) {
@@ -484,6 +495,8 @@ int Bench::run() {
               g_cycle - last_beat_cycle);
       }
       last_beat_cycle = g_cycle;
+
+      // check the descriptor fields and the tones, and sum the SQNR
       CHECK(int(dut_->o_tone_idx) == s.idx, "beat idx %d, expected %d", int(dut_->o_tone_idx), s.idx);
       CHECK(int(dut_->o_tone_kind) == s.spec.kind, "beat kind %d, expected %d", int(dut_->o_tone_kind), s.spec.kind);
       CHECK(int(dut_->o_tone_win) == s.win, "beat win %d, expected %d", int(dut_->o_tone_win), s.win);
@@ -510,7 +523,7 @@ int Bench::run() {
         }
       }
 
-      // tone buffer rule
+      // follow the tone buffer rule
       bool buffered = (s.spec.kind == kKindHdr || s.spec.kind == kKindData);
       if (beat_q == 0 && buffered) {
         if (tb_state == kEmpty) {
@@ -544,7 +557,7 @@ int Bench::run() {
       }
     }
 
-    // reader, inputs for this cycle
+    // drive the reader for this cycle
     dut_->i_tb_rd_en = 0;
     dut_->i_tb_release = 0;
     if (rd_state == kIdle && dut_->o_tb_sym_valid) {
@@ -562,7 +575,7 @@ int Bench::run() {
       rd_pending.push_back({g_cycle, rd_order[rd_pos], tb_sym});
       if (++rd_pos == kN) rd_state = kDrain;
       if (rd_state == kDrain && cfg_.release_early) {
-        // release with the last request, its data still in flight
+        // release with the last request while its data is in flight
         dut_->i_tb_release = 1;
         tb_state = kEmpty;
         rd_state = kIdle;
@@ -575,7 +588,7 @@ int Bench::run() {
         tb_state = kEmpty;
       }
     } else if (rd_state == kHold && edge_release >= 0 && g_cycle >= edge_release - 7) {
-      // re-read up to the release, bin 0 last, which the next symbol writes first
+      // re-read up to the release with bin 0 last, which the next symbol writes first
       dut_->i_tb_rd_en = 1;
       dut_->i_tb_rd_bin = (g_cycle == edge_release) ? 0 : urand(1, kN - 1);
       rd_pending.push_back({g_cycle, int(dut_->i_tb_rd_bin), tb_sym});
@@ -588,7 +601,7 @@ int Bench::run() {
       edge_releases++;
     }
 
-    // samples
+    // drive the samples
     dut_->i_rot_valid = 0;
     if (g_cycle >= next_smp_cycle && next_k < stream_.size()) {
       dut_->i_rot_valid = 1;
@@ -599,7 +612,7 @@ int Bench::run() {
       next_smp_cycle = g_cycle + urand(cfg_.period_min, cfg_.period_max);
     }
 
-    // descriptors, each sent once its late offset has passed
+    // send each descriptor once its late offset has passed
     bool offered = false;
     if (decoy_idle) {
       decoy_idle = false;
@@ -629,7 +642,7 @@ int Bench::run() {
     if (!offered) dut_->i_desc_valid = 0;
     desc_waiting = offered && !decoy_idle && !dut_->o_desc_ready;
 
-    // reset in mid-traffic, after which the run starts over
+    // reset in mid-traffic and start the run over
     if (cfg_.reset_at_symbol >= 0 && reset_cycle < 0 && flush_next > cfg_.reset_at_symbol) {
       reset_cycle = g_cycle + urand(20, 400);
     }
@@ -656,6 +669,7 @@ int Bench::run() {
       cfg_.lead_noise = 0;
       build(specs);
       CHECK(syms_[0].win_k == 0, "first window after reset does not start on the first sample");
+      // restart the reference state
       arrival.assign(stream_.size(), -1);
       next_smp_cycle = g_cycle;
       next_k = 0;
@@ -701,8 +715,9 @@ int main(int argc, char **argv) {
   std::vector<SymSpec> specs;
   std::printf("tb_fft: scenario %s seed %u\n", scenario.c_str(), seed);
 
+  // set up the scenario
   if (scenario == "qam" || scenario == "reset") {
-    // preamble-like order, contiguous long symbols, then header, training and data
+    // send a preamble-like order of long symbols, then header, training and data
     cfg.measure_sqnr = true;
     specs.push_back(qam(kKindLtf, 64, true, -12));
     specs.push_back(qam(kKindLtf, 0, true, -12));
@@ -719,7 +734,7 @@ int main(int argc, char **argv) {
       for (int i = 0; i < 6; i++) specs.push_back(qam(kKindData, 16, i < 4, lv));
     }
   } else if (scenario == "sweep") {
-    // report only, the bar is held by the levels scenario
+    // Report the SQNR only, because the levels scenario holds the bar.
     cfg.measure_sqnr = true;
     cfg.sqnr_report_only = true;
     for (double lv : {-30.0, -33.0, -36.0, -39.0, -42.0}) {
@@ -744,7 +759,8 @@ int main(int argc, char **argv) {
     for (int i = 0; i < 24; i++) {
       SymSpec sp = qam(kKindData, (i % 3) ? 16 : 32, true, -12);
       if (i % 6 == 0) {
-        // the last one sits on the look-back limit, window start 62 sets before the newest held
+        // Put the last one on the look-back limit, its window start 62 sets before the newest
+        // held set.
         sp.gap_before = 300;
         sp.desc_late = (i == 18) ? 63 : 20 + (i % 5) * 9;
       }
@@ -769,6 +785,7 @@ int main(int argc, char **argv) {
     return 1;
   }
 
+  // run and report
   Bench bench(cfg, seed);
   bench.build(specs);
   int rc = bench.run();
@@ -782,7 +799,7 @@ int main(int argc, char **argv) {
       std::printf("ERROR: first beat not %d cycles after the flush\n", kBeatLat);
       errors++;
     }
-    // every window here ends with the FIFO otherwise empty
+    // Expect a fixed flush delay, because every window here ends with the FIFO otherwise empty.
     if (bench.flush_delay_min != kFlushDelay || bench.flush_delay_max != kFlushDelay) {
       std::printf("ERROR: flush not %d cycles after the last window sample\n", kFlushDelay);
       errors++;

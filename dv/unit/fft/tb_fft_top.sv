@@ -51,19 +51,19 @@ module tb_fft_top
   tone_word_t tb_rd_data;
 
   // set the fields the FFT does not use to fixed values
-  function automatic sym_desc_t fixed_fields(sym_desc_t d);
-    sym_desc_t f;
-    f                  = d;
-    f.ctx.bw40         = 1'b1;
-    f.ctx.gi_short     = 1'b0;
-    f.ctx.smooth       = 1'b0;
-    f.ctx.sigma2_floor = 16'h5a5a;
-    f.ctx.llr_scale    = 8'hc3;
-    f.slip             = 2'sb11;
-    f.nss_m1           = 2'd3;
-    f.modu             = MOD_QAM64;
-    f.last             = d.idx[0];
-    return f;
+  function automatic sym_desc_t fixed_fields(sym_desc_t desc_in);
+    sym_desc_t fixed;
+    fixed                  = desc_in;
+    fixed.ctx.bw40         = 1'b1;
+    fixed.ctx.gi_short     = 1'b0;
+    fixed.ctx.smooth       = 1'b0;
+    fixed.ctx.sigma2_floor = 16'h5a5a;
+    fixed.ctx.llr_scale    = 8'hc3;
+    fixed.slip             = 2'sb11;
+    fixed.nss_m1           = 2'd3;
+    fixed.modu             = MOD_QAM64;
+    fixed.last             = desc_in.idx[0];
+    return fixed;
   endfunction
 
   // build the descriptor

@@ -91,11 +91,13 @@ module tb_chest;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // report a failed check
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
   endfunction
 
+  // pick entry e of an H word
   function automatic int entry(h_word_t w, int e);
     int s;
     int a;
@@ -104,6 +106,7 @@ module tb_chest;
     return (e % 2 == 0) ? int'(w[s][a].re) : int'(w[s][a].im);
   endfunction
 
+  // give tone n of the ready order
   function automatic logic [USED_IDX_W-1:0] order(logic bw40, logic smooth, int n);
     if (bw40) return smooth ? READY_40_SM[n] : READY_40[n];
     return smooth ? READY_20_SM[n] : READY_20[n];
@@ -121,6 +124,7 @@ module tb_chest;
       next_read <= 0;
       for (int i = 1; i <= H_RD_LAT; i++) rd_pipe_v[i] <= 1'b0;
     end else begin
+      // check a new pass against the model
       if (gap > 0) gap <= gap - 1;
       if (pass_valid) begin
         if (pass_no >= n_exp_pass) fail("more passes than expected");
@@ -147,6 +151,8 @@ module tb_chest;
         next_read <= next_read + 1;
         gap       <= 3;
       end
+
+      // delay the request by the store latency
       rd_pipe_v[1]    <= h_rd_en;
       rd_pipe_tone[1] <= int'(h_rd_tone);
       for (int i = 2; i <= H_RD_LAT; i++) begin
@@ -180,7 +186,7 @@ module tb_chest;
     end
   end
 
-  // noise variance and pilot entries
+  // check the noise variance and pilot entries
   always @(posedge clk) begin
     if (rst_n && sigma2_valid) begin
       $display("tb_chest: sigma2 %0d expo %0d floor %0d", sigma2, sigma2_expo, sigma2_floor);
@@ -223,10 +229,12 @@ module tb_chest;
     end
   end
 
+  // wait n cycles
   task automatic tick(int n = 1);
     repeat (n) @(negedge clk);
   endtask
 
+  // load the model's expected results
   task automatic load_expected(string path);
     int fd;
     string line;
@@ -276,6 +284,7 @@ module tb_chest;
              n_exp_sigma, n_exp_pil);
   endtask
 
+  // play the stimulus records
   task automatic play(string path);
     int fd;
     string line;
@@ -294,6 +303,7 @@ module tb_chest;
     ) > 0) begin
       code = $sscanf(line, "%s", kind);
       if (kind == "B") begin
+        // drive a tone beat
         code = $sscanf(
             line,
             "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
@@ -341,12 +351,14 @@ module tb_chest;
         tick(3);
         beats++;
       end else if (kind == "F") begin
+        // drive the fine angle
         code = $sscanf(line, "%s %d", kind, v[0]);
         fine_angle = ANGLE_W'(v[0]);
         fine_valid = 1'b1;
         tick();
         fine_valid = 1'b0;
       end else if (kind == "T") begin
+        // signal training complete
         code = $sscanf(line, "%s %d %d %d %d", kind, v[0], v[1], v[2], v[3]);
         train = '{
             tag: TAG_W'(v[3]),
@@ -358,6 +370,7 @@ module tb_chest;
         tick();
         train_valid = 1'b0;
       end else if (kind == "R") begin
+        // reset and check the outputs clear
         code  = $sscanf(line, "%s %d", kind, v[0]);
         rst_n = 1'b0;
         tick(v[0]);
@@ -366,6 +379,7 @@ module tb_chest;
         rst_n = 1'b1;
         $display("tb_chest: reset for %0d cycles", v[0]);
       end else if (kind == "G") begin
+        // idle
         code = $sscanf(line, "%s %d", kind, v[0]);
         tick(v[0]);
       end
@@ -375,10 +389,14 @@ module tb_chest;
   endtask
 
   initial begin
-    string stim;
-    string expd;
-    if (!$value$plusargs("stim=%s", stim)) stim = "stim.txt";
-    if (!$value$plusargs("exp=%s", expd)) expd = "exp.txt";
+    string stimulus;
+    string expected;
+
+    // read the file names
+    if (!$value$plusargs("stim=%s", stimulus)) stimulus = "stim.txt";
+    if (!$value$plusargs("exp=%s", expected)) expected = "exp.txt";
+
+    // hold the inputs in reset
     rst_n = 1'b0;
     tone_valid = 1'b0;
     tone = '0;
@@ -393,19 +411,21 @@ module tb_chest;
     n_exp_pass = 0;
     n_exp_sigma = 0;
     n_exp_pil = 0;
-    load_expected(expd);
+
+    // load, play and check
+    load_expected(expected);
     tick(4);
     rst_n = 1'b1;
     tick(2);
-    play(stim);
+    play(stimulus);
     tick(200);
     $display("tb_chest: %0d passes, %0d words, %0d noise values, %0d pilot entries checked",
              pass_no, words_checked, sigma_seen, pil_seen);
     if (pass_no != n_exp_pass || sigma_seen != n_exp_sigma || pil_seen != n_exp_pil)
       fail("missing passes, noise values or pilot entries");
     if (words_checked == 0) fail("nothing was checked");
-    if (errors == 0) $display("PASS tb_chest %s", stim);
-    else $display("FAIL tb_chest %s: %0d errors", stim, errors);
+    if (errors == 0) $display("PASS tb_chest %s", stimulus);
+    else $display("FAIL tb_chest %s: %0d errors", stimulus, errors);
     $finish;
   end
 

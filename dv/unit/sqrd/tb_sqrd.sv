@@ -57,7 +57,7 @@ module tb_sqrd;
   int                           reads_seen;
   int                           cycle;
   int unsigned                  seed;
-  string                        scen;
+  string                        scenario;
   real                          worst_q;
   real                          worst_r;
   real                          worst_snr;
@@ -116,13 +116,13 @@ module tb_sqrd;
       .o_y    (rs_y)
   );
 
-  // clock
+  // generate the clock and count cycles
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // H store model with the read latency of oui_chest
+  // model the H store with the read latency of oui_chest
   always @(posedge clk) begin
     rd_pipe[1] <= h_rd_tone;
     for (int i = 2; i <= H_RD_LAT; i++) rd_pipe[i] <= rd_pipe[i-1];
@@ -130,7 +130,7 @@ module tb_sqrd;
 
   assign h_rd_data = hstore[rd_pipe[H_RD_LAT]];
 
-  // every H read is checked against the ready order at the clock edge
+  // check every H read against the ready order
   always @(posedge clk) begin
     if (rst_n && h_rd_en) begin
       logic [USED_IDX_W-1:0] want;
@@ -145,20 +145,23 @@ module tb_sqrd;
     end
   end
 
-  // rsqrt results checked against double precision as they leave
+  // check rsqrt results against double precision
   always @(posedge clk) begin
     if (rst_n && rs_valid) check_rsqrt(rs_tag, rs_m, rs_j, rs_y);
   end
 
+  // report a failed check
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
   endfunction
 
+  // give 2 to the power e
   function automatic real pow2(int e);
     return (e >= 0) ? real'(longint'(1) << e) : 1.0 / real'(longint'(1) << (-e));
   endfunction
 
+  // check one rsqrt result
   function automatic void check_rsqrt(logic [RS_X_W-1:0] x, logic [RS_M_W-1:0] m,
                                       logic [RS_J_W-1:0] j, logic [RS_Y_W-1:0] y);
     real got;
@@ -171,7 +174,7 @@ module tb_sqrd;
     if (m < 16'h4000) fail($sformatf("rsqrt x=%0d normalized m=%0d below 2^14", x, m));
   endfunction
 
-  // random channel entry, with a spread of levels
+  // draw a random channel entry at a level
   function automatic logic signed [H_W-1:0] rand_h(int level);
     int v;
     v = $signed($urandom) >>> (31 - level);
@@ -180,6 +183,7 @@ module tb_sqrd;
     return H_W'(v);
   endfunction
 
+  // fill the H store with random channels
   task automatic fill_store(int kind);
     for (int u = 0; u < MAX_USED; u++) begin
       int level;
@@ -193,7 +197,7 @@ module tb_sqrd;
           hstore[u][s][a].im = rand_h(14);
         end
       end
-      // corner tones: zero, full scale, a single antenna
+      // add corner tones (zero, full scale, a single antenna)
       if (u == 3) hstore[u][0] = '0;
       if (u == 7)
         for (int a = 0; a < NUM_ANT; a++) hstore[u][0][a] = '{re: -16'sd32768, im: -16'sd32768};
@@ -208,6 +212,7 @@ module tb_sqrd;
     end
   endtask
 
+  // wait n cycles
   task automatic tick(int n = 1);
     repeat (n) @(negedge clk);
   endtask
@@ -242,12 +247,12 @@ module tb_sqrd;
     pass_expo = EXP_W'(hexpo);
     pass_bw40 = bw40;
     pass_smooth = smooth;
-    // a header pass sees every tone final before sigma^2, so an early start would show
+    // Offer every tone of a header pass before sigma^2, so an early start would show.
     ready_cnt = mtf ? '0 : (USED_IDX_W + 1)'(used);
     tick();
     pass_valid = 1'b0;
 
-    // header passes get their noise variance later
+    // send the noise variance of a header pass later
     if (!mtf) begin
       tick(sigma_delay);
       if (reads_seen != 0) fail("header pass read before sigma^2 arrived");
@@ -262,7 +267,7 @@ module tb_sqrd;
       sigma2_valid = 1'b0;
     end
 
-    // the pass must not begin while the bank is busy
+    // check the pass waits while the bank is busy
     t0 = cycle;
     while (cycle - t0 < busy_cycles) begin
       if (u_dut.state_r != 2'd1) fail("pass began on a busy bank");
@@ -282,19 +287,21 @@ module tb_sqrd;
       end
       tick();
     end
+
+    // check the reads, the done pulse and the ready flags
     if (reads_seen != used) fail($sformatf("pass read %0d tones, expected %0d", reads_seen, used));
     if (!qr_ready[bank]) fail("ready did not rise with o_qr_done");
     tick();
     if (qr_done) fail("o_qr_done longer than one cycle");
     if (qr_ready[!bank] != was_ready_other) fail("the other bank changed its ready flag");
 
-    // pass information
+    // check the pass information
     if (qr_info[bank].tag != tag || qr_info[bank].mtf != mtf || qr_info[bank].nss_m1 != NSS_W'(nss_m1) ||
         qr_info[bank].h_expo != EXP_W'(hexpo))
       fail("qr_info fields do not match the pass");
 
-    // read every tone back and compare with double precision
-    // a data pass uses the noise variance of its packet's header pass
+    // Read every tone back and compare it with double precision. A data pass uses the noise
+    // variance of its packet's header pass.
     s2_eff = real'(last_s2);
     if (real'(last_floor) * 16.0 > s2_eff) s2_eff = real'(last_floor) * 16.0;
     if (s2_eff < 1.0) s2_eff = 1.0;
@@ -311,6 +318,7 @@ module tb_sqrd;
     end
   endtask
 
+  // check a one-stream word against double precision
   task automatic check_word(int u, qr_word_t w, logic signed [SNR_SHIFT_W-1:0] shift, real s2_eff);
     real n2;
     real norm;
@@ -319,6 +327,8 @@ module tb_sqrd;
     real r_true;
     real w_true;
     real w_got;
+
+    // sum the column energy
     n2 = 0.0;
     for (int a = 0; a < NUM_ANT; a++) begin
       n2 += real'(hstore[u][0][a].re) ** 2 + real'(hstore[u][0][a].im) ** 2;
@@ -326,7 +336,7 @@ module tb_sqrd;
     norm = $sqrt(n2);
     checks++;
 
-    // R real positive, other layers empty
+    // check R is real and positive and the other layers are empty
     if (w.r_diag[0] == '0) fail($sformatf("tone %0d r_diag is zero", u));
     if (w.r_gain[0] != w.r_diag[0]) fail($sformatf("tone %0d r_gain differs from r_diag", u));
     for (int l = 1; l < MAX_STREAMS; l++) begin
@@ -341,7 +351,7 @@ module tb_sqrd;
       if (int'(w.order[l]) != l) fail($sformatf("tone %0d order is not the identity", u));
     end
 
-    // r against sqrt(n2)
+    // compare r with sqrt(n2)
     r_true = (n2 == 0.0) ? 1.0 : norm;
     err = real'(w.r_diag[0]) - r_true;
     if (err < 0) err = -err;
@@ -349,7 +359,7 @@ module tb_sqrd;
     if (err > 1.0 + pow2(-13) * r_true)
       fail($sformatf("tone %0d r=%0d, sqrt(n2)=%f", u, w.r_diag[0], r_true));
 
-    // q against h / ||h||, and its norm
+    // compare q with h / ||h|| and check its norm
     if (n2 > 0.0) begin
       qn = 0.0;
       for (int a = 0; a < NUM_ANT; a++) begin
@@ -374,7 +384,7 @@ module tb_sqrd;
       if (w.q[0][a] != '0) fail($sformatf("tone %0d zero column gives q != 0", u));
     end
 
-    // snr against r / sigma^2
+    // compare snr with r / sigma^2
     w_true = real'(w.r_diag[0]) / s2_eff;
     w_got = real'(w.snr[0]) * pow2(-int'(shift));
     err = w_got - w_true;
@@ -395,6 +405,8 @@ module tb_sqrd;
   task automatic check_sorted(int u, qr_word_t w, logic signed [SNR_SHIFT_W-1:0] shift);
     int got[SORTED_FIELDS];
     int n;
+
+    // flatten the word in the model's field order
     n = 0;
     for (int l = 0; l < MAX_STREAMS; l++) begin
       for (int a = 0; a < NUM_ANT; a++) begin
@@ -410,6 +422,8 @@ module tb_sqrd;
     end
     for (int l = 0; l < MAX_STREAMS; l++) got[n++] = int'(w.order[l]);
     for (int l = 0; l < MAX_STREAMS; l++) got[n++] = int'(w.snr[l]);
+
+    // compare every field
     checks++;
     if (int'(shift) != exp_shift) fail($sformatf("snr_shift %0d, model %0d", shift, exp_shift));
     for (int i = 0; i < SORTED_FIELDS; i++) begin
@@ -420,7 +434,7 @@ module tb_sqrd;
     end
   endtask
 
-  // load a sorted-QR case written by sqrd_model.py
+  // load and run a sorted-QR case written by sqrd_model.py
   task automatic run_sorted(string path);
     int fd;
     string line;
@@ -464,12 +478,14 @@ module tb_sqrd;
       end
     end
     $fclose(fd);
+
+    // run the header and data passes
     $display("tb_sqrd: sorted case %s, nss %0d", path, v[4] + 1);
     run_pass(1'b0, v[5][0], v[6][0], 1'b0, v[2], v[2], 32'(v[0]), FLOOR_W'(v[1]), 0, 4, 1);
     run_pass(1'b1, v[5][0], v[6][0], 1'b1, v[3], v[2], 32'(v[0]), FLOOR_W'(v[1]), 0, 0, 2, v[4]);
   endtask
 
-  // reciprocal square root over the whole input range
+  // drive the reciprocal square root over the whole input range
   task automatic run_rsqrt(int count);
     $display("tb_sqrd: rsqrt on %0d inputs", count);
     for (int i = 0; i < count; i++) begin
@@ -485,8 +501,9 @@ module tb_sqrd;
   endtask
 
   initial begin
+    // read the plusargs
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("scen=%s", scen)) scen = "basic";
+    if (!$value$plusargs("scen=%s", scenario)) scenario = "basic";
     void'($urandom(seed));
     checks = 0;
     cycle = 0;
@@ -498,8 +515,9 @@ module tb_sqrd;
     worst_r = 0;
     worst_snr = 0;
     worst_rs = 0;
-    $display("tb_sqrd: scenario %s seed %0d", scen, seed);
+    $display("tb_sqrd: scenario %s seed %0d", scenario, seed);
 
+    // hold the inputs in reset
     rst_n = 1'b0;
     pass_valid = 1'b0;
     pass = '0;
@@ -520,12 +538,15 @@ module tb_sqrd;
     rs_valid_in = 1'b0;
     rs_x = '0;
     for (int i = 1; i <= H_RD_LAT; i++) rd_pipe[i] = '0;
+
+    // release the reset
     tick(4);
     rst_n = 1'b1;
     tick(2);
     if (qr_ready != '0) fail("a bank is ready after reset");
 
-    case (scen)
+    // run the scenario
+    case (scenario)
       "rsqrt": run_rsqrt(20000);
       "basic": begin
         fill_store(0);
@@ -591,16 +612,17 @@ module tb_sqrd;
         if (!$value$plusargs("case=%s", path)) path = "sorted.txt";
         run_sorted(path);
       end
-      default: fail($sformatf("unknown scenario %s", scen));
+      default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
+    // report the run
     tick(10);
     $display(
         "tb_sqrd: %0d checks, worst |q| error %g, worst r error %g, worst snr rel error %g, worst rsqrt rel error %g",
         checks, worst_q, worst_r, worst_snr, worst_rs);
     if (checks == 0) fail("nothing was checked");
-    if (errors == 0) $display("PASS tb_sqrd %s seed %0d", scen, seed);
-    else $display("FAIL tb_sqrd %s seed %0d: %0d errors", scen, seed, errors);
+    if (errors == 0) $display("PASS tb_sqrd %s seed %0d", scenario, seed);
+    else $display("FAIL tb_sqrd %s seed %0d: %0d errors", scenario, seed, errors);
     $finish;
   end
 

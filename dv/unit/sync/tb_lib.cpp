@@ -7,6 +7,8 @@
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+
+  // open the stimulus and the log
   if (argc < 3) {
     fprintf(stderr, "usage: %s stimulus log\n", argv[0]);
     return 2;
@@ -14,6 +16,8 @@ int main(int argc, char** argv) {
   FILE* in = fopen(argv[1], "r");
   FILE* out = fopen(argv[2], "w");
   if (!in || !out) return 2;
+
+  // log the CORDIC and sine table outputs of each cycle
   Vtb_lib_top* dut = new Vtb_lib_top;
   dut->i_rst_n = 0;
   dut->i_valid = 0;
@@ -29,17 +33,19 @@ int main(int argc, char** argv) {
     dut->eval();
     cycle++;
   };
+  // reset, then drive one input a cycle
   for (int k = 0; k < 4; k++) tick();
   dut->i_rst_n = 1;
-  int re, im, ph;
-  while (fscanf(in, "%d %d %d", &re, &im, &ph) == 3) {
+  int re, im, phase;
+  while (fscanf(in, "%d %d %d", &re, &im, &phase) == 3) {
     dut->i_valid = 1;
     dut->i_re = re & 0xffffff;
     dut->i_im = im & 0xffffff;
-    dut->i_phase = ph & 0xffff;
+    dut->i_phase = phase & 0xffff;
     fprintf(out, "IN %lu\n", cycle);
     tick();
   }
+  // drain and close
   dut->i_valid = 0;
   for (int k = 0; k < 40; k++) tick();
   fclose(out);

@@ -16,10 +16,12 @@ static int arm_with_strobe = 0;
 
 static int sext(unsigned v, int w) { return (int)(v << (32 - w)) >> (32 - w); }
 
-// sample the outputs of the cycle, then step the clock
+// log the outputs of the cycle, then step the clock
 static void tick() {
   dut->i_clk = 0;
   dut->eval();
+
+  // log the input stage, in full or its NCO events only
   if (dut->o_in_valid && quiet == 1) {
     fprintf(out, "K %lu %u %d %d %d\n", cycle, dut->o_in_idx, dut->o_nco_clear, dut->o_nco_load,
             sext(dut->o_nco_freq, 24));
@@ -38,6 +40,7 @@ static void tick() {
     }
     fprintf(out, "\n");
   }
+  // log the derotated samples
   if (dut->o_rot_valid && !quiet) {
     fprintf(out, "O %lu %u", cycle, dut->o_rot_idx);
     for (int a = 0; a < 4; a++) {
@@ -50,6 +53,7 @@ static void tick() {
     }
     fprintf(out, "\n");
   }
+  // log the sync events
   if (dut->o_smp_err) fprintf(out, "ERR %lu\n", cycle);
   if (dut->o_det_valid) fprintf(out, "DET %lu %u\n", cycle, dut->o_info_power);
   if (dut->o_tim_valid)
@@ -63,12 +67,13 @@ static void tick() {
     fprintf(out, "LOCK %lu %d\n", cycle, dut->o_gain_lock);
     last_lock = dut->o_gain_lock;
   }
+
   dut->i_clk = 1;
   dut->eval();
   cycle++;
 }
 
-// one strobe after gap-1 idle cycles, with an arm in the same cycle if one is queued
+// strobe once after gap-1 idle cycles, with a queued arm in the same cycle
 static void strobe(int gap, const int* v) {
   for (int k = 1; k < gap; k++) tick();
   for (int w = 0; w < 3; w++) dut->i_smp_data[w] = 0;
@@ -89,6 +94,8 @@ static void strobe(int gap, const int* v) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+
+  // open the stimulus and the log
   if (argc < 3) {
     fprintf(stderr, "usage: %s stimulus log\n", argv[0]);
     return 2;
@@ -99,6 +106,7 @@ int main(int argc, char** argv) {
     fprintf(stderr, "cannot open files\n");
     return 2;
   }
+  // reset with the default configuration
   dut = new Vtb_sync_top;
   dut->i_rst_n = 0;
   dut->i_smp_valid = 0;
@@ -113,11 +121,12 @@ int main(int argc, char** argv) {
   for (int k = 0; k < 5; k++) tick();
   dut->i_rst_n = 1;
 
+  // play the stimulus lines
   char line[512];
   while (fgets(line, sizeof line, in)) {
     char kind = line[0];
     if (kind == 'S') {
-      // strobe after gap-1 idle cycles
+      // strobe one set after gap-1 idle cycles
       int gap, v[8];
       if (sscanf(line + 1, "%d %d %d %d %d %d %d %d %d", &gap, &v[0], &v[1], &v[2], &v[3], &v[4],
                  &v[5], &v[6], &v[7]) != 9) {
@@ -126,7 +135,7 @@ int main(int argc, char** argv) {
       }
       strobe(gap, v);
     } else if (kind == 'N') {
-      // noise-only sets from a seeded generator, gaps drawn from [gap_min, gap_max]
+      // strobe noise from a seeded generator with gaps from gap_min to gap_max
       long count;
       double rms;
       unsigned long seed;
@@ -148,6 +157,7 @@ int main(int argc, char** argv) {
       }
       fprintf(out, "NOISE %lu %ld\n", cycle, count);
     } else if (kind == 'C') {
+      // set the configuration
       int enable, bw40, thr, plateau, ratio = 3, settle = 64;
       sscanf(line + 1, "%d %d %d %d %d %d", &enable, &bw40, &thr, &plateau, &ratio, &settle);
       dut->i_enable = enable;
@@ -157,14 +167,18 @@ int main(int argc, char** argv) {
       dut->i_restart_ratio = ratio;
       dut->i_agc_settle = settle;
     } else if (kind == 'Q') {
+      // choose how much to log
       sscanf(line + 1, "%d", &quiet);
     } else if (kind == 'a') {
+      // arm with the next strobe
       arm_with_strobe = 1;
     } else if (kind == 'A') {
+      // arm alone
       dut->i_arm = 1;
       tick();
       dut->i_arm = 0;
     } else if (kind == 'T') {
+      // trim the NCO
       int idx, freq;
       sscanf(line + 1, "%d %d", &idx, &freq);
       dut->i_trim_valid = 1;
@@ -174,7 +188,7 @@ int main(int argc, char** argv) {
       tick();
       dut->i_trim_valid = 0;
     } else if (kind == 'R') {
-      // hold reset for n cycles, the next line starts in the first cycle after it
+      // Hold reset for n cycles. The next line starts in the first cycle after it.
       int n;
       sscanf(line + 1, "%d", &n);
       dut->i_rst_n = 0;
@@ -183,11 +197,13 @@ int main(int argc, char** argv) {
       dut->i_rst_n = 1;
       fprintf(out, "RUN %lu\n", cycle);
     } else if (kind == 'W') {
+      // wait n cycles
       int n;
       sscanf(line + 1, "%d", &n);
       for (int k = 0; k < n; k++) tick();
     }
   }
+  // drain and close
   for (int k = 0; k < 200; k++) tick();
   fprintf(out, "END %lu\n", cycle);
   fclose(out);
