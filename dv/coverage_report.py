@@ -154,7 +154,7 @@ def report_cover_points(bins, properties, plan, bin_waivers):
         points[f"{group}.{point}"].append(name)
     groups = sorted({name.split(".")[0] for name in points})
 
-    # the plan and the data must name the same points
+    # check the plan and the data name the same points
     for point in plan:
         if point not in points:
             shortfall.append(f"cover point {point} of the test plan has no bin in the data")
@@ -162,7 +162,7 @@ def report_cover_points(bins, properties, plan, bin_waivers):
         if point not in plan:
             shortfall.append(f"cover point {point} is not in the test plan")
 
-    # every unhit bin needs its own reason
+    # check every unhit bin has a waiver with a reason
     every = dict(bins)
     every.update(properties)
     used = set()
@@ -180,6 +180,7 @@ def report_cover_points(bins, properties, plan, bin_waivers):
     missed = sorted(name for name, count in every.items() if count == 0 and name not in waived_names)
     hit = sum(1 for count in every.values() if count > 0)
 
+    # print the cover point table
     print(f"\n== cover points: {len(points)} points in {len(groups)} covergroups, "
           f"{len(bins)} bins, {len(properties)} cover properties")
     print(f"{'point':<34} {'bins':>5} {'hit':>5} {'waived':>7}")
@@ -301,7 +302,7 @@ def main():
             bins[name] = bins.get(name, 0) + count
             continue
         if page.startswith("v_user/"):
-            # a cover property counts once hit in any instance of its module
+            # Count a cover property as hit once any instance of its module hits it.
             name = f"{path}:{fields.get('o', '')}"
             if not fields.get("o"):
                 bad_points.append(f"cover property without a name at {path}:{fields.get('l')}")
@@ -327,7 +328,7 @@ def main():
             waived[path] += 1
             continue
 
-        # merge the instances of a module, a point counts once hit in any of them
+        # Merge the instances of a module, counting a point as hit once any of them hits it.
         for source_line in span_of(fields):
             lines[(path, source_line)] = max(lines[(path, source_line)], count)
         if page.startswith("v_branch"):
@@ -351,7 +352,7 @@ def main():
         print("FAIL coverage: no RTL line point in the merged data")
         return 1
 
-    # per file and per unit
+    # sum per file and per unit
     per_file = defaultdict(lambda: [0, 0, 0, 0])
     for (path, _), count in lines.items():
         per_file[path][1] += 1
@@ -395,7 +396,7 @@ def main():
         print("\n== waived points: " + ", ".join(f"{p} {n}" for p, n in sorted(waived.items())))
     print(f"annotated sources in {annotate}")
 
-    # cover points against the test plan and the bin waivers
+    # check the cover points against the test plan and the bin waivers
     shortfall = []
     shortfall.extend(report_cover_points(bins, properties, plan, bin_waivers))
 

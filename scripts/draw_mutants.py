@@ -9,7 +9,7 @@ TABLE = "dv/mutants/mutants.tsv"
 UNITS = ["sync", "cfo", "fft", "chest", "sqrd", "trk", "det", "ctl"]
 CONTROL = re.compile(r"\b(state|valid|ready|busy|drop|credit|arm|lock|last|first|cnt|count|en|req|ack|done|full|empty|start|pend\w*)\w*\b", re.I)
 
-# fixed operator list, tried in this order; "<=" is left out because it is also the assignment
+# Try the operators in this order. "<=" is left out because it is also the assignment.
 OPERATORS = [
     (r"==", "!="),
     (r"!=", "=="),

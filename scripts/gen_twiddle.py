@@ -12,7 +12,7 @@ OUT = Path(__file__).resolve().parent.parent / "rtl" / "fft" / "oui_fft_twiddle_
 
 
 def twiddle(e):
-    # Nearest integer; no entry of this table falls on a tie.
+    # Round to the nearest integer, which is safe because no entry of this table falls on a tie.
     angle = 2.0 * math.pi * e / FFT_N
     return round(2**TW_FRAC * math.cos(angle)), round(-(2**TW_FRAC) * math.sin(angle))
 

@@ -71,7 +71,7 @@ def route_drc_count(log_dir, report_dir):
     if key not in data:
         raise ReportError(f"{metrics}: no {key}")
     count = int(data[key])
-    # Cross-check the metric against the router's own marker file
+    # cross-check the metric against the router's own marker file
     drc_report = report_dir / "5_route_drc.rpt"
     if drc_report.is_file():
         markers = sum(1 for line in read_text(drc_report).splitlines() if line.startswith("violation type"))
@@ -107,7 +107,7 @@ def unit_line(base, unit, build):
     if values["clocks"] < 1:
         raise ReportError(f"{unit}: no clock defined")
 
-    # Every data port must carry both a minimum and a maximum delay
+    # check every data port has a minimum and a maximum delay
     delays = sdc_port_delays(result_dir / "6_final.sdc")
     for kind in ("input", "output"):
         if not ports[kind]:
@@ -154,7 +154,7 @@ def main():
         rows.append(row)
         failures += 0 if passed else 1
 
-    # Print the table, slacks in ps
+    # print the table with slacks in ps
     widths = [max(len(r[i]) for r in rows) for i in range(len(header))]
     for row in rows:
         print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))

@@ -20,7 +20,7 @@ HIT_LEVEL = 12 / 128
 MIN_POWER = 64 * 1024
 
 
-# PN sequence x^7 + x^4 + 1 from the all-ones state
+# generate the PN sequence x^7 + x^4 + 1 from the all-ones state
 def pn_sequence():
     state = 0x7F
     out = np.zeros(127, dtype=np.int64)
@@ -184,7 +184,7 @@ def transmit(bw40, gi_short, nss, modu, n_sym, rng, bits=None):
     norm = 1.0 / np.sqrt(n_used)
     parts = []
 
-    # preamble and header from antenna 0
+    # send the preamble and header from antenna 0
     def antenna0(x):
         out = np.zeros((n_tx, len(x)), dtype=complex)
         out[0] = x
@@ -209,7 +209,7 @@ def transmit(bw40, gi_short, nss, modu, n_sym, rng, bits=None):
         tones[plan.pilot_bin] = plan.pilot_values(0, h)
         parts.append(antenna0(ofdm_symbol(tones, GI_LONG) * norm))
 
-    # MIMO training, stream s on antenna s at 1/nss of the power
+    # send MIMO training stream s on antenna s at 1/nss of the power
     stream_norm = norm / np.sqrt(nss)
     for i in range(N_LTF[nss]):
         tones = np.zeros((n_tx, FFT_N), dtype=complex)
@@ -217,7 +217,7 @@ def transmit(bw40, gi_short, nss, modu, n_sym, rng, bits=None):
             tones[s, plan.used_bin] = COVER[s, i] * plan.ltf
         parts.append(ofdm_symbol(tones, GI_LONG) * stream_norm)
 
-    # data
+    # map the data
     m = BITS_PER_TONE[modu]
     if bits is None:
         bits = rng.integers(0, 2, size=(n_sym, nss, n_data, m))
@@ -485,7 +485,7 @@ class Receiver:
         if det is None:
             raise RuntimeError("no detection")
 
-        # coarse derotation from 68 samples after detection, then fine timing
+        # derotate coarsely from 68 samples after detection, then find fine timing
         n = np.arange(rx.shape[0])
         load = det + 68
         rot = rx * np.exp(-1j * coarse * np.maximum(n - load, 0))[:, None]
@@ -493,7 +493,7 @@ class Receiver:
         if p0 is None or p0 - det < 132:
             raise RuntimeError("fine timing failed")
 
-        # fine CFO over the two long symbols, applied from packet sample 264
+        # estimate the fine CFO over the two long symbols and apply it from packet sample 264
         a = rot[p0:p0 + 128]
         b = rot[p0 + 128:p0 + 256]
         fine_angle = np.angle(np.sum(b * np.conj(a)))
@@ -501,14 +501,14 @@ class Receiver:
         extra = np.where(n >= p0 + FINE_CFO_LAND, fine * (n - (p0 + FINE_CFO_LAND)), 0.0)
         rot = rot * np.exp(-1j * extra)[:, None]
 
-        # single-stream estimate and noise from the long symbols
+        # estimate one stream and the noise from the long symbols
         win = self.windows(p0, 1, 0)
         y0 = self.fft(rot, win["ltf"][0])[:, plan.used_bin]
         y1 = self.fft(rot, win["ltf"][1])[:, plan.used_bin] * np.exp(-1j * fine_angle)
         h_ltf = ((y0 + y1) / 2 * plan.ltf)[:, None, :]
         sigma2 = np.mean(np.abs(y0 - y1) ** 2) / 2
 
-        # header
+        # decode the header
         hdr_llr = []
         for h_idx, start in enumerate(win["hdr"]):
             y, _, _ = self.track(self.fft(rot, start), h_ltf, h_idx, 1, header=True)
@@ -520,7 +520,7 @@ class Receiver:
             raise RuntimeError("header CRC failure")
         nss, modu, n_sym = header["nss"], header["modu"], header["len"]
 
-        # MIMO training
+        # estimate the MIMO channel
         win = self.windows(p0, nss, n_sym)
         n_ltf = N_LTF[nss]
         h_mtf = np.zeros((4, nss, len(plan.used)), dtype=complex)
@@ -530,7 +530,7 @@ class Receiver:
                 h_mtf[:, s, :] += COVER[s, i] * y
         h_mtf /= n_ltf
 
-        # data symbols through the phase and timing loops, trims and slips
+        # detect the data through the phase and timing loops, trims and slips
         est_all, sinr_all, llr_all, phases = [], [], [], []
         loops = Loops(self.loop_gain, self.gi_data)
         start = win["data"][0]

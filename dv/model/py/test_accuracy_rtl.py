@@ -94,7 +94,7 @@ def model_packet(lib, pkt, snr_db, symbols):
     finally:
         model.close()
 
-    # model error energy per data symbol, and the energy of the scaled constellation
+    # sum the model error energy per data symbol and the scaled constellation energy
     nss = pkt["nss"]
     err = {}
     for _, _, v in errors:
@@ -118,7 +118,7 @@ def model_packet(lib, pkt, snr_db, symbols):
                                   loop_gain=scn.cfg.loop_gain, smooth=bool(pkt["smooth"]))
     out = receiver.run(samples[start:])
 
-    # the make accuracy figure of the C model, unbiased estimates against the sent points
+    # compare unbiased estimates with the sent points, as make accuracy does for the C model
     power = np.sum(np.abs(sent) ** 2, axis=(0, 1))
     sent_gap = (10 * np.log10(power / np.sum(np.abs(out["est"] - sent) ** 2, axis=(0, 1)))
                 - 10 * np.log10(power / np.sum(np.abs(fixed_est - sent) ** 2, axis=(0, 1))))
@@ -172,7 +172,7 @@ def main():
             runs = [pool.submit(run_tb, args.tb, args.logs, p, args.symbols, args.timeout)
                     for p in pkts]
 
-            # the float model runs here while the testbenches run in their own processes
+            # run the float model here while the testbenches run in their own processes
             for pkt, run in zip(pkts, runs):
                 name = "seed %d bw40=%d gi_short=%d nss=%d mod=%d smooth=%d cfo=%+d Hz" % (
                     pkt["seed"], pkt["bw40"], pkt["gi_short"], nss, pkt["mod"], pkt["smooth"],
@@ -217,7 +217,7 @@ def main():
                          " ".join("%.2f" % v for v in snr_f), " ".join("%+.2f" % v for v in gap)),
                       flush=True)
 
-        # mean over the packets per stream, the bound of use case 2
+        # check the mean over the packets per stream against the bound of use case 2
         over_total += over
         for s in range(nss):
             if not snr_rtl:

@@ -57,7 +57,7 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
             fixed[b["sym"], d, b["stream"]] = b["llr"][:bits]
             seen[b["sym"], d, b["stream"]] = True
 
-    # equalized fixed-point symbols of the data tones
+    # collect the equalized fixed-point symbols of the data tones
     fixed_est = np.full((n_sym, n_data, nss), np.nan, dtype=complex)
     for _, _, v in tones:
         tag, hdr, idx, d, stream, v_re, v_im, r = v
@@ -134,35 +134,36 @@ def run_streams(lib, nss, args):
             failed += 1
             continue
 
-        # sign agreement, a zero fixed-point LLR counts as a disagreement
+        # Compare LLR signs, counting a zero fixed-point LLR as a disagreement.
         flt = res["float"]["llr"]
         fixed = res["fixed"]
         same = np.sign(fixed) == np.sign(flt)
         hdr_same = np.sign(res["fixed_hdr"]) == np.sign(res["float"]["hdr_llr"])
 
-        # with SIC a float LLR under one nat (one LSB at the default scale) is left out, because
-        # the fixed point rounds it to 0 or 1 LSB and a near-tie decision may differ above it
+        # Leave out a float LLR under one nat (one LSB at the default scale) with SIC, because
+        # the fixed point rounds it to 0 or 1 LSB and a near-tie decision may differ above it.
         counted = np.ones(same.shape, dtype=bool) if nss == 1 else np.abs(flt) >= 1.0
         n = int(counted.sum()) + hdr_same.size
         a = int(same[counted].sum() + hdr_same.sum())
         complete = bool(res["seen"].all()) and not np.isnan(res["fixed_est"]).any()
 
-        # post-detection SNR per stream on both equalized outputs against the sent points
+        # measure the post-detection SNR per stream of both models against the sent points
         sent = oui_float.map_bits(res["bits"], modu)
         power = np.sum(np.abs(sent) ** 2, axis=(0, 1))
         snr_f = 10 * np.log10(power / np.sum(np.abs(res["float"]["est"] - sent) ** 2, axis=(0, 1)))
         est_fixed = res["fixed_est"]
         snr_x = 10 * np.log10(power / np.sum(np.abs(est_fixed - sent) ** 2, axis=(0, 1)))
 
-        # a packet the fixed-point model lost fails here and stays out of the totals
+        # Fail a packet that the fixed-point model lost and keep it out of the totals.
         snr_float_all.append(snr_f)
         if complete:
             agree += a
             total += n
             snr_float.append(snr_f)
             snr_fixed.append(snr_x)
-        # a SIC decision that differs near a boundary spreads to the layers below it, so with
-        # several streams the sign bound applies to the total over the packets only
+
+        # Apply the sign bound to the total over the packets only with several streams, because
+        # a SIC decision that differs near a boundary spreads to the layers below it.
         ok = complete and (nss > 1 or a / n >= SIGN_AGREE_MIN)
         passed += ok
         failed += not ok
@@ -170,7 +171,7 @@ def run_streams(lib, nss, args):
               % (name, res["p0_err"], a, n, " ".join("%.2f" % v for v in snr_x),
                  " ".join("%.2f" % v for v in snr_f), "ok" if ok else "FAIL"))
 
-    # overall bounds
+    # check the overall bounds
     ratio = agree / total if total else 0.0
     ok = total > 0 and ratio >= SIGN_AGREE_MIN
     print("nss=%d sign agreement %.5f over %d bits of %d complete packets (bound %.3f) %s"
@@ -178,7 +179,7 @@ def run_streams(lib, nss, args):
     passed += ok
     failed += not ok
 
-    # per-stream mean SNR of both models
+    # compare the per-stream mean SNR of both models
     gaps = []
     for stream in range(nss):
         if snr_float_all:
@@ -221,7 +222,7 @@ def main():
             if worst is None or bad or (np.isfinite(worst[0]) and abs(gap) > abs(worst[0])):
                 worst = (gap, nss, stream)
 
-    # the figure of use case 2
+    # report the figure of use case 2
     if worst is None:
         print("worst per-stream gap: none measured FAIL")
         failed += 1

@@ -128,7 +128,7 @@ def main():
         def clip(z):
             return (sat(int(round(z.real)), 16), sat(int(round(z.imag)), 16))
 
-        # long symbols
+        # send the long symbols
         e1, e2 = rng.randint(3, 9), rng.randint(3, 9)
         rot = complex(math.cos(2 * math.pi * theta / 65536), math.sin(2 * math.pi * theta / 65536))
         y1, y2 = {}, {}
@@ -145,8 +145,8 @@ def main():
         ltf2 = beats(0, 1, e2, y2)
         stim += ltf1 + [("G", 600)]
 
-        # odd seeds reset the unit after the first long symbol of the first packet, which then
-        # yields nothing, and the next packet starts in the first cycle after reset
+        # Reset the unit after the first long symbol of the first packet on odd seeds. That
+        # packet yields nothing, and the next one starts in the first cycle after reset.
         if packet == 0 and seed % 2:
             stim += ltf2[:rng.randint(0, 20)] + [("R", 3)]
             print("chest_model: reset inside the first packet")
@@ -174,7 +174,7 @@ def main():
         for m, k in enumerate(PILOTS[bw40]):
             expect.append(("L", 0, tag, m, big_e, chest.read(bw40, plan.index(k), 1, 0, cols)))
 
-        # MIMO training
+        # send the MIMO training
         data_bank = rng.randint(0, 1)
         f_expo = None
         train_at = rng.randint(0, 127)

@@ -182,8 +182,8 @@ def main():
             h = [[(-32768, 32767)] * 4 for _ in range(ms)]
         layers, sigma_v, qfull = mgs(h, nss, ms, sigma, x, inv_m, d)
         tone_worst, weak, cond = check_float(h, nss, layers, sigma_v)
-        # Q of the augmented matrix, including its sigma rows, loses orthogonality in
-        # proportion to the spread of the layers, so the bound is 2^-9 times that spread
+        # Bound the orthogonality error by 2^-9 times the spread of the layers, because Q of the
+        # augmented matrix, including its sigma rows, loses orthogonality in proportion to it.
         ortho = np.max(np.abs(qfull.conj().T @ qfull - np.eye(nss)))
         if not weak:
             worst_ortho = max(worst_ortho, ortho / cond)

@@ -12,7 +12,7 @@ NCO_TURN = ru.NCO_TURN
 SETTLE = 64
 PLATEAU = 32
 
-# spread of the restart sample after the start of the stronger packet, for the documentation
+# restart samples after the start of the stronger packet, kept for the documentation
 restart_leads = []
 
 
@@ -192,7 +192,7 @@ def restart_ratio(build):
               % (name, "pre-empts" if "RESTART" in want else "does not pre-empt", names))
         acquired(name + ": first", got, first)
         if "RESTART" in want:
-            # the second packet is acquired over the data of the first, 4 dB below it
+            # check the second packet is acquired over the data of the first, 4 dB below it
             acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
             lock_checks(name, ins, got, locks, settle)
 

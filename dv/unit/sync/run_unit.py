@@ -35,7 +35,7 @@ def sext(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-# ---------------------------------------------------------------- models of the shared arithmetic
+# models of the shared arithmetic
 
 def cordic_model(re, im, in_w=24, angle_w=16, iters=14):
     z_w = angle_w + 2
@@ -72,7 +72,7 @@ def sat(value, width):
     return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
 
 
-# ---------------------------------------------------------------- library test
+# library test
 
 def test_lib(build):
     print("== library: oui_cordic and oui_sincos", flush=True)
@@ -117,7 +117,7 @@ def test_lib(build):
     check(worst <= 2.5, "cordic: angle within 2.5 LSB of atan2 for magnitudes of 2^13 or more (worst %.2f)" % worst)
 
 
-# ---------------------------------------------------------------- stimulus
+# stimulus
 
 class Stream:
     """Builds one stimulus script and remembers what the receiver should see."""
@@ -178,7 +178,7 @@ def run(cmd):
     return True
 
 
-# ---------------------------------------------------------------- log parsing and the derotator model
+# log parsing and the derotator model
 
 def parse(log):
     ins, outs, events, trims = [], {}, [], []
@@ -255,7 +255,7 @@ def check_stream(name, stream, ins, outs, trims):
           % (name, len(ins), wrong, late))
 
 
-# ---------------------------------------------------------------- packet scenarios
+# packet scenarios
 
 def simulate(build, name, stream):
     stim = os.path.join(build, name + "_stim.txt")

@@ -153,7 +153,7 @@ def detection(build, n_packets, batches):
     print("INFO detect3db: acquired (p0 within 3 samples and fine CFO) %d of %d = %.2f%%, "
           "%d detections outside any packet" % (acquired, total, 100 * acquired / total, outside))
 
-    # the same at a mean SNR of 3 dB, where fades of the flat channel lower the received SNR
+    # repeat at a mean SNR of 3 dB, where fades of the flat channel lower the received SNR
     res = packets(build, "fading3db", n_packets // 2, 3, batches, received=False)
     if res is None:
         return

@@ -92,7 +92,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
     for n in range(n_total):
         clear = False
 
-        # arms and the sample-bound state changes
+        # apply arms and the sample-bound state changes
         if n in arm_at:
             clear = True
             if state in ("packet", "restart", "rearm"):
@@ -106,7 +106,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         elif state == "settle" and (n & 0xFFFF) == settle_end:
             state, clear = "search", True
 
-        # NCO for this sample
+        # set the NCO for this sample
         in_packet = state in ("packet", "restart")
         if clear:
             theta, freq = 0, 0
@@ -127,7 +127,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             rot[n, a] = (yr, yi)
             reduced[n, a] = (clamp(ru.rnd(yr, 5), 7), clamp(ru.rnd(yi, 5), 7))
 
-        # plateau and detection
+        # count the plateau and detect
         searching = state == "search" and enable
         run_count = min(run_count + 1, 255) if (searching and ok[n]) else 0
         if searching and ok[n] and run_count >= max(plateau, 1):
@@ -141,23 +141,23 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         if state != "packet":
             continue
 
-        # coarse CFO
+        # estimate the coarse CFO
         if n == n_d + COARSE_END:
             angle, _ = ru.cordic_model(sums[n][0], sums[n][1])
             coarse = ru.sext(angle * 8, 24)
 
-        # end of the plateau
+        # find the end of the plateau
         if n_o is None and n > n_d and not ok[n]:
             n_o = n
 
-        # restart check
+        # check for a restart
         strong = ok[n] and (sums[n][2] >> ratio) > sums[n_d][2]
         strong_count = min(strong_count + 1, 255) if strong else 0
         if strong_count >= max(plateau, 1):
             state, restart_at = "restart", n + RESTART_DELAY
             continue
 
-        # fine timing
+        # find fine timing
         if p0 is None:
             window = reduced[max(0, n - 63): n + 1]
             if len(window) < 64:
@@ -189,7 +189,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
                     p0 = est
                     events.append(("TIM", n, p0))
 
-        # fine CFO
+        # estimate the fine CFO
         if p0 is not None and 128 <= n - p0 <= 255:
             prev = rot[n - 128]
             acc_re = int(np.sum(rot[n, :, 0] * prev[:, 0] + rot[n, :, 1] * prev[:, 1]))
