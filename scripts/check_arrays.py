@@ -16,12 +16,15 @@ def main(path):
     for name, module in design["modules"].items():
         if WRAPPER.search(name):
             continue
+        # name every register bit after its net
         arrays = {}
         names = {}
         for net, info in module.get("netnames", {}).items():
             for bit in info["bits"]:
                 if not info.get("hide_name") or bit not in names:
                     names[bit] = net
+
+        # sum memories and registers per array
         for cell_name, cell in module.get("cells", {}).items():
             kind = cell["type"]
             params = cell.get("parameters", {})
@@ -32,12 +35,16 @@ def main(path):
                 net = names.get(cell["connections"]["Q"][0], cell_name)
                 base = re.sub(r"\[\d+\]", "", net)
                 arrays[base] = arrays.get(base, 0) + int(params["WIDTH"], 2)
+
+        # check every array against the limit
         for array, bits in arrays.items():
             checked += 1
             if bits > largest[1]:
                 largest = (f"{name}: {array}", bits)
             if bits > LIMIT:
                 failures.append(f"{name}: {array} holds {bits} bits outside the RAM wrapper")
+
+    # report
     print(f"array check: {checked} storage groups read, largest outside the wrapper {largest[1]} bits ({largest[0]})")
     for line in failures:
         print("FAIL", line)

@@ -81,6 +81,7 @@ def main():
 
     Run it once. Later draws only append rows, so the rows already in the table keep their
     numbers."""
+    # read the arguments
     count = int(sys.argv[1])
     args = sys.argv[2:]
     kinds = ("control", "data")
@@ -88,10 +89,14 @@ def main():
         kinds = (args[1],)
         args = args[2:]
     units = args or UNITS
+
+    # collect the candidate lines
     pool = {"control": [], "data": []}
     for unit in units:
         for row in candidates(unit):
             pool[row.split("\t")[0]].append(row)
+
+    # read the rows already drawn
     existing = set()
     next_id = 1
     if os.path.exists(TABLE):
@@ -102,6 +107,8 @@ def main():
     else:
         with open(TABLE, "w") as table:
             table.write("id\tunit\tfile\tline\tclass\told\tnew\ttest\n")
+
+    # draw new rows per class and mutate their lines
     rows = []
     for kind in kinds:
         picks = subprocess.run(["shuf", "-n", str(count // len(kinds))], input="\n".join(pool[kind]),
@@ -117,6 +124,8 @@ def main():
             unit = path.split("/")[1]
             rows.append([str(next_id), unit, path, number, kind, old.strip(), new.strip(), "-"])
             next_id += 1
+
+    # append the rows to the table
     with open(TABLE, "a") as table:
         for row in rows:
             table.write("\t".join(row) + "\n")

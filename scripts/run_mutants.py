@@ -87,6 +87,7 @@ def apply_fault(row, copy):
 
 def prove_row(row, root, work, timeout, inner_jobs):
     """Compare the original tree with the mutated one by the row's eqy script."""
+    # set up the gold and mutated trees
     number = row["id"]
     folder = os.path.join(work, f"m{number}")
     if os.path.exists(folder):
@@ -100,6 +101,8 @@ def prove_row(row, root, work, timeout, inner_jobs):
     if not os.path.exists(source):
         return number, "error", f"no dv/mutants/eqy/{script}"
     shutil.copy2(source, os.path.join(folder, script))
+
+    # run the proof and read its verdict
     command = ["eqy", "-f", "-j", str(inner_jobs), script]
     try:
         result = subprocess.run(command, cwd=folder, capture_output=True, text=True,

@@ -239,6 +239,8 @@ def channel(signal, rng, snr_db, taps=1, cfo_hz=0.0, lead=400, tail=200, level_d
             quantize=True, unitary=False):
     """Four-antenna ADC stream of a packet, with the index of its p = 0."""
     n_tx, n_smp = signal.shape
+
+    # draw the taps, or a unitary channel
     profile = np.exp(-np.arange(taps) / 2.0)
     profile /= profile.sum()
     gains = (rng.standard_normal((4, n_tx, taps)) + 1j * rng.standard_normal((4, n_tx, taps)))
@@ -247,18 +249,24 @@ def channel(signal, rng, snr_db, taps=1, cfo_hz=0.0, lead=400, tail=200, level_d
         basis, _ = np.linalg.qr(rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4)))
         gains = np.zeros((4, n_tx, 1), dtype=complex)
         gains[:, :, 0] = basis[:, :n_tx] * np.sqrt(4.0)
+
+    # pass the signal through the channel between quiet lead and tail
     rx = np.zeros((4, n_smp + taps - 1), dtype=complex)
     for a in range(4):
         for t in range(n_tx):
             rx[a] += np.convolve(signal[t], gains[a, t])
     total = np.zeros((4, lead + rx.shape[1] + tail), dtype=complex)
     total[:, lead:lead + rx.shape[1]] = rx
+
+    # add the CFO and the noise
     n = np.arange(total.shape[1])
     total *= np.exp(2j * np.pi * cfo_hz / SAMPLE_RATE * n)
     power = np.mean(np.abs(rx) ** 2)
     noise_var = power / 10 ** (snr_db / 10)
     total += np.sqrt(noise_var / 2) * (rng.standard_normal(total.shape)
                                        + 1j * rng.standard_normal(total.shape))
+
+    # scale to the level and quantize to 12 bits
     scale = 2047 * 10 ** (level_dbfs / 20) / np.sqrt(power)
     total *= scale
     if quantize:
@@ -591,6 +599,8 @@ def selftest(args):
                         cases += 1
                         name = "%s bw40=%d gi_short=%d nss=%d mod=%d" % (
                             "unitary" if unitary else "rayleigh", bw40, gi_short, nss, modu)
+
+                        # send one packet and receive it
                         signal, truth = transmit(bw40, gi_short, nss, modu, 3, rng)
                         rx, p0 = channel(signal, rng, args.snr, taps=1 if unitary else 3,
                                          cfo_hz=args.cfo, unitary=unitary)
@@ -600,6 +610,8 @@ def selftest(args):
                             failures += 1
                             print("%s FAIL %s" % (name, err))
                             continue
+
+                        # count bit errors and check the header and timing
                         sent = truth["bits"].transpose(0, 2, 1, 3)
                         errors = int(np.sum((out["llr"] > 0) != sent))
                         snr = post_detection_snr(out["est"], truth["symbols"])

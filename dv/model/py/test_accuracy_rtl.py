@@ -33,6 +33,7 @@ def packet_set(nss, packets):
 
 def run_tb(tb, logs, pkt, symbols, timeout):
     """One packet through the testbench, returning the verdict and the energies read."""
+    # run the accuracy test on the packet
     name = "nss%d_seed%d" % (pkt["nss"], pkt["seed"])
     log_path = os.path.join(logs, name + ".log")
     command = [tb, "+verilator+rand+reset+2", "+verilator+seed+%d" % pkt["seed"],
@@ -48,6 +49,8 @@ def run_tb(tb, logs, pkt, symbols, timeout):
                                   timeout=timeout, check=False).returncode
         except subprocess.TimeoutExpired:
             code = None
+
+    # read the verdict and the energies from the log
     with open(log_path, encoding="utf-8", errors="replace") as log:
         text = log.read()
     verdict = VERDICT.findall(text)

@@ -15,6 +15,7 @@ SNR_GAP_MAX_DB = 0.5
 
 def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_sym, smooth):
     """One packet through the C model and the float model on the same stream."""
+    # set up one packet
     scn = oui_cmodel.new_scenario(lib)
     scn.seed = seed
     scn.cfg.smooth = smooth
@@ -33,6 +34,7 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
     pkt.chan_seed = 1000 + seed
     pkt.data_seed = 2000 + seed
 
+    # run the C model
     model = oui_cmodel.Model(lib, scn)
     try:
         samples = model.samples()
@@ -42,6 +44,7 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
     finally:
         model.close()
 
+    # sort the fixed-point LLRs by symbol, tone and stream
     plan = oui_float.Plan(bw40)
     bits = oui_float.BITS_PER_TONE[modu]
     n_data = len(plan.data)
@@ -64,6 +67,7 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
         if not hdr and r > 0:
             fixed_est[idx, d, stream] = (v_re + 1j * v_im) / r
 
+    # run the float model on the same stream
     start = max(0, truth["stf"] - 200)
     receiver = oui_float.Receiver(bw40, gi_short, det_thr=scn.cfg.det_thr / 65536.0,
                                   plateau=max(scn.cfg.plateau_len, 1),
@@ -81,6 +85,7 @@ def check_transmitter(lib):
     lib.oui_tx_free.argtypes = [oui_cmodel.C.c_void_p]
     passed = failed = 0
     for bw40, gi_short, nss, modu in ((1, 1, 4, 3), (0, 0, 2, 2), (1, 0, 3, 1), (0, 1, 1, 0)):
+        # build the packet in C
         pkt = oui_cmodel.PktCfg()
         lib.oui_pkt_default(oui_cmodel.C.byref(pkt))
         pkt.bw40, pkt.gi_short, pkt.nss, pkt.mod, pkt.len = bw40, gi_short, nss, modu, 3
@@ -90,12 +95,16 @@ def check_transmitter(lib):
             print("transmitter %d/%d/%d/%d: FAIL oui_tx_build" % (bw40, gi_short, nss, modu))
             failed += 1
             continue
+
+        # send the same bits through the float transmitter
         n_data = len(oui_float.Plan(bw40).data)
         m = oui_float.BITS_PER_TONE[modu]
         count = pkt.len * nss * tx.n_bits
         bits = np.ctypeslib.as_array(tx.bits, shape=(count,)).astype(np.int64)
         bits = bits.reshape(pkt.len, nss, n_data, m)
         signal, truth = oui_float.transmit(bw40, gi_short, nss, modu, pkt.len, None, bits=bits)
+
+        # compare the signals and the header
         c_signal = np.zeros((nss, tx.n_smp), dtype=complex)
         for a in range(nss):
             raw = np.ctypeslib.as_array(oui_cmodel.C.cast(tx.x[a], oui_cmodel.C.POINTER(
@@ -208,6 +217,7 @@ def main():
     parser.add_argument("--nss", default="1", help="stream counts, for example 1,2,3,4")
     args = parser.parse_args()
 
+    # check the transmitter, then every stream count
     lib = oui_cmodel.load(args.lib)
     passed, failed = check_transmitter(lib)
     worst = None

@@ -44,6 +44,7 @@ def float_sqrd(h, sigma):
 
 
 def check_packet(lib, seed, nss, bw40, smooth):
+    # run one packet through the C model
     scn = oui_cmodel.new_scenario(lib)
     scn.seed = seed
     scn.n_pkts = 1
@@ -63,6 +64,7 @@ def check_packet(lib, seed, nss, bw40, smooth):
     finally:
         model.close()
 
+    # take the noise variance of the data pass
     data = [p[2] for p in passes if p[2][4] == 1]
     if not data or not sigma:
         return 0, 0, 0, "no data pass"
@@ -72,6 +74,7 @@ def check_packet(lib, seed, nss, bw40, smooth):
     x = max(sigma2 & 0xFFFFFFFF, 16 * floor, 1)
     sigma_f = np.sqrt(x / 16.0) * 2.0 ** shift
 
+    # compare every tone's QR word with the float sorted QR, skipping near ties
     words = {v[1]: v for _, _, v in qr if v[0] == bank}
     h_words = {v[1]: v for _, _, v in hread if v[0] == bank and v[2] == 1}
     n_off = max_streams * (max_streams - 1) // 2

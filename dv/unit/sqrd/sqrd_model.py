@@ -55,11 +55,14 @@ def noise_terms(sigma2, floor):
 
 def mgs(h, nss, ms, sigma, x, inv_m, d):
     """h[s][a] complex integers; returns the layers of doc/sqrd.rst, Sorted QR."""
+    # align sigma and the floor with the H exponent
     if d >= 2:
         sigma_v = min((1 << 19) - 1, sigma << (d - 2))
     else:
         sigma_v = rs(sigma, 2 - d)
     floor_v = min((1 << 44) - 1, x << (2 * d)) if d >= 0 else rs(x, -2 * d)
+
+    # build the augmented matrix and its column norms
     rows = [[(0, 0)] * ms for _ in range(8)]
     for s in range(nss):
         for a in range(4):
@@ -71,22 +74,29 @@ def mgs(h, nss, ms, sigma, x, inv_m, d):
     rvs = []
     qfull = np.zeros((8, nss), complex)
     for k in range(nss):
+        # pick the weakest column and correlate it with the rest
         p = min((s for s in range(ms) if not done[s]), key=lambda s: (norm[s], s))
         acc = []
         for s in range(ms):
             re = sum(rows[r][p][0] * rows[r][s][0] + rows[r][p][1] * rows[r][s][1] for r in range(8))
             im = sum(rows[r][p][0] * rows[r][s][1] - rows[r][p][1] * rows[r][s][0] for r in range(8))
             acc.append((re, im))
+
+        # take r, its gain and the SNR from the reciprocal square root
         y, j, m = rsqrt(max(acc[p][0], floor_v, 1))
         r_diag = max(1, min((1 << 18) - 1, (m * y + (1 << (30 - j))) >> (31 - j)))
         snr = min(65535, (r_diag * inv_m + (1 << 16)) >> 17)
         r_gain = max(0, r_diag - rs(rs(floor_v, j) * y, 17))
+
+        # project the remaining columns onto the pivot
         rv = [(0, 0)] * ms
         for s in range(ms):
             if not done[s] and s != p:
                 c = (rs(acc[s][0], j), rs(acc[s][1], j))
                 rv[s] = (sat(rs(c[0] * y, 15), 23), sat(rs(c[1] * y, 15), 23))
                 norm[s] = max(0, norm[s] - rv[s][0] ** 2 - rv[s][1] ** 2)
+
+        # form q and deflate the remaining columns
         done[p] = True
         q = []
         for r in range(8):
@@ -106,6 +116,8 @@ def mgs(h, nss, ms, sigma, x, inv_m, d):
         r_col = [(sat(rs(rvs[l][p][0], 2), 18), sat(rs(rvs[l][p][1], 2), 18)) for l in range(k)]
         layers.append(dict(q=q, r_diag=r_diag, r_gain=r_gain, snr=snr, order=p, r_col=r_col))
         rvs.append(rv)
+
+    # leave the unused layers empty
     for k in range(nss, ms):
         layers.append(dict(q=[(0, 0)] * 4, r_diag=0, r_gain=0, snr=0, order=k, r_col=[]))
     return layers, sigma_v, qfull

@@ -199,6 +199,8 @@ def restart_ratio(build):
 
 def restart_arm(build):
     print("== restart met by an arm: at the end sample, before it, and in the settle", flush=True)
+
+    # find the restart sample of the model
     rng = np.random.default_rng(74)
     air = Air(2400, rng, 0.01)
     first = air.add(1, 300, -30e3, 0.0, 1, 4)
@@ -209,6 +211,8 @@ def restart_arm(build):
     check(len(ends) == 1, "restart_arm: the model restarts once in the STF of the stronger packet (%s)" % ends)
     if not ends:
         return
+
+    # arm around the end sample and check each outcome
     n_e = ends[0]
     restart_leads.append(n_e - sync_model.RESTART_DELAY - second["start"])
     cases = (("arm_with_end_strobe", (), (n_e,), False), ("arm_before_end", (n_e,), (), False),
@@ -272,6 +276,8 @@ def restart_boundary(build):
                     break
         check(bool(ends) and n_r == want_r, "%s: the model restarts %d samples after the %s anchor (%s)"
               % (name, lag, anchor, ends))
+
+        # run the case and check the events and the load next to the restart
         if not ends or n_r != want_r:
             continue
         result = run_case(build, name, stream, 1)

@@ -76,6 +76,8 @@ def sat(value, width):
 
 def test_lib(build):
     print("== library: oui_cordic and oui_sincos", flush=True)
+
+    # draw random and corner inputs
     rng = np.random.default_rng(11)
     rows = []
     for n in range(3000):
@@ -85,6 +87,8 @@ def test_lib(build):
         rows.append((re, im, int(rng.integers(0, 1 << 16))))
     rows += [(-(1 << 23), -(1 << 23), 0), ((1 << 23) - 1, -(1 << 23), 0xFFFF), (0, 0, 0x8000),
              (-1, 0, 0x4000), (0, -(1 << 23), 0x3FF8), (-(1 << 23), 0, 0xC008)]
+
+    # run the harness and read its log
     stim = os.path.join(build, "lib_stim.txt")
     log = os.path.join(build, "lib_log.txt")
     with open(stim, "w") as f:
@@ -100,6 +104,8 @@ def test_lib(build):
             angles.append((int(t[1]), int(t[2]), int(t[3])))
         elif t[0] == "S":
             trig.append((int(t[1]), int(t[2]), int(t[3])))
+
+    # check bit-exactness and latency
     check(len(angles) == len(rows) and len(trig) == len(rows), "library: one output per input")
     bad_c = sum(1 for r, a in zip(rows, angles) if (a[1], a[2]) != cordic_model(r[0], r[1]))
     bad_s = sum(1 for r, s in zip(rows, trig) if (s[1], s[2]) != sincos_model(r[2], 16))
@@ -109,6 +115,8 @@ def test_lib(build):
     lat_s = {s[0] - c for s, c in zip(trig, in_cycles)}
     check(lat_c == {16}, "cordic: latency 16 cycles (%s)" % sorted(lat_c))
     check(lat_s == {4}, "sincos: latency 4 cycles (%s)" % sorted(lat_s))
+
+    # check the angle against atan2
     worst = 0.0
     for r, a in zip(rows, angles):
         if math.hypot(r[0], r[1]) >= 2 ** 13:
@@ -233,6 +241,7 @@ def cfo_model(ins, trims):
 
 def check_stream(name, stream, ins, outs, trims):
     """Check the input stage and the derotator on every sample of a run."""
+    # check the accepted sets and their clip flags
     check(len(ins) == len(stream.samples), "%s: %d of %d sets accepted" % (name, len(ins), len(stream.samples)))
     idx_ok = all(s["idx"] == (k & 0xFFFF) for k, s in enumerate(ins))
     data_ok = all(s["data"] == stream.samples[k] for k, s in enumerate(ins))
@@ -240,6 +249,8 @@ def check_stream(name, stream, ins, outs, trims):
     clip_expect = [int(any(v in (-2048, 2047) for v in vals)) for vals in stream.samples]
     check([s["clip"] for s in ins] == clip_expect,
           "%s: clip flag on %d clipped sets" % (name, sum(clip_expect)))
+
+    # check the derotator output of every set
     expect = cfo_model(ins, trims)
     wrong = 0
     late = 0
@@ -276,6 +287,8 @@ def packet_checks(name, ins, events, truth, tol_p0, tol_coarse, tol_fine):
     tims = [e for e in events if e[0] == "TIM"]
     fines = [e for e in events if e[0] == "FINE"]
     fails = [e for e in events if e[0] == "FAIL"]
+
+    # check the events and their decisions
     check(len(dets) == 1 and not fails, "%s: one detection and no false alarm (%d, %d)" % (name, len(dets), len(fails)))
     if not dets or not tims or not fines:
         check(False, "%s: detection, timing and fine CFO events all present" % name)
@@ -295,6 +308,8 @@ def packet_checks(name, ins, events, truth, tol_p0, tol_coarse, tol_fine):
           "%s: fine CFO %.0f Hz against true %.0f Hz, residual %.0f Hz (tolerance %.0f Hz)"
           % (name, total_hz, truth["cfo"], total_hz - truth["cfo"], tol_fine))
     check(fine_freq == 2 * fine_angle, "%s: fine increment is twice the fine angle" % name)
+
+    # check the NCO loads, the fine latency and the gain lock
     loads = [s for s in ins if s["load"]]
     expect_loads = [(n_d + COARSE_LOAD, coarse), (p0 + FINE_LAND, sext(coarse + fine_freq, 24))]
     check([(s["idx"], s["freq"]) for s in loads[:2]] == expect_loads,
@@ -369,6 +384,8 @@ def model_check(name, stream, bw40, ins, events, **settings):
 def scenario_packet(build, name, seed, bw40, snr, cfo, taps, tol_p0, tol_coarse, tol_fine,
                     gap_max=10, long_gap=0.0, junk=0.0, rms=400.0, trim=False, late_trim=False):
     print("== %s: %s MHz, %d dB, %+.0f Hz, %d taps" % (name, "40" if bw40 else "20", snr, cfo, taps), flush=True)
+
+    # build the packet with its trims and an arm
     rng = np.random.default_rng(seed)
     stream = Stream(rng)
     stream.cfg(1, bw40, 0x1800, 32)
@@ -384,6 +401,8 @@ def scenario_packet(build, name, seed, bw40, snr, cfo, taps, tol_p0, tol_coarse,
     arm_at = stream.index()
     tail_i, tail_q = noise(rng, 500, 16.0)
     stream.push(tail_i, tail_q, gap_max)
+
+    # run and check the stream, the packet and the model
     result = simulate(build, name, stream)
     if result is None:
         return
@@ -393,6 +412,8 @@ def scenario_packet(build, name, seed, bw40, snr, cfo, taps, tol_p0, tol_coarse,
     check(len(errs) == stream.dropped, "%s: %d close strobes dropped and flagged" % (name, stream.dropped))
     packet_checks(name, ins, events, {"p0": p0, "cfo": cfo}, tol_p0, tol_coarse, tol_fine)
     model_check(name, stream, bw40, ins, events)
+
+    # check the arm releases the lock and nothing is detected after it
     locks = [e for e in events if e[0] == "LOCK"]
     check(len(locks) == 2 and locks[1][2][0] == 0, "%s: gain lock released by the arm" % name)
     arm_cycle = [s["cycle"] for s in ins if s["idx"] == arm_at]
@@ -466,6 +487,8 @@ def scenario_rearm(build):
 
 def scenario_late(build):
     print("== late start: only the last 100 STF samples reach the receiver", flush=True)
+
+    # start the stream 100 samples before the end of the STF
     rng = np.random.default_rng(31)
     stream = Stream(rng)
     lead_i, lead_q = noise(rng, 300, 0.5)
@@ -478,6 +501,8 @@ def scenario_late(build):
     if result is None:
         return
     ins, outs, events, trims, _ = result
+
+    # check the detection ends as a false alarm
     check_stream("late", stream, ins, outs, trims)
     model_check("late", stream, 1, ins, events)
     tims = [e for e in events if e[0] == "TIM"]
@@ -534,6 +559,8 @@ def scenario_sweep(build):
 def scenario_reset(build):
     print("== reset in the LTF of one packet, a strobe in the first cycle after it, then a packet",
           flush=True)
+
+    # cut a packet by a reset and strobe in the first cycle after it
     rng = np.random.default_rng(51)
     stream = Stream(rng)
     i1, q1, p1 = preamble.receive(1, 25, 90e3, 200, 0, rng)
@@ -552,6 +579,8 @@ def scenario_reset(build):
     if result is None:
         return
     ins, outs, events, trims, _ = result
+
+    # check the sets on both sides of the reset
     rst = [e[1] for e in events if e[0] == "RST"][0]
     run_at = [e[1] for e in events if e[0] == "RUN"][0]
     before = [s for s in ins if s["cycle"] < rst]
@@ -563,6 +592,8 @@ def scenario_reset(build):
     check(all(s["idx"] == k for k, s in enumerate(after)) and
           all(s["data"] == stream.samples[first + k] for k, s in enumerate(after)),
           "reset: indices restart at 0 and data passes unchanged")
+
+    # check the derotator restart, the lock and the second packet
     expect = cfo_model(after, [])
     wrong = sum(1 for k, s in enumerate(after)
                 if not [o for o in outs.get(s["idx"], []) if o[0] - s["cycle"] == 12 and o[1] == expect[k]])
@@ -584,6 +615,8 @@ def main():
     # so that a fault in the RTL cannot hide in its own expected values.
     build = sys.argv[1]
     test_lib(build)
+
+    # run the directed scenarios
     scenario_packet(build, "clean40", 1, 1, 30, 200e3, 1, 1, 10e3, 1.0e3)
     scenario_packet(build, "multipath40", 2, 1, 15, -290e3, 3, 3, 20e3, 3.125e3,
                     gap_max=13, long_gap=0.05, junk=0.01, trim=True)
@@ -599,12 +632,16 @@ def main():
     scenario_late(build)
     scenario_reset(build)
     scenario_sweep(build)
+
+    # run the cases and the statistics
     import cases
     import stats
     cases.run_all(build)
     stats.detection(build, 120, 6)
     stats.residual_cfo(build, 60, 6)
     stats.false_alarms(build, 3000, 4)
+
+    # report the failures
     print("== %d failure(s)" % len(failures))
     for f in failures:
         print("FAILED: " + f)

@@ -180,6 +180,8 @@ def false_alarms(build, n_symbols, batches):
     per_run = max(1, per_level // batches)
     print("== noise only: %d symbols of 160 samples at %s LSB rms per component, recommended settings"
           % (per_run * batches * len(NOISE_LEVELS), ", ".join("%g" % v for v in NOISE_LEVELS)), flush=True)
+
+    # run the noise batches in parallel
     jobs = []
     for level in NOISE_LEVELS:
         for b in range(batches):
@@ -188,6 +190,8 @@ def false_alarms(build, n_symbols, batches):
             jobs.append(("noise%g_%d" % (level, b), lines, level))
     with ThreadPoolExecutor(PARALLEL) as pool:
         runs = list(pool.map(lambda j: run_sim(build, j[0], j[1]), jobs))
+
+    # count the detections
     count, symbols = 0, 0
     for (run_name, parsed, err), job in zip(runs, jobs):
         if parsed is None:
@@ -202,6 +206,8 @@ def false_alarms(build, n_symbols, batches):
         symbols += per_run
         if dets:
             print("INFO noise: %d detection(s) in %s at %s" % (len(dets), run_name, [e[1] for e in dets]))
+
+    # check the rate and its upper bound against the limit
     rate = count / symbols
     upper = poisson_upper(count, symbols)
     check(rate <= FA_LIMIT, "noise: %d false alarm(s) in %d noise-only symbols = %.2f per 10,000 symbols "
