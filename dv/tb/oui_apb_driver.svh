@@ -101,7 +101,7 @@ class oui_apb_driver;
                      current.slverr,
                      now
                      ));
-      current   = null;
+      current = null;
       state = IDLE;
     end
 
