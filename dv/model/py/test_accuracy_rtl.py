@@ -33,6 +33,7 @@ def packet_set(nss, packets):
 
 def run_tb(tb, logs, pkt, symbols, timeout):
     """One packet through the testbench, returning the verdict and the energies read."""
+    # run the accuracy test on the packet
     name = "nss%d_seed%d" % (pkt["nss"], pkt["seed"])
     log_path = os.path.join(logs, name + ".log")
     command = [tb, "+verilator+rand+reset+2", "+verilator+seed+%d" % pkt["seed"],
@@ -48,6 +49,8 @@ def run_tb(tb, logs, pkt, symbols, timeout):
                                   timeout=timeout, check=False).returncode
         except subprocess.TimeoutExpired:
             code = None
+
+    # read the verdict and the energies from the log
     with open(log_path, encoding="utf-8", errors="replace") as log:
         text = log.read()
     verdict = VERDICT.findall(text)
@@ -94,7 +97,7 @@ def model_packet(lib, pkt, snr_db, symbols):
     finally:
         model.close()
 
-    # model error energy per data symbol, and the energy of the scaled constellation
+    # sum the model error energy per data symbol and the scaled constellation energy
     nss = pkt["nss"]
     err = {}
     for _, _, v in errors:
@@ -118,7 +121,7 @@ def model_packet(lib, pkt, snr_db, symbols):
                                   loop_gain=scn.cfg.loop_gain, smooth=bool(pkt["smooth"]))
     out = receiver.run(samples[start:])
 
-    # the make accuracy figure of the C model, unbiased estimates against the sent points
+    # compare unbiased estimates with the sent points, as make accuracy does for the C model
     power = np.sum(np.abs(sent) ** 2, axis=(0, 1))
     sent_gap = (10 * np.log10(power / np.sum(np.abs(out["est"] - sent) ** 2, axis=(0, 1)))
                 - 10 * np.log10(power / np.sum(np.abs(fixed_est - sent) ** 2, axis=(0, 1))))
@@ -172,7 +175,7 @@ def main():
             runs = [pool.submit(run_tb, args.tb, args.logs, p, args.symbols, args.timeout)
                     for p in pkts]
 
-            # the float model runs here while the testbenches run in their own processes
+            # run the float model here while the testbenches run in their own processes
             for pkt, run in zip(pkts, runs):
                 name = "seed %d bw40=%d gi_short=%d nss=%d mod=%d smooth=%d cfo=%+d Hz" % (
                     pkt["seed"], pkt["bw40"], pkt["gi_short"], nss, pkt["mod"], pkt["smooth"],
@@ -217,7 +220,7 @@ def main():
                          " ".join("%.2f" % v for v in snr_f), " ".join("%+.2f" % v for v in gap)),
                       flush=True)
 
-        # mean over the packets per stream, the bound of use case 2
+        # check the mean over the packets per stream against the bound of use case 2
         over_total += over
         for s in range(nss):
             if not snr_rtl:

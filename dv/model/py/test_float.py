@@ -15,6 +15,7 @@ SNR_GAP_MAX_DB = 0.5
 
 def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_sym, smooth):
     """One packet through the C model and the float model on the same stream."""
+    # set up one packet
     scn = oui_cmodel.new_scenario(lib)
     scn.seed = seed
     scn.cfg.smooth = smooth
@@ -33,6 +34,7 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
     pkt.chan_seed = 1000 + seed
     pkt.data_seed = 2000 + seed
 
+    # run the C model
     model = oui_cmodel.Model(lib, scn)
     try:
         samples = model.samples()
@@ -42,6 +44,7 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
     finally:
         model.close()
 
+    # sort the fixed-point LLRs by symbol, tone and stream
     plan = oui_float.Plan(bw40)
     bits = oui_float.BITS_PER_TONE[modu]
     n_data = len(plan.data)
@@ -57,13 +60,14 @@ def run_packet(lib, seed, bw40, gi_short, nss, modu, snr_db, cfo_hz, profile, n_
             fixed[b["sym"], d, b["stream"]] = b["llr"][:bits]
             seen[b["sym"], d, b["stream"]] = True
 
-    # equalized fixed-point symbols of the data tones
+    # collect the equalized fixed-point symbols of the data tones
     fixed_est = np.full((n_sym, n_data, nss), np.nan, dtype=complex)
     for _, _, v in tones:
         tag, hdr, idx, d, stream, v_re, v_im, r = v
         if not hdr and r > 0:
             fixed_est[idx, d, stream] = (v_re + 1j * v_im) / r
 
+    # run the float model on the same stream
     start = max(0, truth["stf"] - 200)
     receiver = oui_float.Receiver(bw40, gi_short, det_thr=scn.cfg.det_thr / 65536.0,
                                   plateau=max(scn.cfg.plateau_len, 1),
@@ -81,6 +85,7 @@ def check_transmitter(lib):
     lib.oui_tx_free.argtypes = [oui_cmodel.C.c_void_p]
     passed = failed = 0
     for bw40, gi_short, nss, modu in ((1, 1, 4, 3), (0, 0, 2, 2), (1, 0, 3, 1), (0, 1, 1, 0)):
+        # build the packet in C
         pkt = oui_cmodel.PktCfg()
         lib.oui_pkt_default(oui_cmodel.C.byref(pkt))
         pkt.bw40, pkt.gi_short, pkt.nss, pkt.mod, pkt.len = bw40, gi_short, nss, modu, 3
@@ -90,12 +95,16 @@ def check_transmitter(lib):
             print("transmitter %d/%d/%d/%d: FAIL oui_tx_build" % (bw40, gi_short, nss, modu))
             failed += 1
             continue
+
+        # send the same bits through the float transmitter
         n_data = len(oui_float.Plan(bw40).data)
         m = oui_float.BITS_PER_TONE[modu]
         count = pkt.len * nss * tx.n_bits
         bits = np.ctypeslib.as_array(tx.bits, shape=(count,)).astype(np.int64)
         bits = bits.reshape(pkt.len, nss, n_data, m)
         signal, truth = oui_float.transmit(bw40, gi_short, nss, modu, pkt.len, None, bits=bits)
+
+        # compare the signals and the header
         c_signal = np.zeros((nss, tx.n_smp), dtype=complex)
         for a in range(nss):
             raw = np.ctypeslib.as_array(oui_cmodel.C.cast(tx.x[a], oui_cmodel.C.POINTER(
@@ -134,35 +143,36 @@ def run_streams(lib, nss, args):
             failed += 1
             continue
 
-        # sign agreement, a zero fixed-point LLR counts as a disagreement
+        # Compare LLR signs, counting a zero fixed-point LLR as a disagreement.
         flt = res["float"]["llr"]
         fixed = res["fixed"]
         same = np.sign(fixed) == np.sign(flt)
         hdr_same = np.sign(res["fixed_hdr"]) == np.sign(res["float"]["hdr_llr"])
 
-        # with SIC a float LLR under one nat (one LSB at the default scale) is left out, because
-        # the fixed point rounds it to 0 or 1 LSB and a near-tie decision may differ above it
+        # Leave out a float LLR under one nat (one LSB at the default scale) with SIC, because
+        # the fixed point rounds it to 0 or 1 LSB and a near-tie decision may differ above it.
         counted = np.ones(same.shape, dtype=bool) if nss == 1 else np.abs(flt) >= 1.0
         n = int(counted.sum()) + hdr_same.size
         a = int(same[counted].sum() + hdr_same.sum())
         complete = bool(res["seen"].all()) and not np.isnan(res["fixed_est"]).any()
 
-        # post-detection SNR per stream on both equalized outputs against the sent points
+        # measure the post-detection SNR per stream of both models against the sent points
         sent = oui_float.map_bits(res["bits"], modu)
         power = np.sum(np.abs(sent) ** 2, axis=(0, 1))
         snr_f = 10 * np.log10(power / np.sum(np.abs(res["float"]["est"] - sent) ** 2, axis=(0, 1)))
         est_fixed = res["fixed_est"]
         snr_x = 10 * np.log10(power / np.sum(np.abs(est_fixed - sent) ** 2, axis=(0, 1)))
 
-        # a packet the fixed-point model lost fails here and stays out of the totals
+        # Fail a packet that the fixed-point model lost and keep it out of the totals.
         snr_float_all.append(snr_f)
         if complete:
             agree += a
             total += n
             snr_float.append(snr_f)
             snr_fixed.append(snr_x)
-        # a SIC decision that differs near a boundary spreads to the layers below it, so with
-        # several streams the sign bound applies to the total over the packets only
+
+        # Apply the sign bound to the total over the packets only with several streams, because
+        # a SIC decision that differs near a boundary spreads to the layers below it.
         ok = complete and (nss > 1 or a / n >= SIGN_AGREE_MIN)
         passed += ok
         failed += not ok
@@ -170,7 +180,7 @@ def run_streams(lib, nss, args):
               % (name, res["p0_err"], a, n, " ".join("%.2f" % v for v in snr_x),
                  " ".join("%.2f" % v for v in snr_f), "ok" if ok else "FAIL"))
 
-    # overall bounds
+    # check the overall bounds
     ratio = agree / total if total else 0.0
     ok = total > 0 and ratio >= SIGN_AGREE_MIN
     print("nss=%d sign agreement %.5f over %d bits of %d complete packets (bound %.3f) %s"
@@ -178,7 +188,7 @@ def run_streams(lib, nss, args):
     passed += ok
     failed += not ok
 
-    # per-stream mean SNR of both models
+    # compare the per-stream mean SNR of both models
     gaps = []
     for stream in range(nss):
         if snr_float_all:
@@ -207,6 +217,7 @@ def main():
     parser.add_argument("--nss", default="1", help="stream counts, for example 1,2,3,4")
     args = parser.parse_args()
 
+    # check the transmitter, then every stream count
     lib = oui_cmodel.load(args.lib)
     passed, failed = check_transmitter(lib)
     worst = None
@@ -221,7 +232,7 @@ def main():
             if worst is None or bad or (np.isfinite(worst[0]) and abs(gap) > abs(worst[0])):
                 worst = (gap, nss, stream)
 
-    # the figure of use case 2
+    # report the figure of use case 2
     if worst is None:
         print("worst per-stream gap: none measured FAIL")
         failed += 1
