@@ -9,7 +9,7 @@ GATE_JOBS    ?= 2
 # Keep the cells as modules, because inlining a million of them exhausts memory
 GATE_VFLAGS  ?= -fno-inline
 # Virtual memory limit of the gate builds and runs, in KB
-GATE_MEM_KB  ?= 4000000
+GATE_MEM_KB  ?= 12000000
 GATE_STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS    := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
                 asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
@@ -76,14 +76,34 @@ gate-sim: $(GATE_TB)
 	  grep -E 'scoreboard:|checkpoint|TEST ' $$log.log | tail -30; cat $$log.time; \
 	  grep -q '^TEST .*: PASS$$' $$log.log || { echo "FAIL gate-sim $(GATE_BUILD) $(GATE_NAME), log $$log.log"; exit 1; }
 
-# Leave reset from an unknown state in Icarus with the platform's cell models
-gate-reset: $(GATE_NETLIST) dv/gate/oui_gate_reset_tb.sv dv/gate/oui_gate_regfile.v
+# Cut the netlist to the logic that can reach a control output. Nothing
+# outside that cone can change those outputs, and the whole netlist does not
+# fit in Icarus.
+GATE_CONTROLS := o_gain_lock o_llr_tvalid o_llr_tlast o_hdr_ready o_apb_pready o_apb_pslverr o_irq
+GATE_CONE     := $(GATE_DIR)/reset_cone.v
+GATE_MACROS   := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
+
+$(GATE_CONE): $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)
+	@echo "== gate-reset $(GATE_BUILD): cone of the control outputs"
+	@ulimit -v $(GATE_MEM_KB); TMPDIR=/tmp /usr/bin/time -f 'cone wall %e s, peak %M KB' -o $(GATE_DIR)/reset_cone.time \
+	  $(YOSYS) -q -l $(GATE_DIR)/reset_cone.log -p "read_liberty -lib $(GATE_LIBS) $(GATE_MACROS); \
+	  read_verilog $(GATE_NETLIST); hierarchy -top oui_rx; setattr -mod -unset keep_hierarchy; flatten -noscopeinfo; hierarchy -top oui_rx; \
+	  select -set cone $(patsubst %,o:%,$(GATE_CONTROLS)) $(foreach c,$(wordlist 2,99,$(GATE_CONTROLS)),%u) %ci*; \
+	  tee -o $(GATE_DIR)/reset_cone.stat stat; delete t:* @cone %d; opt_clean; \
+	  tee -a $(GATE_DIR)/reset_cone.stat stat; write_verilog -noattr $@" \
+	  || { rm -f $@; tail -20 $(GATE_DIR)/reset_cone.log; echo "FAIL gate-reset $(GATE_BUILD): cone"; exit 1; }
+	@grep -E '^ +[0-9]+ +cells' $(GATE_DIR)/reset_cone.stat | awk 'NR==1{a=$$1} NR==2{b=$$1} END{if (NR!=2) exit 1; printf "cells %d of %d kept\n", b, a}' \
+	  || { echo "FAIL gate-reset $(GATE_BUILD): no cell count"; exit 1; }
+	@cat $(GATE_DIR)/reset_cone.time
+
+# Leave reset from an unknown state in Icarus with the platform's cell models
+gate-reset: $(GATE_CONE) dv/gate/oui_gate_reset_tb.sv dv/gate/oui_gate_regfile.v
 	@echo "== gate-reset $(GATE_BUILD): build"
 	@ulimit -v $(GATE_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(GATE_DIR)/reset_build.time \
 	  iverilog -g2012 -o $(GATE_DIR)/reset.vvp $(patsubst +define+%,-D%,$(GATE_DEFINES)) -s oui_gate_reset_tb \
 	  rtl/oui_pkg.sv $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v \
-	  dv/gate/oui_gate_regfile.v $(GATE_NETLIST) dv/gate/oui_gate_reset_tb.sv > $(GATE_DIR)/reset_build.log 2>&1 \
+	  dv/gate/oui_gate_regfile.v $(GATE_CONE) dv/gate/oui_gate_reset_tb.sv > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/reset_build.log; echo "FAIL gate-reset $(GATE_BUILD): build"; exit 1; }
 	@cat $(GATE_DIR)/reset_build.time
 	@echo "== gate-reset $(GATE_BUILD): run"
