@@ -41,7 +41,6 @@ module oui_sqrd_coef
   localparam int CY_W = P_W + RS_Y_W;
   localparam int FY_W = FJ_W + RS_Y_W;
   localparam int MY_W = RS_M_W + RS_Y_W;
-  localparam int SNRP_W = R_W + RS_Y_W;
   localparam int SQ_W = 2 * RV_W;
   localparam int TINFO_W = SLOT_W + MS + 1;
 
@@ -93,9 +92,6 @@ module oui_sqrd_coef
   logic    [   FJ_W-1:0]                   s2r_r;
   logic    [    R_W-1:0]                   gain_r;
   rv_row_t                                 rv_r;
-  logic    [ SNRP_W-1:0]                   snrp;
-  logic    [   SNRP_W:0]                   snr_round;
-  logic    [  SNR_W-1:0]                   snr_r;
   logic    [     MS-1:0][   1:0][SQ_W-1:0] sq;
   logic    [     MS-1:0][SQ_W:0]           rsq_r;
 
@@ -275,23 +271,12 @@ module oui_sqrd_coef
     gain_r <= (FJ_W'(r_diag_r) > s2r_r) ? R_W'(FJ_W'(r_diag_r) - s2r_r) : '0;
   end
 
-  oui_sqrd_mul #(
-      .A_W(R_W),
-      .B_W(RS_Y_W),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0)
-  ) u_snrp (
-      .i_clk(i_clk),
-      .i_a  (r_diag_r),
-      .i_b  (i_inv_m),
-      .o_p  (snrp)
+  oui_sqrd_snr u_snr (
+      .i_clk   (i_clk),
+      .i_r_diag(r_diag_r),
+      .i_inv_m (i_inv_m),
+      .o_snr   (o_snr)
   );
-
-  assign snr_round = ((SNRP_W + 1)'(snrp) + (SNRP_W + 1)'(1 << 16)) >> 17;
-
-  always_ff @(posedge i_clk) begin
-    snr_r <= (snr_round > (SNRP_W + 1)'({SNR_W{1'b1}})) ? {SNR_W{1'b1}} : SNR_W'(snr_round);
-  end
 
   for (genvar s = 0; s < MS; s++) begin : g_sq
     oui_sqrd_mul #(
@@ -328,7 +313,6 @@ module oui_sqrd_coef
   assign o_rv           = rv_r;
   assign o_r_diag       = r_diag_r;
   assign o_r_gain       = gain_r;
-  assign o_snr          = snr_r;
   assign o_rsq          = rsq_r;
 
   function automatic logic signed [RV_W-1:0] sat_rv(logic signed [CY_W-1:0] x);

@@ -35,7 +35,6 @@ module oui_sqrd_single
   localparam int NORM_STAGES = 4;
   localparam int QP_W = H_W + RS_Y_W + 1;
   localparam int MY_W = RS_M_W + RS_Y_W;
-  localparam int SNRP_W = R_W + RS_Y_W;
 
   typedef h_t [NUM_ANT-1:0] h_ant_t;
   typedef logic signed [QP_W-1:0] qp_t;
@@ -65,9 +64,6 @@ module oui_sqrd_single
   logic   [     MY_W:0]                     r_round;
   q_t     [NUM_ANT-1:0]                     q3_r;
   logic   [    R_W-1:0]                     r3_r;
-  logic   [ SNRP_W-1:0]                     snrp;
-  logic   [   SNRP_W:0]                     snr_round;
-  logic   [  SNR_W-1:0]                     snr_r;
 
   // valid and side data through the norm
   oui_delay #(
@@ -176,23 +172,12 @@ module oui_sqrd_single
   end
 
   // stages 4 to 6, LLR weight r / sigma^2
-  oui_sqrd_mul #(
-      .A_W(R_W),
-      .B_W(RS_Y_W),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0)
-  ) u_snrp (
-      .i_clk(i_clk),
-      .i_a  (r3_r),
-      .i_b  (i_inv_m),
-      .o_p  (snrp)
+  oui_sqrd_snr u_snr (
+      .i_clk   (i_clk),
+      .i_r_diag(r3_r),
+      .i_inv_m (i_inv_m),
+      .o_snr   (o_snr)
   );
-
-  assign snr_round = ((SNRP_W + 1)'(snrp) + (SNRP_W + 1)'(1 << 16)) >> 17;
-
-  always_ff @(posedge i_clk) begin
-    snr_r <= (snr_round > (SNRP_W + 1)'({SNR_W{1'b1}})) ? {SNR_W{1'b1}} : SNR_W'(snr_round);
-  end
 
   oui_delay #(
       .WIDTH(META_W + $bits(q_t) * NUM_ANT + R_W),
@@ -205,8 +190,6 @@ module oui_sqrd_single
       .o_valid(o_valid),
       .o_data ({o_meta, o_q, o_r})
   );
-
-  assign o_snr = snr_r;
 
   // saturation to Q_W bits of q rounded by j + 1
   function automatic logic signed [Q_W-1:0] sat_q(logic signed [QP_W:0] biased,

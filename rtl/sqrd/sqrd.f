@@ -1,6 +1,7 @@
 rtl/sqrd/oui_sqrd_pkg.sv
 rtl/sqrd/oui_sqrd_mul.sv
 rtl/sqrd/oui_sqrd_cmul.sv
+rtl/sqrd/oui_sqrd_snr.sv
 rtl/sqrd/oui_sqrd_newton.sv
 rtl/sqrd/oui_sqrd_rsqrt.sv
 rtl/sqrd/oui_sqrd_noise.sv
