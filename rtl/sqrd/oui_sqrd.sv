@@ -60,13 +60,13 @@ module oui_sqrd
   } pass_state_e;
 
   pass_state_e                    state_r;
-  logic        [       TAG_W-1:0] req_tag_r;
-  logic        [       NSS_W-1:0] req_nss_m1_r;
-  logic                           req_bank_r;
-  logic                           req_mtf_r;
-  logic        [       EXP_W-1:0] req_expo_r;
-  logic                           req_bw40_r;
-  logic                           req_smooth_r;
+  logic        [       TAG_W-1:0] request_tag_r;
+  logic        [       NSS_W-1:0] request_nss_m1_r;
+  logic                           request_bank_r;
+  logic                           request_mtf_r;
+  logic        [       EXP_W-1:0] request_expo_r;
+  logic                           request_bw40_r;
+  logic                           request_smooth_r;
   logic                           begin_pass;
   logic                           complete;
   qr_info_t                       begin_info;
@@ -111,38 +111,38 @@ module oui_sqrd
   logic                           sigma_slot;
 
   // results
-  logic                           res_valid;
-  meta_t                          res_meta;
-  q_t          [     NUM_ANT-1:0] res_q;
-  logic        [         R_W-1:0] res_r;
-  logic        [       SNR_W-1:0] res_snr;
-  h_t          [     NUM_ANT-1:0] col0;
+  logic                           result_valid;
+  meta_t                          result_meta;
+  q_t          [     NUM_ANT-1:0] result_q;
+  logic        [         R_W-1:0] result_r;
+  logic        [       SNR_W-1:0] result_snr;
+  h_t          [     NUM_ANT-1:0] column0;
 
   // sorted QR
   logic                           mgs_r;
   logic        [      GRID_W-1:0] grid_r;
   logic        [         V_W-1:0] sigma_v_r;
   logic        [       NRM_W-1:0] floor_v_r;
-  logic signed [             6:0] expo_diff;
-  logic signed [             6:0] ed1_r;
-  logic signed [             6:0] ed2_r;
-  logic        [ V_W+SIGMA_W-1:0] sig_up_r;
-  logic        [       SIGMA_W:0] sig_b_r;
-  logic        [     2*NRM_W-1:0] flo_up_r;
-  logic        [        RS_X_W:0] flo_b_r;
+  logic signed [             6:0] expo_difference;
+  logic signed [             6:0] expo_difference1_r;
+  logic signed [             6:0] expo_difference2_r;
+  logic        [ V_W+SIGMA_W-1:0] sigma_up_r;
+  logic        [       SIGMA_W:0] sigma_biased_r;
+  logic        [     2*NRM_W-1:0] floor_up_r;
+  logic        [        RS_X_W:0] floor_biased_r;
   logic                           norm_valid;
   logic        [   ROW_IDX_W-1:0] norm_idx;
   row_t                           norm_row;
   side_t                          norm_side;
-  logic        [            MS:0] st_valid;
-  logic        [   ROW_IDX_W-1:0] st_idx          [MS+1];
-  row_t                           st_row          [MS+1];
-  side_t                          st_side         [MS+1];
-  logic        [          MS-1:0] st_rs_valid;
-  logic        [      RS_X_W-1:0] st_rs_x         [  MS];
-  logic        [          MS-1:0] st_layer_valid;
-  meta_t                          st_layer_meta   [  MS];
-  layer_t                         st_layer        [  MS];
+  logic        [            MS:0] step_valid;
+  logic        [   ROW_IDX_W-1:0] step_idx           [MS+1];
+  row_t                           step_row           [MS+1];
+  side_t                          step_side          [MS+1];
+  logic        [          MS-1:0] step_rs_valid;
+  logic        [      RS_X_W-1:0] step_rs_x          [  MS];
+  logic        [          MS-1:0] step_layer_valid;
+  meta_t                          step_layer_meta    [  MS];
+  layer_t                         step_layer         [  MS];
 
   // layer writes
   logic        [          MS-1:0] wr_en;
@@ -181,8 +181,8 @@ module oui_sqrd
 
   // Tones and steps never ask in the same cycle, because sorted reads keep to the grid and the
   // step latency spreads the steps over it. Sigma takes any cycle left free.
-  assign sigma_slot  = sigma_pending_r && !tone_rs_valid && (st_rs_valid == '0);
-  assign rs_in_valid = tone_rs_valid || (st_rs_valid != '0) || sigma_slot;
+  assign sigma_slot  = sigma_pending_r && !tone_rs_valid && (step_rs_valid == '0);
+  assign rs_in_valid = tone_rs_valid || (step_rs_valid != '0) || sigma_slot;
 
   always_comb begin
     rs_in_x   = sigma_x_r;
@@ -192,8 +192,8 @@ module oui_sqrd
       rs_in_tag = {ID_SINGLE, PAY_W'(tone_rs_tag)};
     end
     for (int k = 0; k < MS; k++) begin
-      if (st_rs_valid[k]) begin
-        rs_in_x   = st_rs_x[k];
+      if (step_rs_valid[k]) begin
+        rs_in_x   = step_rs_x[k];
         rs_in_tag = {ID_STEP + ID_W'(k), PAY_W'(0)};
       end
     end
@@ -246,52 +246,52 @@ module oui_sqrd
   end
 
   // sequence the passes
-  assign used = req_bw40_r ? (USED_IDX_W + 1)'(USED_40) : (USED_IDX_W + 1)'(USED_20);
+  assign used = request_bw40_r ? (USED_IDX_W + 1)'(USED_40) : (USED_IDX_W + 1)'(USED_20);
   // Only a symbol of another packet holds a pass off its bank. A symbol of the pass's own packet
   // waits for the pass, so counting it would deadlock when the two meet without a free cycle.
-  assign held_by_older = (i_tb_hold.valid && (i_tb_hold.bank == req_bank_r) &&
-                          (i_tb_hold.tag != req_tag_r)) ||
-                         (i_det_hold.valid && (i_det_hold.bank == req_bank_r) &&
-                          (i_det_hold.tag != req_tag_r));
+  assign held_by_older = (i_tb_hold.valid && (i_tb_hold.bank == request_bank_r) &&
+                          (i_tb_hold.tag != request_tag_r)) ||
+                         (i_det_hold.valid && (i_det_hold.bank == request_bank_r) &&
+                          (i_det_hold.tag != request_tag_r));
   assign begin_pass = (state_r == PASS_WAIT) && !held_by_older && inv_ready_r;
   assign issue      = (state_r == PASS_READ) && (gap_r == '0) && (i_ready_cnt > count_r) &&
                       (!mgs_r || (grid_r == '0));
-  assign complete   = mgs_r ? st_layer_valid[MS-1] && st_layer_meta[MS-1].last
-                               : res_valid && res_meta.last;
+  assign complete   = mgs_r ? step_layer_valid[MS-1] && step_layer_meta[MS-1].last
+                               : result_valid && result_meta.last;
 
   always_comb begin
     begin_info = '0;
-    begin_info.tag = req_tag_r;
-    begin_info.mtf = req_mtf_r;
-    begin_info.nss_m1 = req_nss_m1_r;
-    begin_info.h_expo = req_expo_r;
+    begin_info.tag = request_tag_r;
+    begin_info.mtf = request_mtf_r;
+    begin_info.nss_m1 = request_nss_m1_r;
+    begin_info.h_expo = request_expo_r;
     begin_info.snr_shift = SNR_SHIFT_W'(signed'(int'(inv_e_r)) - 17 +
-                                        2 * (int'(sigma_expo_r) - int'(req_expo_r)));
+                                        2 * (int'(sigma_expo_r) - int'(request_expo_r)));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= PASS_IDLE;
-      req_tag_r    <= '0;
-      req_nss_m1_r <= '0;
-      req_bank_r   <= 1'b0;
-      req_mtf_r    <= 1'b0;
-      req_expo_r   <= '0;
-      req_bw40_r   <= 1'b0;
-      req_smooth_r <= 1'b0;
-      count_r      <= '0;
-      gap_r        <= '0;
-      pass_inv_m_r <= '0;
-      mgs_r        <= 1'b0;
+      state_r          <= PASS_IDLE;
+      request_tag_r    <= '0;
+      request_nss_m1_r <= '0;
+      request_bank_r   <= 1'b0;
+      request_mtf_r    <= 1'b0;
+      request_expo_r   <= '0;
+      request_bw40_r   <= 1'b0;
+      request_smooth_r <= 1'b0;
+      count_r          <= '0;
+      gap_r            <= '0;
+      pass_inv_m_r     <= '0;
+      mgs_r            <= 1'b0;
     end else begin
       if (i_pass_valid) begin
-        req_tag_r    <= i_pass.tag;
-        req_nss_m1_r <= i_pass.nss_m1;
-        req_bank_r   <= i_pass.qr_bank;
-        req_mtf_r    <= i_pass_mtf;
-        req_expo_r   <= i_pass_expo;
-        req_bw40_r   <= i_pass_bw40;
-        req_smooth_r <= i_pass_smooth;
+        request_tag_r    <= i_pass.tag;
+        request_nss_m1_r <= i_pass.nss_m1;
+        request_bank_r   <= i_pass.qr_bank;
+        request_mtf_r    <= i_pass_mtf;
+        request_expo_r   <= i_pass_expo;
+        request_bw40_r   <= i_pass_bw40;
+        request_smooth_r <= i_pass_smooth;
       end
       if (gap_r != '0) gap_r <= gap_r - 1'b1;
       case (state_r)
@@ -305,7 +305,7 @@ module oui_sqrd
             count_r      <= '0;
             gap_r        <= GAP_W'(2);
             pass_inv_m_r <= inv_m_r;
-            mgs_r        <= (req_nss_m1_r != '0);
+            mgs_r        <= (request_nss_m1_r != '0);
           end
         end
         PASS_READ: begin
@@ -324,7 +324,7 @@ module oui_sqrd
 
   // look the next tone up ahead of its read
   always_ff @(posedge i_clk) begin
-    next_tone_r <= ready_tone(req_bw40_r, req_smooth_r, issue ? count_r + 1'b1 : count_r);
+    next_tone_r <= ready_tone(request_bw40_r, request_smooth_r, issue ? count_r + 1'b1 : count_r);
   end
 
   assign o_h_rd_en   = issue;
@@ -343,11 +343,11 @@ module oui_sqrd
       .o_data (rd_meta)
   );
 
-  assign rd_meta_in = '{bank: req_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
+  assign rd_meta_in = '{bank: request_bank_r, last: (count_r == used - 1'b1), tone: next_tone_r};
 
   // take column 0 as the one-stream channel
   always_comb begin
-    for (int a = 0; a < NUM_ANT; a++) col0[a] = i_h_rd_data[0][a];
+    for (int a = 0; a < NUM_ANT; a++) column0[a] = i_h_rd_data[0][a];
   end
 
   oui_sqrd_single #(
@@ -357,7 +357,7 @@ module oui_sqrd
       .i_rst_n   (i_rst_n),
       .i_valid   (rd_valid && !mgs_r),
       .i_meta    (rd_meta),
-      .i_h       (col0),
+      .i_h       (column0),
       .o_rs_valid(tone_rs_valid),
       .o_rs_x    (tone_rs_x),
       .o_rs_tag  (tone_rs_tag),
@@ -367,11 +367,11 @@ module oui_sqrd
       .i_rs_j    (rs_j),
       .i_rs_y    (rs_y),
       .i_inv_m   (pass_inv_m_r),
-      .o_valid   (res_valid),
-      .o_meta    (res_meta),
-      .o_q       (res_q),
-      .o_r       (res_r),
-      .o_snr     (res_snr)
+      .o_valid   (result_valid),
+      .o_meta    (result_meta),
+      .o_q       (result_q),
+      .o_r       (result_r),
+      .o_snr     (result_snr)
   );
 
   // count the read grid of the sorted QR
@@ -383,28 +383,28 @@ module oui_sqrd
   // Scale sigma and its floor to the pass exponent over three stages. No hold is needed,
   // because a pass reads its first tone well after either input changes, and the stages are
   // the exponent difference, the shifts up with the biases, and the shifts down with the clamps.
-  assign expo_diff = 7'(signed'({1'b0, sigma_expo_r})) - 7'(signed'({1'b0, req_expo_r}));
+  assign expo_difference = 7'(signed'({1'b0, sigma_expo_r})) - 7'(signed'({1'b0, request_expo_r}));
 
   always_ff @(posedge i_clk) begin
-    ed1_r <= expo_diff;
-    ed2_r <= ed1_r;
-    sig_up_r <= (V_W + SIGMA_W)'(sigma_r) << (ed1_r - 7'sd2);
-    sig_b_r <= (SIGMA_W + 1)'(sigma_r) + rs_bias_u(6'(7'sd2 - ed1_r));
-    flo_up_r <= (2 * NRM_W)'(sigma_x_r) << (2 * ed1_r);
-    flo_b_r <= (RS_X_W + 1)'(sigma_x_r) + rs_bias_x(6'(-2 * ed1_r));
+    expo_difference1_r <= expo_difference;
+    expo_difference2_r <= expo_difference1_r;
+    sigma_up_r <= (V_W + SIGMA_W)'(sigma_r) << (expo_difference1_r - 7'sd2);
+    sigma_biased_r <= (SIGMA_W + 1)'(sigma_r) + rs_bias_sigma(6'(7'sd2 - expo_difference1_r));
+    floor_up_r <= (2 * NRM_W)'(sigma_x_r) << (2 * expo_difference1_r);
+    floor_biased_r <= (RS_X_W + 1)'(sigma_x_r) + rs_bias_floor(6'(-2 * expo_difference1_r));
   end
 
   always_ff @(posedge i_clk) begin
-    if (ed2_r >= 7'sd2) begin
-      sigma_v_r <= (sig_up_r > (V_W + SIGMA_W)'((1 << (V_W - 1)) - 1)) ? V_W'((1 << (V_W - 1)) - 1)
-                                                                       : V_W'(sig_up_r);
+    if (expo_difference2_r >= 7'sd2) begin
+      sigma_v_r <= (sigma_up_r > (V_W + SIGMA_W)'((1 << (V_W - 1)) - 1))
+                   ? V_W'((1 << (V_W - 1)) - 1) : V_W'(sigma_up_r);
     end else begin
-      sigma_v_r <= V_W'(SIGMA_W'(sig_b_r >> 6'(7'sd2 - ed2_r)));
+      sigma_v_r <= V_W'(SIGMA_W'(sigma_biased_r >> 6'(7'sd2 - expo_difference2_r)));
     end
-    if (ed2_r >= 7'sd0) begin
-      floor_v_r <= (flo_up_r > (2 * NRM_W)'({NRM_W{1'b1}})) ? {NRM_W{1'b1}} : NRM_W'(flo_up_r);
+    if (expo_difference2_r >= 7'sd0) begin
+      floor_v_r <= (floor_up_r > (2 * NRM_W)'({NRM_W{1'b1}})) ? {NRM_W{1'b1}} : NRM_W'(floor_up_r);
     end else begin
-      floor_v_r <= NRM_W'(flo_b_r >> 6'(-2 * ed2_r));
+      floor_v_r <= NRM_W'(floor_biased_r >> 6'(-2 * expo_difference2_r));
     end
   end
 
@@ -413,7 +413,7 @@ module oui_sqrd
       .i_rst_n  (i_rst_n),
       .i_valid  (rd_valid && mgs_r),
       .i_meta   (rd_meta),
-      .i_nss_m1 (req_nss_m1_r),
+      .i_nss_m1 (request_nss_m1_r),
       .i_h      (i_h_rd_data),
       .i_sigma_v(sigma_v_r),
       .o_valid  (norm_valid),
@@ -422,10 +422,10 @@ module oui_sqrd
       .o_side   (norm_side)
   );
 
-  assign st_valid[0] = norm_valid;
-  assign st_idx[0]   = norm_idx;
-  assign st_row[0]   = norm_row;
-  assign st_side[0]  = norm_side;
+  assign step_valid[0] = norm_valid;
+  assign step_idx[0]   = norm_idx;
+  assign step_row[0]   = norm_row;
+  assign step_side[0]  = norm_side;
 
   // one stage group per column step
   for (genvar k = 0; k < MS; k++) begin : g_step
@@ -436,40 +436,40 @@ module oui_sqrd
         .i_rst_n      (i_rst_n),
         .i_floor_v    (floor_v_r),
         .i_inv_m      (pass_inv_m_r),
-        .i_valid      (st_valid[k]),
-        .i_row_idx    (st_idx[k]),
-        .i_row        (st_row[k]),
-        .i_side       (st_side[k]),
-        .o_rs_valid   (st_rs_valid[k]),
-        .o_rs_x       (st_rs_x[k]),
+        .i_valid      (step_valid[k]),
+        .i_row_idx    (step_idx[k]),
+        .i_row        (step_row[k]),
+        .i_side       (step_side[k]),
+        .o_rs_valid   (step_rs_valid[k]),
+        .o_rs_x       (step_rs_x[k]),
         .i_rs_valid   (rs_valid && (rs_tag[RS_TAG_W-1-:ID_W] == ID_STEP + ID_W'(k))),
         .i_rs_m       (rs_m),
         .i_rs_j       (rs_j),
         .i_rs_y       (rs_y),
-        .o_valid      (st_valid[k+1]),
-        .o_row_idx    (st_idx[k+1]),
-        .o_row        (st_row[k+1]),
-        .o_side       (st_side[k+1]),
-        .o_layer_valid(st_layer_valid[k]),
-        .o_layer_meta (st_layer_meta[k]),
-        .o_layer      (st_layer[k])
+        .o_valid      (step_valid[k+1]),
+        .o_row_idx    (step_idx[k+1]),
+        .o_row        (step_row[k+1]),
+        .o_side       (step_side[k+1]),
+        .o_layer_valid(step_layer_valid[k]),
+        .o_layer_meta (step_layer_meta[k]),
+        .o_layer      (step_layer[k])
     );
   end
 
   // write layers from the one-stream path or the column steps
   always_comb begin
     for (int l = 0; l < MS; l++) begin
-      wr_en[l]    = mgs_r ? st_layer_valid[l] : res_valid;
-      wr_meta[l]  = mgs_r ? st_layer_meta[l] : res_meta;
-      wr_layer[l] = st_layer[l];
+      wr_en[l]    = mgs_r ? step_layer_valid[l] : result_valid;
+      wr_meta[l]  = mgs_r ? step_layer_meta[l] : result_meta;
+      wr_layer[l] = step_layer[l];
       if (!mgs_r) begin
         wr_layer[l]       = '0;
         wr_layer[l].order = STREAM_W'(l);
         if (l == 0) begin
-          wr_layer[l].q      = res_q;
-          wr_layer[l].r_diag = res_r;
-          wr_layer[l].r_gain = res_r;
-          wr_layer[l].snr    = res_snr;
+          wr_layer[l].q      = result_q;
+          wr_layer[l].r_diag = result_r;
+          wr_layer[l].r_gain = result_r;
+          wr_layer[l].snr    = result_snr;
         end
       end
     end
@@ -479,7 +479,7 @@ module oui_sqrd
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_begin     (begin_pass),
-      .i_begin_bank(req_bank_r),
+      .i_begin_bank(request_bank_r),
       .i_begin_info(begin_info),
       .i_complete  (complete),
       .i_wr_en     (wr_en),
@@ -495,12 +495,12 @@ module oui_sqrd
   );
 
   // rounding biases of the house rounding of unsigned values by d
-  function automatic logic [SIGMA_W:0] rs_bias_u(logic [5:0] d);
+  function automatic logic [SIGMA_W:0] rs_bias_sigma(logic [5:0] d);
     if (d == '0) return '0;
     return (SIGMA_W + 1)'(1) << (d - 1'b1);
   endfunction
 
-  function automatic logic [RS_X_W:0] rs_bias_x(logic [5:0] d);
+  function automatic logic [RS_X_W:0] rs_bias_floor(logic [5:0] d);
     if (d == '0) return '0;
     return (RS_X_W + 1)'(1) << (d - 1'b1);
   endfunction
@@ -508,12 +508,14 @@ module oui_sqrd
 `ifndef SYNTHESIS
   // the shared unit gets one request at a time
   a_rsqrt_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({tone_rs_valid, st_rs_valid}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {tone_rs_valid, step_rs_valid}
+  ));
 
   // every column has been taken once the rows leave the last step
   a_rows_consumed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      st_valid[MS] |-> (st_row[MS] == '0) && (st_side[MS].done == '1 || st_idx[MS] != '0));
+      step_valid[MS] |-> (step_row[MS] == '0) && (step_side[MS].done == '1 || step_idx[MS] != '0));
 
   // a header pass averages the two long symbols
   a_header_shift :
@@ -543,7 +545,7 @@ module oui_sqrd
   // results arrive only while a pass runs
   a_write_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_valid |-> (state_r == PASS_READ) || (state_r == PASS_DRAIN));
+      result_valid |-> (state_r == PASS_READ) || (state_r == PASS_DRAIN));
 
   // a pass request held off by another packet's symbol
   c_pass_bank_wait :

@@ -17,10 +17,10 @@ module oui_sqrd_cmul #(
 
   localparam int M_W = A_W + B_W;
 
-  logic signed [M_W-1:0] rr;
-  logic signed [M_W-1:0] ii;
-  logic signed [M_W-1:0] ri;
-  logic signed [M_W-1:0] ir;
+  logic signed [M_W-1:0] re_re;
+  logic signed [M_W-1:0] im_im;
+  logic signed [M_W-1:0] re_im;
+  logic signed [M_W-1:0] im_re;
   logic signed [P_W-1:0] p_re_r;
   logic signed [P_W-1:0] p_im_r;
 
@@ -31,11 +31,11 @@ module oui_sqrd_cmul #(
       .B_W(B_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b1)
-  ) u_rr (
+  ) u_re_re (
       .i_clk(i_clk),
       .i_a  (i_a_re),
       .i_b  (i_b_re),
-      .o_p  (rr)
+      .o_p  (re_re)
   );
 
   oui_sqrd_mul #(
@@ -43,11 +43,11 @@ module oui_sqrd_cmul #(
       .B_W(B_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b1)
-  ) u_ii (
+  ) u_im_im (
       .i_clk(i_clk),
       .i_a  (i_a_im),
       .i_b  (i_b_im),
-      .o_p  (ii)
+      .o_p  (im_im)
   );
 
   oui_sqrd_mul #(
@@ -55,11 +55,11 @@ module oui_sqrd_cmul #(
       .B_W(B_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b1)
-  ) u_ri (
+  ) u_re_im (
       .i_clk(i_clk),
       .i_a  (i_a_re),
       .i_b  (i_b_im),
-      .o_p  (ri)
+      .o_p  (re_im)
   );
 
   oui_sqrd_mul #(
@@ -67,21 +67,21 @@ module oui_sqrd_cmul #(
       .B_W(B_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b1)
-  ) u_ir (
+  ) u_im_re (
       .i_clk(i_clk),
       .i_a  (i_a_im),
       .i_b  (i_b_re),
-      .o_p  (ir)
+      .o_p  (im_re)
   );
 
   // stage 3, the sums; a * conj(b) when CONJ is set
   always_ff @(posedge i_clk) begin
     if (CONJ) begin
-      p_re_r <= P_W'(rr) + P_W'(ii);
-      p_im_r <= P_W'(ir) - P_W'(ri);
+      p_re_r <= P_W'(re_re) + P_W'(im_im);
+      p_im_r <= P_W'(im_re) - P_W'(re_im);
     end else begin
-      p_re_r <= P_W'(rr) - P_W'(ii);
-      p_im_r <= P_W'(ir) + P_W'(ri);
+      p_re_r <= P_W'(re_re) - P_W'(im_im);
+      p_im_r <= P_W'(im_re) + P_W'(re_im);
     end
   end
 

@@ -32,7 +32,7 @@ module oui_sqrd_coef
     output logic    [        R_W-1:0]           o_r_diag,
     output logic    [        R_W-1:0]           o_r_gain,
     output logic    [      SNR_W-1:0]           o_snr,
-    output logic    [MAX_STREAMS-1:0][2*RV_W:0] o_rsq
+    output logic    [MAX_STREAMS-1:0][2*RV_W:0] o_rv_square
 );
 
   localparam int MS = MAX_STREAMS;
@@ -44,11 +44,11 @@ module oui_sqrd_coef
   localparam int SQ_W = 2 * RV_W;
   localparam int TINFO_W = SLOT_W + MS + 1;
 
-  typedef logic signed [P_W:0] pb_t;
+  typedef logic signed [P_W:0] p_biased_t;
 
   typedef struct packed {
     p_word_t            c;
-    logic [FJ_W-1:0]    fj;
+    logic [FJ_W-1:0]    floor_rounded;
     logic [RS_J_W-1:0]  j;
     logic [TINFO_W-1:0] tone;
   } entry_t;
@@ -57,48 +57,48 @@ module oui_sqrd_coef
   // and done bits are valid in cycle R only. rv, r_diag, order and active are ready at R + 3,
   // r_gain at R + 4, and snr and the squared entries at R + 6, and each is held until the next
   // tone arrives eight cycles later.
-  logic                                    rs_req_r;
-  logic    [  NRM_W-1:0]                   nf_r;
-  p_word_t                                 p_r;
-  logic    [TINFO_W-1:0]                   tone_r;
-  logic    [  POS_W-1:0]                   lead;
-  logic                                    j_valid_r;
-  logic    [ RS_J_W-1:0]                   j_r;
-  logic                                    b_valid_r;
-  logic    [ RS_J_W-1:0]                   bj_r;
-  pb_t     [     MS-1:0][   1:0]           pb_r;
-  logic    [    NRM_W:0]                   fb_r;
-  entry_t                                  entry_in;
-  entry_t                                  buf_r     [2];
-  logic                                    wr_ptr_r;
-  logic                                    rd_ptr_r;
-  entry_t                                  entry;
+  logic                                      rs_request_r;
+  logic      [  NRM_W-1:0]                   pivot_norm_r;
+  p_word_t                                   p_r;
+  logic      [TINFO_W-1:0]                   tone_r;
+  logic      [  POS_W-1:0]                   lead;
+  logic                                      j_valid_r;
+  logic      [ RS_J_W-1:0]                   j_r;
+  logic                                      biased_valid_r;
+  logic      [ RS_J_W-1:0]                   biased_j_r;
+  p_biased_t [     MS-1:0][   1:0]           p_biased_r;
+  logic      [    NRM_W:0]                   floor_biased_r;
+  entry_t                                    entry_in;
+  entry_t                                    buffer_r       [2];
+  logic                                      wr_ptr_r;
+  logic                                      rd_ptr_r;
+  entry_t                                    entry;
 
   // after the answer
-  logic                                    v1;
-  logic    [TINFO_W-1:0]                   tone1;
-  logic    [ RS_J_W-1:0]                   j1;
-  logic                                    v2;
-  logic    [TINFO_W-1:0]                   tone2;
-  logic    [ RS_J_W-1:0]                   j2;
-  logic    [ SLOT_W-1:0]                   order_r;
-  logic                                    active_r;
-  logic    [     MS-1:0][   1:0][CY_W-1:0] cy;
-  logic    [   FY_W-1:0]                   fy;
-  logic    [   MY_W-1:0]                   my_r;
-  logic    [     MY_W:0]                   rb_r;
-  logic    [     MY_W:0]                   r_round;
-  logic    [    R_W-1:0]                   r_diag_r;
-  logic    [   FJ_W-1:0]                   s2r_r;
-  logic    [    R_W-1:0]                   gain_r;
-  rv_row_t                                 rv_r;
-  logic    [     MS-1:0][   1:0][SQ_W-1:0] sq;
-  logic    [     MS-1:0][SQ_W:0]           rsq_r;
+  logic                                      valid1;
+  logic      [TINFO_W-1:0]                   tone1;
+  logic      [ RS_J_W-1:0]                   j1;
+  logic                                      valid2;
+  logic      [TINFO_W-1:0]                   tone2;
+  logic      [ RS_J_W-1:0]                   j2;
+  logic      [ SLOT_W-1:0]                   order_r;
+  logic                                      active_r;
+  logic      [     MS-1:0][   1:0][CY_W-1:0] c_y;
+  logic      [   FY_W-1:0]                   f_y;
+  logic      [   MY_W-1:0]                   m_y_r;
+  logic      [     MY_W:0]                   r_biased_r;
+  logic      [     MY_W:0]                   r_round;
+  logic      [    R_W-1:0]                   r_diag_r;
+  logic      [   FJ_W-1:0]                   mmse_bias_r;
+  logic      [    R_W-1:0]                   gain_r;
+  rv_row_t                                   rv_r;
+  logic      [     MS-1:0][   1:0][SQ_W-1:0] square;
+  logic      [     MS-1:0][SQ_W:0]           rv_square_r;
 
   // clamp the fresh pivot norm and send it to the shared unit
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rs_req_r <= 1'b0;
-    else rs_req_r <= i_valid;
+    if (!i_rst_n) rs_request_r <= 1'b0;
+    else rs_request_r <= i_valid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -107,30 +107,30 @@ module oui_sqrd_coef
       fresh = NRM_W'(i_p[SLOT_W'(i_pivot)][0]);
       if (fresh < i_floor_v) fresh = i_floor_v;
       if (fresh == '0) fresh = NRM_W'(1);
-      nf_r   <= fresh;
+      pivot_norm_r   <= fresh;
       p_r    <= i_p;
       tone_r <= {i_pivot, i_done, i_active};
     end
   end
 
-  assign o_rs_valid = rs_req_r;
-  assign o_rs_x     = nf_r;
+  assign o_rs_valid = rs_request_r;
+  assign o_rs_x     = pivot_norm_r;
 
   // find the exponent j of the shared unit here as well
   always_comb begin
     lead = '0;
     for (int i = 0; i < RS_X_W; i++) begin
-      if (nf_r[i]) lead = POS_W'(i);
+      if (pivot_norm_r[i]) lead = POS_W'(i);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       j_valid_r <= 1'b0;
-      b_valid_r <= 1'b0;
+      biased_valid_r <= 1'b0;
     end else begin
-      j_valid_r <= rs_req_r;
-      b_valid_r <= j_valid_r;
+      j_valid_r <= rs_request_r;
+      biased_valid_r <= j_valid_r;
     end
   end
 
@@ -141,19 +141,21 @@ module oui_sqrd_coef
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MS; s++) begin
       for (int c = 0; c < 2; c++) begin
-        pb_r[s][c] <= (P_W + 1)'(p_r[s][c]) + ((j_r == '0) ? '0 : ((P_W + 1)'(1) <<< (j_r - 1'b1)));
+        p_biased_r[s][c] <= (P_W + 1)'(p_r[s][c])
+                            + ((j_r == '0) ? '0 : ((P_W + 1)'(1) <<< (j_r - 1'b1)));
       end
     end
-    fb_r <= (NRM_W + 1)'(i_floor_v) + ((j_r == '0) ? '0 : ((NRM_W + 1)'(1) << (j_r - 1'b1)));
-    bj_r <= j_r;
+    floor_biased_r <= (NRM_W + 1)'(i_floor_v)
+                      + ((j_r == '0) ? '0 : ((NRM_W + 1)'(1) << (j_r - 1'b1)));
+    biased_j_r <= j_r;
   end
 
   always_comb begin
     for (int s = 0; s < MS; s++) begin
-      for (int c = 0; c < 2; c++) entry_in.c[s][c] = P_W'(pb_r[s][c] >>> bj_r);
+      for (int c = 0; c < 2; c++) entry_in.c[s][c] = P_W'(p_biased_r[s][c] >>> biased_j_r);
     end
-    entry_in.fj   = FJ_W'(fb_r >> bj_r);
-    entry_in.j    = bj_r;
+    entry_in.floor_rounded   = FJ_W'(floor_biased_r >> biased_j_r);
+    entry_in.j    = biased_j_r;
     entry_in.tone = tone_r;
   end
 
@@ -163,32 +165,32 @@ module oui_sqrd_coef
       wr_ptr_r <= 1'b0;
       rd_ptr_r <= 1'b0;
     end else begin
-      if (b_valid_r) wr_ptr_r <= !wr_ptr_r;
+      if (biased_valid_r) wr_ptr_r <= !wr_ptr_r;
       if (i_rs_valid) rd_ptr_r <= !rd_ptr_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_valid_r) buf_r[wr_ptr_r] <= entry_in;
+    if (biased_valid_r) buffer_r[wr_ptr_r] <= entry_in;
   end
 
-  assign entry   = buf_r[rd_ptr_r];
+  assign entry   = buffer_r[rd_ptr_r];
   assign o_pivot = entry.tone[TINFO_W-1-:SLOT_W];
   assign o_done  = entry.tone[MS:1];
 
   // R + 1 and R + 2: c y, f y and m y, each over two stages
-  for (genvar s = 0; s < MS; s++) begin : g_cy
+  for (genvar s = 0; s < MS; s++) begin : g_c_y
     for (genvar c = 0; c < 2; c++) begin : g_part
       oui_sqrd_mul #(
           .A_W(P_W),
           .B_W(RS_Y_W),
           .A_SIGNED(1'b1),
           .B_SIGNED(1'b0)
-      ) u_cy (
+      ) u_c_y (
           .i_clk(i_clk),
           .i_a  (entry.c[s][c]),
           .i_b  (i_rs_y),
-          .o_p  (cy[s][c])
+          .o_p  (c_y[s][c])
       );
     end
   end
@@ -198,14 +200,14 @@ module oui_sqrd_coef
       .B_W(RS_Y_W),
       .A_SIGNED(1'b0),
       .B_SIGNED(1'b0)
-  ) u_fy (
+  ) u_f_y (
       .i_clk(i_clk),
-      .i_a  (entry.fj),
+      .i_a  (entry.floor_rounded),
       .i_b  (i_rs_y),
-      .o_p  (fy)
+      .o_p  (f_y)
   );
 
-  always_ff @(posedge i_clk) my_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
+  always_ff @(posedge i_clk) m_y_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
 
   // carry the tone along the products
   oui_delay #(
@@ -216,7 +218,7 @@ module oui_sqrd_coef
       .i_rst_n(i_rst_n),
       .i_valid(i_rs_valid),
       .i_data ({entry.tone, entry.j}),
-      .o_valid(v1),
+      .o_valid(valid1),
       .o_data ({tone1, j1})
   );
 
@@ -226,18 +228,18 @@ module oui_sqrd_coef
   ) u_t2_dly (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v1),
+      .i_valid(valid1),
       .i_data ({tone1, j1}),
-      .o_valid(v2),
+      .o_valid(valid2),
       .o_data ({tone2, j2})
   );
 
   // R + 2: the rounding bias of r_diag
   always_ff @(posedge i_clk) begin
-    rb_r <= (MY_W + 1)'(my_r) + ((MY_W + 1)'(1) << (30 - int'(j1)));
+    r_biased_r <= (MY_W + 1)'(m_y_r) + ((MY_W + 1)'(1) << (30 - int'(j1)));
   end
 
-  assign r_round = rb_r >> (31 - int'(j2));
+  assign r_round = r_biased_r >> (31 - int'(j2));
 
   // R + 3: the entries of R, r_diag and the subtracted term of r_gain, held for the tone;
   // what follows them needs no enable
@@ -246,29 +248,29 @@ module oui_sqrd_coef
     logic [MS-1:0] done;
     pivot = tone2[TINFO_W-1-:SLOT_W];
     done  = tone2[MS:1];
-    if (v2) begin
+    if (valid2) begin
       order_r  <= pivot;
       active_r <= tone2[0];
     end
-    if (v2) begin
+    if (valid2) begin
       for (int s = 0; s < MS; s++) begin
         if (done[s] || (SLOT_W'(s) == pivot)) begin
           rv_r[s] <= '0;
         end else begin
-          rv_r[s].re <= sat_rv(cy[s][0]);
-          rv_r[s].im <= sat_rv(cy[s][1]);
+          rv_r[s].re <= sat_rv(c_y[s][0]);
+          rv_r[s].im <= sat_rv(c_y[s][1]);
         end
       end
       if (r_round == '0) r_diag_r <= R_W'(1);
       else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r_diag_r <= {R_W{1'b1}};
       else r_diag_r <= R_W'(r_round);
-      s2r_r <= FJ_W'((fy + FY_W'(1 << 16)) >> 17);
+      mmse_bias_r <= FJ_W'((f_y + FY_W'(1 << 16)) >> 17);
     end
   end
 
   // R + 4 to R + 6: r_gain, snr and the squared entries
   always_ff @(posedge i_clk) begin
-    gain_r <= (FJ_W'(r_diag_r) > s2r_r) ? R_W'(FJ_W'(r_diag_r) - s2r_r) : '0;
+    gain_r <= (FJ_W'(r_diag_r) > mmse_bias_r) ? R_W'(FJ_W'(r_diag_r) - mmse_bias_r) : '0;
   end
 
   oui_sqrd_snr u_snr (
@@ -278,7 +280,7 @@ module oui_sqrd_coef
       .o_snr   (o_snr)
   );
 
-  for (genvar s = 0; s < MS; s++) begin : g_sq
+  for (genvar s = 0; s < MS; s++) begin : g_square
     oui_sqrd_mul #(
         .A_W(RV_W),
         .B_W(RV_W),
@@ -288,7 +290,7 @@ module oui_sqrd_coef
         .i_clk(i_clk),
         .i_a  (rv_r[s].re),
         .i_b  (rv_r[s].re),
-        .o_p  (sq[s][0])
+        .o_p  (square[s][0])
     );
 
     oui_sqrd_mul #(
@@ -300,12 +302,13 @@ module oui_sqrd_coef
         .i_clk(i_clk),
         .i_a  (rv_r[s].im),
         .i_b  (rv_r[s].im),
-        .o_p  (sq[s][1])
+        .o_p  (square[s][1])
     );
   end
 
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MS; s++) rsq_r[s] <= (SQ_W + 1)'(sq[s][0]) + (SQ_W + 1)'(sq[s][1]);
+    for (int s = 0; s < MS; s++)
+    rv_square_r[s] <= (SQ_W + 1)'(square[s][0]) + (SQ_W + 1)'(square[s][1]);
   end
 
   assign o_order        = order_r;
@@ -313,7 +316,7 @@ module oui_sqrd_coef
   assign o_rv           = rv_r;
   assign o_r_diag       = r_diag_r;
   assign o_r_gain       = gain_r;
-  assign o_rsq          = rsq_r;
+  assign o_rv_square    = rv_square_r;
 
   function automatic logic signed [RV_W-1:0] sat_rv(logic signed [CY_W-1:0] x);
     logic signed [CY_W-15:0] rounded;
@@ -333,23 +336,23 @@ module oui_sqrd_coef
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rs_valid |-> (entry.j == i_rs_j));
 
   // an entry is read before the tone after next overwrites it
-  logic [1:0] pend_r;
+  logic [1:0] pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r <= '0;
+      pending_r <= '0;
     end else begin
-      if (i_rs_valid) pend_r[rd_ptr_r] <= 1'b0;
-      if (b_valid_r) pend_r[wr_ptr_r] <= 1'b1;
+      if (i_rs_valid) pending_r[rd_ptr_r] <= 1'b0;
+      if (biased_valid_r) pending_r[wr_ptr_r] <= 1'b1;
     end
   end
 
   a_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_valid_r |-> !pend_r[wr_ptr_r] || (i_rs_valid && (rd_ptr_r == wr_ptr_r)));
+      biased_valid_r |-> !pending_r[wr_ptr_r] || (i_rs_valid && (rd_ptr_r == wr_ptr_r)));
 
   a_buffer_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rs_valid |-> pend_r[rd_ptr_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rs_valid |-> pending_r[rd_ptr_r]);
 `endif
 
 endmodule

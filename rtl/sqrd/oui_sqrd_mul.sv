@@ -18,17 +18,17 @@ module oui_sqrd_mul #(
   localparam int PL_W = A_W + LO_W + 2;
   localparam int PH_W = A_W + HI_W + 2;
 
-  logic signed [   A_W:0] a_ext;
-  logic signed [  LO_W:0] b_lo;
-  logic signed [  HI_W:0] b_hi;
-  logic signed [PL_W-1:0] lo_r;
-  logic signed [PH_W-1:0] hi_r;
+  logic signed [   A_W:0] a_extended;
+  logic signed [  LO_W:0] b_low;
+  logic signed [  HI_W:0] b_high;
+  logic signed [PL_W-1:0] low_r;
+  logic signed [PH_W-1:0] high_r;
   logic        [ P_W-1:0] sum;
 
   // operands as signed values one bit wider, the low part never negative
-  assign a_ext = A_SIGNED ? $signed({i_a[A_W-1], i_a}) : $signed({1'b0, i_a});
-  assign b_lo = $signed({1'b0, i_b[LO_W-1:0]});
-  assign b_hi = B_SIGNED ? $signed(
+  assign a_extended = A_SIGNED ? $signed({i_a[A_W-1], i_a}) : $signed({1'b0, i_a});
+  assign b_low = $signed({1'b0, i_b[LO_W-1:0]});
+  assign b_high = B_SIGNED ? $signed(
       {i_b[B_W-1], i_b[B_W-1:LO_W]}
   ) : $signed(
       {1'b0, i_b[B_W-1:LO_W]}
@@ -36,12 +36,12 @@ module oui_sqrd_mul #(
 
   // stage 1, the two partial products
   always_ff @(posedge i_clk) begin
-    lo_r <= PL_W'(a_ext) * PL_W'(b_lo);
-    hi_r <= PH_W'(a_ext) * PH_W'(b_hi);
+    low_r  <= PL_W'(a_extended) * PL_W'(b_low);
+    high_r <= PH_W'(a_extended) * PH_W'(b_high);
   end
 
   // stage 2, the shifted sum, exact in P_W bits
-  assign sum = (P_W'(hi_r) << LO_W) + P_W'(lo_r);
+  assign sum = (P_W'(high_r) << LO_W) + P_W'(low_r);
 
   always_ff @(posedge i_clk) o_p <= sum;
 

@@ -30,24 +30,24 @@ module oui_sqrd_newton
 
   localparam int CARRY_W = TAG_W + RS_M_W + RS_J_W;
 
-  logic              v2;
+  logic              valid2;
   logic [ TAG_W-1:0] tag2;
   logic [RS_M_W-1:0] m2;
   logic [RS_J_W-1:0] j2;
   logic [RS_Y_W-1:0] y2;
-  logic              v5;
+  logic              valid5;
   logic [ TAG_W-1:0] tag5;
   logic [RS_M_W-1:0] m5;
   logic [RS_J_W-1:0] j5;
   logic [RS_Y_W-1:0] y5;
-  logic [  YY_W-1:0] yy_r;
+  logic [  YY_W-1:0] y_square_r;
   logic [   T_W-1:0] t_r;
-  logic [  MT_W-1:0] mt_r;
+  logic [  MT_W-1:0] m_t_r;
   logic [   U_W-1:0] u_r;
   logic [  VN_W-1:0] v_r;
-  logic [  YV_W-1:0] yv_r;
+  logic [  YV_W-1:0] y_v_r;
   logic [RS_Y_W-1:0] y_out_r;
-  logic [     U_W:0] diff;
+  logic [     U_W:0] difference;
   logic [ YV_W-15:0] y_next;
 
   // carry the operands along, m taken in stage 2 and y in stage 5
@@ -59,7 +59,7 @@ module oui_sqrd_newton
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data ({i_tag, i_m, i_j, i_y}),
-      .o_valid(v2),
+      .o_valid(valid2),
       .o_data ({tag2, m2, j2, y2})
   );
 
@@ -69,9 +69,9 @@ module oui_sqrd_newton
   ) u_dly5 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v2),
+      .i_valid(valid2),
       .i_data ({tag2, m2, j2, y2}),
-      .o_valid(v5),
+      .o_valid(valid5),
       .o_data ({tag5, m5, j5, y5})
   );
 
@@ -81,31 +81,31 @@ module oui_sqrd_newton
   ) u_dly7 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v5),
+      .i_valid(valid5),
       .i_data ({tag5, m5, j5}),
       .o_valid(o_valid),
       .o_data ({o_tag, o_m, o_j})
   );
 
   // square the estimate
-  always_ff @(posedge i_clk) yy_r <= YY_W'(i_y) * YY_W'(i_y);
+  always_ff @(posedge i_clk) y_square_r <= YY_W'(i_y) * YY_W'(i_y);
 
-  always_ff @(posedge i_clk) t_r <= T_W'((yy_r + YY_W'(1 << 14)) >> 15);
+  always_ff @(posedge i_clk) t_r <= T_W'((y_square_r + YY_W'(1 << 14)) >> 15);
 
   // times the input
-  always_ff @(posedge i_clk) mt_r <= MT_W'(m2) * MT_W'(t_r);
+  always_ff @(posedge i_clk) m_t_r <= MT_W'(m2) * MT_W'(t_r);
 
-  always_ff @(posedge i_clk) u_r <= U_W'((mt_r + MT_W'(1 << 14)) >> 15);
+  always_ff @(posedge i_clk) u_r <= U_W'((m_t_r + MT_W'(1 << 14)) >> 15);
 
   // subtract the product from three, clamped at zero
-  assign diff = THREE - (U_W + 1)'(u_r);
+  assign difference = THREE - (U_W + 1)'(u_r);
 
-  always_ff @(posedge i_clk) v_r <= diff[U_W] ? '0 : VN_W'(diff);
+  always_ff @(posedge i_clk) v_r <= difference[U_W] ? '0 : VN_W'(difference);
 
   // times the estimate, halved
-  always_ff @(posedge i_clk) yv_r <= YV_W'(y5) * YV_W'(v_r);
+  always_ff @(posedge i_clk) y_v_r <= YV_W'(y5) * YV_W'(v_r);
 
-  assign y_next = (YV_W - 14)'((yv_r + YV_W'(1 << 14)) >> 15);
+  assign y_next = (YV_W - 14)'((y_v_r + YV_W'(1 << 14)) >> 15);
 
   always_ff @(posedge i_clk) begin
     y_out_r <= (y_next > (YV_W - 14)'({RS_Y_W{1'b1}})) ? {RS_Y_W{1'b1}} : RS_Y_W'(y_next);
@@ -116,7 +116,7 @@ module oui_sqrd_newton
 `ifndef SYNTHESIS
   // the correction term stays positive for any seed of the table
   a_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v5 |-> !diff[U_W]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid5 |-> !difference[U_W]);
 `endif
 
 endmodule

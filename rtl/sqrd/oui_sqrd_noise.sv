@@ -17,16 +17,16 @@ module oui_sqrd_noise
 
   localparam int PROD_W = RS_M_W + RS_Y_W;
 
-  logic               v1;
+  logic               valid1;
   logic [ RS_J_W-1:0] j1;
-  logic               v2;
+  logic               valid2;
   logic [ RS_J_W-1:0] j2;
-  logic [ PROD_W-1:0] w_r;
-  logic [ PROD_W-1:0] my_r;
+  logic [ PROD_W-1:0] y_square_r;
+  logic [ PROD_W-1:0] m_y_r;
   logic               upper;
   logic               upper_r;
-  logic [   PROD_W:0] ib_r;
-  logic [   PROD_W:0] sb_r;
+  logic [   PROD_W:0] inv_biased_r;
+  logic [   PROD_W:0] sigma_biased_r;
   logic [   PROD_W:0] inv_round;
   logic [   PROD_W:0] sigma_round;
   logic               out_valid_r;
@@ -43,7 +43,7 @@ module oui_sqrd_noise
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data (i_j),
-      .o_valid(v1),
+      .o_valid(valid1),
       .o_data (j1)
   );
 
@@ -53,30 +53,31 @@ module oui_sqrd_noise
   ) u_dly2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v1),
+      .i_valid(valid1),
       .i_data (j1),
-      .o_valid(v2),
+      .o_valid(valid2),
       .o_data (j2)
   );
 
   // stage 1, the square of the estimate and the square root
   always_ff @(posedge i_clk) begin
-    w_r  <= PROD_W'(i_y) * PROD_W'(i_y);
-    my_r <= PROD_W'(i_m) * PROD_W'(i_y);
+    y_square_r <= PROD_W'(i_y) * PROD_W'(i_y);
+    m_y_r <= PROD_W'(i_m) * PROD_W'(i_y);
   end
 
   // stage 2, the rounding biases; 1/sigma^2 is normalized to a 16-bit mantissa
-  assign upper = |w_r[PROD_W-1:PROD_W-3];
+  assign upper = |y_square_r[PROD_W-1:PROD_W-3];
 
   always_ff @(posedge i_clk) begin
     upper_r <= upper;
-    ib_r    <= (PROD_W + 1)'(w_r) + (upper ? (PROD_W + 1)'(1 << 13) : (PROD_W + 1)'(1 << 12));
-    sb_r    <= (PROD_W + 1)'(my_r) + ((PROD_W + 1)'(1) << (26 - int'(j1)));
+    inv_biased_r <= (PROD_W + 1)'(y_square_r)
+                    + (upper ? (PROD_W + 1)'(1 << 13) : (PROD_W + 1)'(1 << 12));
+    sigma_biased_r <= (PROD_W + 1)'(m_y_r) + ((PROD_W + 1)'(1) << (26 - int'(j1)));
   end
 
   // stage 3, the shifts and clamps
-  assign inv_round   = upper_r ? ib_r >> 14 : ib_r >> 13;
-  assign sigma_round = sb_r >> (27 - int'(j2));
+  assign inv_round   = upper_r ? inv_biased_r >> 14 : inv_biased_r >> 13;
+  assign sigma_round = sigma_biased_r >> (27 - int'(j2));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -85,8 +86,8 @@ module oui_sqrd_noise
       inv_m_r     <= '0;
       inv_e_r     <= '0;
     end else begin
-      out_valid_r <= v2;
-      if (v2) begin
+      out_valid_r <= valid2;
+      if (valid2) begin
         inv_m_r <= (inv_round > (PROD_W + 1)'({RS_Y_W{1'b1}})) ? {RS_Y_W{1'b1}}
                                                                : RS_Y_W'(inv_round);
         inv_e_r <= INV_E_W'(12 + 2 * int'(j2) + (upper_r ? 0 : 1));
@@ -104,7 +105,7 @@ module oui_sqrd_noise
 `ifndef SYNTHESIS
   // sigma squared is at most 32 bits, so the square root exponent stays below 16
   a_exponent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v1 |-> (j1 < RS_J_W'(16)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1 |-> (j1 < RS_J_W'(16)));
 `endif
 
 endmodule

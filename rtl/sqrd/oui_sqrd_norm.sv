@@ -27,31 +27,31 @@ module oui_sqrd_norm
   localparam int NTONE_W = $bits(meta_t) + NSS_W + $bits(h_word_t) + V_W;
 
   // the tone, taken in stage 1, 3, 5 and 6
-  logic                                                       v1;
+  logic                                                       valid1;
   meta_t                                                      meta1;
   logic    [      NSS_W-1:0]                                  nss1;
   h_word_t                                                    h1;
-  logic    [        V_W-1:0]                                  sig1;
-  logic                                                       v3;
+  logic    [        V_W-1:0]                                  sigma1;
+  logic                                                       valid3;
   meta_t                                                      meta3;
   logic    [      NSS_W-1:0]                                  nss3;
   h_word_t                                                    h3;
-  logic    [        V_W-1:0]                                  sig3;
-  logic                                                       v5;
+  logic    [        V_W-1:0]                                  sigma3;
+  logic                                                       valid5;
   meta_t                                                      meta5;
   logic    [      NSS_W-1:0]                                  nss5;
   h_word_t                                                    h5;
-  logic    [        V_W-1:0]                                  sig5;
-  logic                                                       v6;
+  logic    [        V_W-1:0]                                  sigma5;
+  logic                                                       valid6;
   meta_t                                                      meta6;
   logic    [      NSS_W-1:0]                                  nss6;
   h_word_t                                                    h6;
-  logic    [        V_W-1:0]                                  sig6;
-  logic    [     H_COLS-1:0][NUM_ANT-1:0][     1:0][SQ_W-1:0] sq_r;
-  logic    [     H_COLS-1:0][NUM_ANT-1:0][  SQ_W:0]           ant_r;
+  logic    [        V_W-1:0]                                  sigma6;
+  logic    [     H_COLS-1:0][NUM_ANT-1:0][     1:0][SQ_W-1:0] square_r;
+  logic    [     H_COLS-1:0][NUM_ANT-1:0][  SQ_W:0]           antenna_r;
   logic    [     H_COLS-1:0][        1:0][SQ_W+1:0]           pair_r;
-  logic    [     H_COLS-1:0][   SQ_W+2:0]                     col_r;
-  logic    [   SIG_SQ_W-1:0]                                  sig_sq;
+  logic    [     H_COLS-1:0][   SQ_W+2:0]                     column_r;
+  logic    [   SIG_SQ_W-1:0]                                  sigma_square;
   norm_t                                                      norm6_r;
   logic    [MAX_STREAMS-1:0]                                  done;
   logic    [     SLOT_W-1:0]                                  pivot;
@@ -62,7 +62,7 @@ module oui_sqrd_norm
   meta_t                                                      emit_meta_r;
   logic    [      NSS_W-1:0]                                  emit_nss_r;
   h_word_t                                                    emit_h_r;
-  logic    [        V_W-1:0]                                  emit_sig_r;
+  logic    [        V_W-1:0]                                  emit_sigma_r;
   norm_t                                                      emit_norm_r;
   logic    [     SLOT_W-1:0]                                  emit_pivot_r;
   logic                                                       out_valid_r;
@@ -79,8 +79,8 @@ module oui_sqrd_norm
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data ({i_meta, i_nss_m1, i_h, i_sigma_v}),
-      .o_valid(v1),
-      .o_data ({meta1, nss1, h1, sig1})
+      .o_valid(valid1),
+      .o_data ({meta1, nss1, h1, sigma1})
   );
 
   oui_delay #(
@@ -89,10 +89,10 @@ module oui_sqrd_norm
   ) u_dly3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v1),
-      .i_data ({meta1, nss1, h1, sig1}),
-      .o_valid(v3),
-      .o_data ({meta3, nss3, h3, sig3})
+      .i_valid(valid1),
+      .i_data ({meta1, nss1, h1, sigma1}),
+      .o_valid(valid3),
+      .o_data ({meta3, nss3, h3, sigma3})
   );
 
   oui_delay #(
@@ -101,10 +101,10 @@ module oui_sqrd_norm
   ) u_dly5 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v3),
-      .i_data ({meta3, nss3, h3, sig3}),
-      .o_valid(v5),
-      .o_data ({meta5, nss5, h5, sig5})
+      .i_valid(valid3),
+      .i_data ({meta3, nss3, h3, sigma3}),
+      .o_valid(valid5),
+      .o_data ({meta5, nss5, h5, sigma5})
   );
 
   oui_delay #(
@@ -113,18 +113,18 @@ module oui_sqrd_norm
   ) u_dly6 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v5),
-      .i_data ({meta5, nss5, h5, sig5}),
-      .o_valid(v6),
-      .o_data ({meta6, nss6, h6, sig6})
+      .i_valid(valid5),
+      .i_data ({meta5, nss5, h5, sigma5}),
+      .o_valid(valid6),
+      .o_data ({meta6, nss6, h6, sigma6})
   );
 
   // square every entry
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        sq_r[s][a][0] <= SQ_W'(h1[s][a].re * h1[s][a].re);
-        sq_r[s][a][1] <= SQ_W'(h1[s][a].im * h1[s][a].im);
+        square_r[s][a][0] <= SQ_W'(h1[s][a].re * h1[s][a].re);
+        square_r[s][a][1] <= SQ_W'(h1[s][a].im * h1[s][a].im);
       end
     end
   end
@@ -132,7 +132,7 @@ module oui_sqrd_norm
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        ant_r[s][a] <= (SQ_W + 1)'(sq_r[s][a][0]) + (SQ_W + 1)'(sq_r[s][a][1]);
+        antenna_r[s][a] <= (SQ_W + 1)'(square_r[s][a][0]) + (SQ_W + 1)'(square_r[s][a][1]);
       end
     end
   end
@@ -140,14 +140,14 @@ module oui_sqrd_norm
   // add up each column
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++) begin
-      pair_r[s][0] <= (SQ_W + 2)'(ant_r[s][0]) + (SQ_W + 2)'(ant_r[s][1]);
-      pair_r[s][1] <= (SQ_W + 2)'(ant_r[s][2]) + (SQ_W + 2)'(ant_r[s][3]);
+      pair_r[s][0] <= (SQ_W + 2)'(antenna_r[s][0]) + (SQ_W + 2)'(antenna_r[s][1]);
+      pair_r[s][1] <= (SQ_W + 2)'(antenna_r[s][2]) + (SQ_W + 2)'(antenna_r[s][3]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++)
-    col_r[s] <= (SQ_W + 3)'(pair_r[s][0]) + (SQ_W + 3)'(pair_r[s][1]);
+    column_r[s] <= (SQ_W + 3)'(pair_r[s][0]) + (SQ_W + 3)'(pair_r[s][1]);
   end
 
   // carry sigma^2 from stage 3 to stage 5
@@ -156,17 +156,17 @@ module oui_sqrd_norm
       .B_W(V_W),
       .A_SIGNED(1'b0),
       .B_SIGNED(1'b0)
-  ) u_sig_sq (
+  ) u_sigma_square (
       .i_clk(i_clk),
-      .i_a  (sig3),
-      .i_b  (sig3),
-      .o_p  (sig_sq)
+      .i_a  (sigma3),
+      .i_b  (sigma3),
+      .o_p  (sigma_square)
   );
 
   // scale the column norm of H by 16 and add sigma^2 in active slots
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MAX_STREAMS; s++) begin
-      if (s <= int'(nss5)) norm6_r[s] <= (NRM_W'(col_r[s]) << 4) + NRM_W'(sig_sq);
+      if (s <= int'(nss5)) norm6_r[s] <= (NRM_W'(column_r[s]) << 4) + NRM_W'(sigma_square);
       else norm6_r[s] <= '0;
     end
   end
@@ -183,7 +183,7 @@ module oui_sqrd_norm
     if (!i_rst_n) begin
       emit_r     <= 1'b0;
       emit_idx_r <= '0;
-    end else if (v6) begin
+    end else if (valid6) begin
       emit_r     <= 1'b1;
       emit_idx_r <= '0;
     end else if (emit_r) begin
@@ -193,11 +193,11 @@ module oui_sqrd_norm
   end
 
   always_ff @(posedge i_clk) begin
-    if (v6) begin
+    if (valid6) begin
       emit_meta_r  <= meta6;
       emit_nss_r   <= nss6;
       emit_h_r     <= h6;
-      emit_sig_r   <= sig6;
+      emit_sigma_r <= sigma6;
       emit_norm_r  <= norm6_r;
       emit_pivot_r <= pivot;
     end
@@ -222,7 +222,7 @@ module oui_sqrd_norm
           out_row_r[s].re <= V_W'(emit_h_r[s][emit_idx_r[1:0]].re) <<< 2;
           out_row_r[s].im <= V_W'(emit_h_r[s][emit_idx_r[1:0]].im) <<< 2;
         end else if (int'(emit_idx_r[1:0]) == s) begin
-          out_row_r[s].re <= $signed(emit_sig_r);
+          out_row_r[s].re <= $signed(emit_sigma_r);
         end
       end
     end
@@ -245,7 +245,7 @@ module oui_sqrd_norm
   // tones arrive on the grid, never while the last one is still leaving
   a_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      v6 |-> !emit_r || (emit_idx_r == ROW_IDX_W'(ROWS - 1)));
+      valid6 |-> !emit_r || (emit_idx_r == ROW_IDX_W'(ROWS - 1)));
 `endif
 
 endmodule

@@ -80,17 +80,18 @@ package oui_sqrd_pkg;
   // seed of 1/sqrt at the middle of interval i, round(131072 / sqrt(i + 0.5)), found exactly
   // as the largest n with (2n - 1)^2 (2i + 1) <= 2^37
   function automatic logic [RS_Y_W-1:0] seed_value(int i);
-    longint lo;
-    longint hi;
-    longint mid;
-    lo = 1;
-    hi = 65536;
-    while (hi - lo > 1) begin
-      mid = (lo + hi) / 2;
-      if ((2 * mid - 1) * (2 * mid - 1) * (2 * longint'(i) + 1) <= (longint'(1) << 37)) lo = mid;
-      else hi = mid;
+    longint low;
+    longint high;
+    longint middle;
+    low  = 1;
+    high = 65536;
+    while (high - low > 1) begin
+      middle = (low + high) / 2;
+      if ((2 * middle - 1) * (2 * middle - 1) * (2 * longint'(i) + 1) <= (longint'(1) << 37))
+        low = middle;
+      else high = middle;
     end
-    return RS_Y_W'(lo);
+    return RS_Y_W'(low);
   endfunction
 
   function automatic logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] seed_table();

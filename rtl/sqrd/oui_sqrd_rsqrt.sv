@@ -19,18 +19,18 @@ module oui_sqrd_rsqrt
 
   localparam int POS_W = $clog2(RS_X_W);
 
-  logic              v1;
+  logic              valid1;
   logic [ TAG_W-1:0] tag1;
   logic [RS_X_W-1:0] x1;
   logic [RS_J_W-1:0] j1;
-  logic              v3;
+  logic              valid3;
   logic [ TAG_W-1:0] tag3;
   logic [RS_J_W-1:0] j3;
   logic [RS_M_W-1:0] m2_r;
   logic [RS_M_W-1:0] m3_r;
   logic [RS_Y_W-1:0] y3_r;
   logic [ POS_W-1:0] lead;
-  logic [RS_M_W-1:0] m_norm;
+  logic [RS_M_W-1:0] m_normalized;
   logic              mid_valid;
   logic [ TAG_W-1:0] mid_tag;
   logic [RS_M_W-1:0] mid_m;
@@ -54,7 +54,7 @@ module oui_sqrd_rsqrt
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data ({i_tag, i_x, RS_J_W'(lead >> 1)}),
-      .o_valid(v1),
+      .o_valid(valid1),
       .o_data ({tag1, x1, j1})
   );
 
@@ -64,16 +64,16 @@ module oui_sqrd_rsqrt
   ) u_dly3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v1),
+      .i_valid(valid1),
       .i_data ({tag1, j1}),
-      .o_valid(v3),
+      .o_valid(valid3),
       .o_data ({tag3, j3})
   );
 
   // normalize to [1, 4) in UQ2.14, truncating
-  assign m_norm = RS_M_W'({x1, {RS_M_W{1'b0}}} >> (2 * int'(j1) + RS_M_W - 14));
+  assign m_normalized = RS_M_W'({x1, {RS_M_W{1'b0}}} >> (2 * int'(j1) + RS_M_W - 14));
 
-  always_ff @(posedge i_clk) m2_r <= m_norm;
+  always_ff @(posedge i_clk) m2_r <= m_normalized;
 
   // seed from the table
   always_ff @(posedge i_clk) begin
@@ -86,7 +86,7 @@ module oui_sqrd_rsqrt
   ) u_step1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v3),
+      .i_valid(valid3),
       .i_tag  (tag3),
       .i_m    (m3_r),
       .i_j    (j3),
@@ -122,7 +122,7 @@ module oui_sqrd_rsqrt
 
   // the normalized input lies in [1, 4)
   a_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v1 |=> m2_r[RS_M_W-1-:2] != 2'b00);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1 |=> m2_r[RS_M_W-1-:2] != 2'b00);
 `endif
 
 endmodule

@@ -36,135 +36,137 @@ module oui_sqrd_single
   localparam int QP_W = H_W + RS_Y_W + 1;
   localparam int MY_W = RS_M_W + RS_Y_W;
 
-  typedef h_t [NUM_ANT-1:0] h_ant_t;
-  typedef logic signed [QP_W-1:0] qp_t;
-  typedef logic signed [QP_W:0] qb_t;
+  typedef h_t [NUM_ANT-1:0] h_column_t;
+  typedef logic signed [QP_W-1:0] q_product_t;
+  typedef logic signed [QP_W:0] q_biased_t;
 
-  logic                                     n_valid;
-  logic   [ META_W-1:0]                     n_meta;
-  h_ant_t                                   n_h;
-  logic   [NUM_ANT-1:0][     1:0][SQ_W-1:0] sq_r;
-  logic   [NUM_ANT-1:0][  SQ_W:0]           ant_r;
-  logic   [        1:0][SQ_W+1:0]           half_r;
-  logic   [ RS_X_W-1:0]                     n2_r;
-  h_ant_t                                   rs_h;
-  logic   [ META_W-1:0]                     rs_meta;
-  logic                                     v1;
-  logic   [ META_W-1:0]                     meta1;
-  logic   [ RS_J_W-1:0]                     j1;
-  logic                                     v2;
-  logic   [ META_W-1:0]                     meta2;
-  logic   [ RS_J_W-1:0]                     j2;
-  logic                                     v3;
-  logic   [ META_W-1:0]                     meta3;
-  qp_t    [NUM_ANT-1:0][     1:0]           qp_r;
-  qb_t    [NUM_ANT-1:0][     1:0]           qb_r;
-  logic   [   MY_W-1:0]                     my_r;
-  logic   [     MY_W:0]                     rb_r;
-  logic   [     MY_W:0]                     r_round;
-  q_t     [NUM_ANT-1:0]                     q3_r;
-  logic   [    R_W-1:0]                     r3_r;
+  logic                                         norm_valid;
+  logic       [ META_W-1:0]                     norm_meta;
+  h_column_t                                    norm_h;
+  logic       [NUM_ANT-1:0][     1:0][SQ_W-1:0] square_r;
+  logic       [NUM_ANT-1:0][  SQ_W:0]           antenna_r;
+  logic       [        1:0][SQ_W+1:0]           half_r;
+  logic       [ RS_X_W-1:0]                     n2_r;
+  h_column_t                                    rs_h;
+  logic       [ META_W-1:0]                     rs_meta;
+  logic                                         valid1;
+  logic       [ META_W-1:0]                     meta1;
+  logic       [ RS_J_W-1:0]                     j1;
+  logic                                         valid2;
+  logic       [ META_W-1:0]                     meta2;
+  logic       [ RS_J_W-1:0]                     j2;
+  logic                                         valid3;
+  logic       [ META_W-1:0]                     meta3;
+  q_product_t [NUM_ANT-1:0][     1:0]           q_product_r;
+  q_biased_t  [NUM_ANT-1:0][     1:0]           q_biased_r;
+  logic       [   MY_W-1:0]                     m_y_r;
+  logic       [     MY_W:0]                     r_biased_r;
+  logic       [     MY_W:0]                     r_round;
+  q_t         [NUM_ANT-1:0]                     q3_r;
+  logic       [    R_W-1:0]                     r3_r;
 
   // valid and side data through the norm
   oui_delay #(
-      .WIDTH(META_W + $bits(h_ant_t)),
+      .WIDTH(META_W + $bits(h_column_t)),
       .DEPTH(NORM_STAGES)
   ) u_norm_dly (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data ({i_meta, i_h}),
-      .o_valid(n_valid),
-      .o_data ({n_meta, n_h})
+      .o_valid(norm_valid),
+      .o_data ({norm_meta, norm_h})
   );
 
   // sum the squared column
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      sq_r[a][0] <= SQ_W'(i_h[a].re * i_h[a].re);
-      sq_r[a][1] <= SQ_W'(i_h[a].im * i_h[a].im);
+      square_r[a][0] <= SQ_W'(i_h[a].re * i_h[a].re);
+      square_r[a][1] <= SQ_W'(i_h[a].im * i_h[a].im);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int a = 0; a < NUM_ANT; a++) ant_r[a] <= (SQ_W + 1)'(sq_r[a][0]) + (SQ_W + 1)'(sq_r[a][1]);
+    for (int a = 0; a < NUM_ANT; a++)
+    antenna_r[a] <= (SQ_W + 1)'(square_r[a][0]) + (SQ_W + 1)'(square_r[a][1]);
   end
 
   always_ff @(posedge i_clk) begin
     for (int h = 0; h < NUM_ANT / 2; h++) begin
-      half_r[h] <= (SQ_W + 2)'(ant_r[2*h]) + (SQ_W + 2)'(ant_r[2*h+1]);
+      half_r[h] <= (SQ_W + 2)'(antenna_r[2*h]) + (SQ_W + 2)'(antenna_r[2*h+1]);
     end
   end
 
   always_ff @(posedge i_clk) n2_r <= RS_X_W'(half_r[0]) + RS_X_W'(half_r[1]);
 
   // ask for the reciprocal square root of max(n2, 1)
-  assign o_rs_valid      = n_valid;
+  assign o_rs_valid      = norm_valid;
   assign o_rs_x          = {n2_r[RS_X_W-1:1], n2_r[0] | (n2_r == '0)};
-  assign o_rs_tag        = {n_meta, n_h};
+  assign o_rs_tag        = {norm_meta, norm_h};
   assign {rs_meta, rs_h} = i_rs_tag;
 
   // hold the tone and exponent for the answer
   oui_delay #(
       .WIDTH(META_W + RS_J_W),
       .DEPTH(1)
-  ) u_b1_dly (
+  ) u_answer1_dly (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_rs_valid),
       .i_data ({rs_meta, i_rs_j}),
-      .o_valid(v1),
+      .o_valid(valid1),
       .o_data ({meta1, j1})
   );
 
   oui_delay #(
       .WIDTH(META_W + RS_J_W),
       .DEPTH(1)
-  ) u_b2_dly (
+  ) u_answer2_dly (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v1),
+      .i_valid(valid1),
       .i_data ({meta1, j1}),
-      .o_valid(v2),
+      .o_valid(valid2),
       .o_data ({meta2, j2})
   );
 
   oui_delay #(
       .WIDTH(META_W),
       .DEPTH(1)
-  ) u_b3_dly (
+  ) u_answer3_dly (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v2),
+      .i_valid(valid2),
       .i_data (meta2),
-      .o_valid(v3),
+      .o_valid(valid3),
       .o_data (meta3)
   );
 
   // stage 1, scale the column and the norm
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      qp_r[a][0] <= QP_W'(rs_h[a].re) * $signed(QP_W'(i_rs_y));
-      qp_r[a][1] <= QP_W'(rs_h[a].im) * $signed(QP_W'(i_rs_y));
+      q_product_r[a][0] <= QP_W'(rs_h[a].re) * $signed(QP_W'(i_rs_y));
+      q_product_r[a][1] <= QP_W'(rs_h[a].im) * $signed(QP_W'(i_rs_y));
     end
-    my_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
+    m_y_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
   end
 
   // stage 2, the rounding biases of q (Q1.14) and r (an integer)
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      for (int c = 0; c < 2; c++) qb_r[a][c] <= (QP_W + 1)'(qp_r[a][c]) + ((QP_W + 1)'(1) <<< j1);
+      for (int c = 0; c < 2; c++)
+      q_biased_r[a][c] <= (QP_W + 1)'(q_product_r[a][c]) + ((QP_W + 1)'(1) <<< j1);
     end
-    rb_r <= (MY_W + 1)'(my_r) + ((MY_W + 1)'(1) << (28 - int'(j1)));
+    r_biased_r <= (MY_W + 1)'(m_y_r) + ((MY_W + 1)'(1) << (28 - int'(j1)));
   end
 
   // stage 3, the shifts and clamps
-  assign r_round = rb_r >> (29 - int'(j2));
+  assign r_round = r_biased_r >> (29 - int'(j2));
 
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      q3_r[a].re <= sat_q(qb_r[a][0], j2);
-      q3_r[a].im <= sat_q(qb_r[a][1], j2);
+      q3_r[a].re <= sat_q(q_biased_r[a][0], j2);
+      q3_r[a].im <= sat_q(q_biased_r[a][1], j2);
     end
     if (r_round == '0) r3_r <= R_W'(1);
     else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r3_r <= {R_W{1'b1}};
@@ -185,7 +187,7 @@ module oui_sqrd_single
   ) u_out_dly (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v3),
+      .i_valid(valid3),
       .i_data ({meta3, q3_r, r3_r}),
       .o_valid(o_valid),
       .o_data ({o_meta, o_q, o_r})

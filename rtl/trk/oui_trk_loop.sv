@@ -47,60 +47,60 @@ module oui_trk_loop
 
   // loop state
   logic                        active_r;
-  logic        [    TAG_W-1:0] cur_tag_r;
-  logic        [SYM_IDX_W-1:0] cur_idx_r;
+  logic        [    TAG_W-1:0] current_tag_r;
+  logic        [SYM_IDX_W-1:0] current_idx_r;
   logic                        gi_short_r;
   gain_t                       gain_r;
-  logic        [   FINE_W-1:0] ph_r;
-  fine_t                       sl_r;
-  fine_t                       dr_r;
-  fine_t                       tp_r;
+  logic        [   FINE_W-1:0] phase_r;
+  fine_t                       slope_r;
+  fine_t                       drift_r;
+  fine_t                       previous_trim_r;
   logic signed [          1:0] q_r;
 
   // fit update
-  logic                        upd0_valid_r;
-  logic signed [  ANGLE_W-1:0] upd0_a_r;
-  logic signed [  ANGLE_W-1:0] upd0_b_r;
-  logic                        upd1_valid_r;
-  logic        [   FINE_W-1:0] upd1_ph_r;
-  logic signed [  TPROD_W-1:0] upd1_tprod_r;
-  fine_t                       upd1_dr_r;
-  logic signed [   PART_W-1:0] upd1_sl_r;
-  logic                        upd2_valid_r;
-  fine_t                       upd2_t_r;
-  fine_t                       upd2_sl_r;
-  logic signed [   PART_W-1:0] upd2_se;
-  logic                        upd_done_r;
-  logic signed [   PART_W-1:0] se_r;
-  logic signed [          1:0] slip_dir;
-  logic        [     RN_W-1:0] recip;
+  logic                        update0_valid_r;
+  logic signed [  ANGLE_W-1:0] residual_phase_r;
+  logic signed [  ANGLE_W-1:0] residual_slope_r;
+  logic                        update1_valid_r;
+  logic        [   FINE_W-1:0] update1_phase_r;
+  logic signed [  TPROD_W-1:0] update1_trim_product_r;
+  fine_t                       update1_drift_r;
+  logic signed [   PART_W-1:0] update1_slope_r;
+  logic                        update2_valid_r;
+  fine_t                       update2_trim_r;
+  fine_t                       update2_slope_r;
+  logic signed [   PART_W-1:0] update2_slip_slope;
+  logic                        update_done_r;
+  logic signed [   PART_W-1:0] slip_slope_r;
+  logic signed [          1:0] slip_direction;
+  logic        [     RN_W-1:0] reciprocal;
   logic signed [  TPROD_W-1:0] trim_round;
 
   // first beat of the next symbol
-  logic                        ev_valid_r;
-  sym_desc_t                   ev_desc_r;
-  logic                        ev_data;
-  logic                        ev_start;
-  logic                        ev_cont;
-  logic                        ev_send;
-  logic signed [          1:0] ev_slip;
+  logic                        event_valid_r;
+  sym_desc_t                   event_desc_r;
+  logic                        event_data;
+  logic                        event_start;
+  logic                        event_continue;
+  logic                        event_send;
+  logic signed [          1:0] event_slip;
 
   // prediction
-  logic                        adv1_valid_r;
-  logic signed [          1:0] adv1_slip_r;
-  fine_t                       adv1_ts_r;
-  logic                        adv2_valid_r;
-  logic signed [    ADV_W-1:0] adv2_p1_r;
-  logic signed [    ADV_W-1:0] adv2_p2_r;
-  logic                        adv3_valid_r;
-  logic signed [    ADV_W-1:0] adv3_sum_r;
-  logic                        adv4_valid_r;
-  fine_t                       adv4_half_r;
-  logic                        adv5_valid_r;
-  logic signed [   MULT_W-1:0] span_now;
-  logic signed [   MULT_W-1:0] span_prev;
-  logic        [  ROUND_W-1:0] ph_round;
-  logic signed [  ROUND_W-1:0] sl_round;
+  logic                        advance1_valid_r;
+  logic signed [          1:0] advance1_slip_r;
+  fine_t                       advance1_trim_r;
+  logic                        advance2_valid_r;
+  logic signed [    ADV_W-1:0] advance2_current_r;
+  logic signed [    ADV_W-1:0] advance2_previous_r;
+  logic                        advance3_valid_r;
+  logic signed [    ADV_W-1:0] advance3_sum_r;
+  logic                        advance4_valid_r;
+  fine_t                       advance4_half_r;
+  logic                        advance5_valid_r;
+  logic signed [   MULT_W-1:0] span_current;
+  logic signed [   MULT_W-1:0] span_previous;
+  logic        [  ROUND_W-1:0] phase_round;
+  logic signed [  ROUND_W-1:0] slope_round;
   logic signed [  ANGLE_W-1:0] pred_phase_r;
   logic signed [  ANGLE_W-1:0] pred_slope_r;
 
@@ -120,103 +120,106 @@ module oui_trk_loop
 
   // take the residual fit of a symbol in the loops
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) upd0_valid_r <= 1'b0;
-    else upd0_valid_r <= i_fit_valid && active_r;
+    if (!i_rst_n) update0_valid_r <= 1'b0;
+    else update0_valid_r <= i_fit_valid && active_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (i_fit_valid) begin
-      upd0_a_r <= i_res_phase;
-      upd0_b_r <= i_res_slope;
+      residual_phase_r <= i_res_phase;
+      residual_slope_r <= i_res_slope;
     end
   end
 
   // apply the proportional and integral gains
-  assign recip = gi_short_r ? RN_W'(RN_SHORT) : RN_W'(RN_LONG);
+  assign reciprocal = gi_short_r ? RN_W'(RN_SHORT) : RN_W'(RN_LONG);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) upd1_valid_r <= 1'b0;
-    else upd1_valid_r <= upd0_valid_r;
+    if (!i_rst_n) update1_valid_r <= 1'b0;
+    else update1_valid_r <= update0_valid_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (upd0_valid_r) begin
-      upd1_ph_r <= ph_r + FINE_W'(FINE_W'(upd0_a_r) <<< (FINE_SHIFT - 1 - int'(gain_r.kp)));
-      upd1_tprod_r <= upd0_a_r * $signed({1'b0, recip});
-      upd1_dr_r <= sat_fine(
-          PART_W'(dr_r) + (PART_W'(upd0_b_r) <<< (FINE_SHIFT - 3 - int'(gain_r.kd)))
+    if (update0_valid_r) begin
+      update1_phase_r <=
+          phase_r + FINE_W'(FINE_W'(residual_phase_r) <<< (FINE_SHIFT - 1 - int'(gain_r.kp)));
+      update1_trim_product_r <= residual_phase_r * $signed({1'b0, reciprocal});
+      update1_drift_r <= sat_fine(
+          PART_W'(drift_r) + (PART_W'(residual_slope_r) <<< (FINE_SHIFT - 3 - int'(gain_r.kd)))
       );
-      upd1_sl_r <= PART_W'(sl_r) + (PART_W'(upd0_b_r) <<< (FINE_SHIFT - 1 - int'(gain_r.kt)));
+      update1_slope_r <= PART_W'(slope_r)
+                         + (PART_W'(residual_slope_r) <<< (FINE_SHIFT - 1 - int'(gain_r.kt)));
     end
   end
 
   // round the trim, add the drift to the slope
-  assign trim_round = upd1_tprod_r + (TPROD_W'(1) <<< (10 + int'(gain_r.ki)));
+  assign trim_round = update1_trim_product_r + (TPROD_W'(1) <<< (10 + int'(gain_r.ki)));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) upd2_valid_r <= 1'b0;
-    else upd2_valid_r <= upd1_valid_r;
+    if (!i_rst_n) update2_valid_r <= 1'b0;
+    else update2_valid_r <= update1_valid_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (upd1_valid_r) begin
-      upd2_t_r  <= FINE_W'(trim_round >>> (11 + int'(gain_r.ki)));
-      upd2_sl_r <= sat_fine(upd1_sl_r + PART_W'(upd1_dr_r));
+    if (update1_valid_r) begin
+      update2_trim_r  <= FINE_W'(trim_round >>> (11 + int'(gain_r.ki)));
+      update2_slope_r <= sat_fine(update1_slope_r + PART_W'(update1_drift_r));
     end
   end
 
   // count the outstanding slip in the threshold test
-  assign upd2_se = PART_W'(upd2_sl_r) + (PART_W'(q_r) <<< SAMPLE_SHIFT);
+  assign update2_slip_slope = PART_W'(update2_slope_r) + (PART_W'(q_r) <<< SAMPLE_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    if (upd2_valid_r) se_r <= upd2_se;
+    if (update2_valid_r) slip_slope_r <= update2_slip_slope;
   end
 
   always_comb begin
-    if (se_r > PART_W'(HALF_SAMPLE)) slip_dir = -2'sd1;
-    else if (se_r < -PART_W'(HALF_SAMPLE)) slip_dir = 2'sd1;
-    else slip_dir = 2'sd0;
+    if (slip_slope_r > PART_W'(HALF_SAMPLE)) slip_direction = -2'sd1;
+    else if (slip_slope_r < -PART_W'(HALF_SAMPLE)) slip_direction = 2'sd1;
+    else slip_direction = 2'sd0;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) upd_done_r <= 1'b0;
-    else if (ev_valid_r) upd_done_r <= 1'b0;
-    else if (upd2_valid_r) upd_done_r <= 1'b1;
+    if (!i_rst_n) update_done_r <= 1'b0;
+    else if (event_valid_r) update_done_r <= 1'b0;
+    else if (update2_valid_r) update_done_r <= 1'b1;
   end
 
   // classify the next symbol
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ev_valid_r <= 1'b0;
-    else ev_valid_r <= i_sym_valid;
+    if (!i_rst_n) event_valid_r <= 1'b0;
+    else event_valid_r <= i_sym_valid;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_sym_valid) ev_desc_r <= i_sym_desc;
+    if (i_sym_valid) event_desc_r <= i_sym_desc;
   end
 
-  assign ev_data = (ev_desc_r.kind == SYM_DATA);
-  assign ev_start = ev_data && (ev_desc_r.idx == '0);
-  assign ev_cont  = active_r && upd_done_r && ev_data && !ev_start
-                 && (ev_desc_r.ctx.tag == cur_tag_r) && (ev_desc_r.idx == cur_idx_r + SYM_IDX_W'(1));
-  assign ev_send = ev_cont && !ev_desc_r.last;
-  assign ev_slip = ev_desc_r.slip;
+  assign event_data = (event_desc_r.kind == SYM_DATA);
+  assign event_start = event_data && (event_desc_r.idx == '0);
+  assign event_continue = active_r && update_done_r && event_data && !event_start
+                        && (event_desc_r.ctx.tag == current_tag_r)
+                        && (event_desc_r.idx == current_idx_r + SYM_IDX_W'(1));
+  assign event_send = event_continue && !event_desc_r.last;
+  assign event_slip = event_desc_r.slip;
 
   // start, continue or stop the loops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
       q_r      <= '0;
-    end else if (ev_valid_r) begin
-      active_r <= ev_start || ev_cont;
-      if (ev_send) q_r <= slip_dir;
+    end else if (event_valid_r) begin
+      active_r <= event_start || event_continue;
+      if (event_send) q_r <= slip_direction;
       else q_r <= '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ev_valid_r) begin
-      cur_tag_r <= ev_desc_r.ctx.tag;
-      cur_idx_r <= ev_desc_r.idx;
+    if (event_valid_r) begin
+      current_tag_r <= event_desc_r.ctx.tag;
+      current_idx_r <= event_desc_r.idx;
     end
   end
 
@@ -224,8 +227,8 @@ module oui_trk_loop
     if (!i_rst_n) begin
       gi_short_r <= 1'b0;
       gain_r     <= '0;
-    end else if (ev_valid_r && ev_start) begin
-      gi_short_r <= ev_desc_r.ctx.gi_short;
+    end else if (event_valid_r && event_start) begin
+      gi_short_r <= event_desc_r.ctx.gi_short;
       gain_r     <= gain_t'(i_loop_gain);
     end
   end
@@ -236,113 +239,114 @@ module oui_trk_loop
       trim_valid_r <= 1'b0;
       slip_valid_r <= 1'b0;
     end else begin
-      trim_valid_r <= ev_valid_r && ev_send;
-      slip_valid_r <= ev_valid_r && ev_send && (slip_dir != 2'sd0);
+      trim_valid_r <= event_valid_r && event_send;
+      slip_valid_r <= event_valid_r && event_send && (slip_direction != 2'sd0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ev_valid_r && ev_send) begin
-      trim_freq_r <= upd2_t_r;
-      trim_idx_r  <= ev_desc_r.win + SMP_IDX_W'(TRIM_LEAD) + SMP_IDX_W'(slip_dir);
-      slip_r      <= slip_dir;
+    if (event_valid_r && event_send) begin
+      trim_freq_r <= update2_trim_r;
+      trim_idx_r  <= event_desc_r.win + SMP_IDX_W'(TRIM_LEAD) + SMP_IDX_W'(slip_direction);
+      slip_r      <= slip_direction;
     end
   end
 
   // weigh the two unlanded trims by the samples they span
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) adv1_valid_r <= 1'b0;
-    else adv1_valid_r <= ev_valid_r && ev_cont;
+    if (!i_rst_n) advance1_valid_r <= 1'b0;
+    else advance1_valid_r <= event_valid_r && event_continue;
   end
 
   always_ff @(posedge i_clk) begin
-    if (ev_valid_r && ev_cont) begin
-      adv1_slip_r <= ev_slip;
-      adv1_ts_r   <= ev_send ? upd2_t_r : '0;
+    if (event_valid_r && event_continue) begin
+      advance1_slip_r <= event_slip;
+      advance1_trim_r <= event_send ? update2_trim_r : '0;
     end
   end
 
-  assign span_now  = MULT_W'(2 * FFT_N) + (gi_short_r ? MULT_W'(2 * GI_SHORT) : MULT_W'(2 * GI_LONG))
-                   + MULT_W'(2 * adv1_slip_r);
-  assign span_prev = MULT_W'(TRIM_SPAN_X2) + MULT_W'(2 * adv1_slip_r);
+  assign span_current  = MULT_W'(2 * FFT_N)
+                       + (gi_short_r ? MULT_W'(2 * GI_SHORT) : MULT_W'(2 * GI_LONG))
+                       + MULT_W'(2 * advance1_slip_r);
+  assign span_previous = MULT_W'(TRIM_SPAN_X2) + MULT_W'(2 * advance1_slip_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      adv2_valid_r <= 1'b0;
-      adv3_valid_r <= 1'b0;
-      adv4_valid_r <= 1'b0;
-      adv5_valid_r <= 1'b0;
+      advance2_valid_r <= 1'b0;
+      advance3_valid_r <= 1'b0;
+      advance4_valid_r <= 1'b0;
+      advance5_valid_r <= 1'b0;
     end else begin
-      adv2_valid_r <= adv1_valid_r;
-      adv3_valid_r <= adv2_valid_r;
-      adv4_valid_r <= adv3_valid_r;
-      adv5_valid_r <= adv4_valid_r;
+      advance2_valid_r <= advance1_valid_r;
+      advance3_valid_r <= advance2_valid_r;
+      advance4_valid_r <= advance3_valid_r;
+      advance5_valid_r <= advance4_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv1_valid_r) begin
-      adv2_p1_r <= adv1_ts_r * span_now;
-      adv2_p2_r <= tp_r * span_prev;
+    if (advance1_valid_r) begin
+      advance2_current_r  <= advance1_trim_r * span_current;
+      advance2_previous_r <= previous_trim_r * span_previous;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv2_valid_r) adv3_sum_r <= adv2_p1_r + adv2_p2_r;
+    if (advance2_valid_r) advance3_sum_r <= advance2_current_r + advance2_previous_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv3_valid_r) adv4_half_r <= FINE_W'((adv3_sum_r + ADV_W'(1)) >>> 1);
+    if (advance3_valid_r) advance4_half_r <= FINE_W'((advance3_sum_r + ADV_W'(1)) >>> 1);
   end
 
   // update the loop state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ph_r <= '0;
-      sl_r <= '0;
-      dr_r <= '0;
-      tp_r <= '0;
-    end else if (ev_valid_r && ev_start) begin
-      ph_r <= '0;
-      sl_r <= '0;
-      dr_r <= '0;
-      tp_r <= '0;
-    end else if (ev_valid_r && ev_cont) begin
-      sl_r <= sat_fine(PART_W'(upd2_sl_r) + (PART_W'(ev_slip) <<< SAMPLE_SHIFT));
-      dr_r <= upd1_dr_r;
-    end else if (adv4_valid_r) begin
-      ph_r <= upd1_ph_r + adv4_half_r;
-      tp_r <= adv1_ts_r;
+      phase_r <= '0;
+      slope_r <= '0;
+      drift_r <= '0;
+      previous_trim_r <= '0;
+    end else if (event_valid_r && event_start) begin
+      phase_r <= '0;
+      slope_r <= '0;
+      drift_r <= '0;
+      previous_trim_r <= '0;
+    end else if (event_valid_r && event_continue) begin
+      slope_r <= sat_fine(PART_W'(update2_slope_r) + (PART_W'(event_slip) <<< SAMPLE_SHIFT));
+      drift_r <= update1_drift_r;
+    end else if (advance4_valid_r) begin
+      phase_r <= update1_phase_r + advance4_half_r;
+      previous_trim_r <= advance1_trim_r;
     end
   end
 
   // round the prediction to the angle width
-  assign ph_round = ROUND_W'(ph_r) + ROUND_W'(2 ** (FINE_SHIFT - 1));
-  assign sl_round = ROUND_W'(sl_r) + ROUND_W'(2 ** (FINE_SHIFT - 1));
+  assign phase_round = ROUND_W'(phase_r) + ROUND_W'(2 ** (FINE_SHIFT - 1));
+  assign slope_round = ROUND_W'(slope_r) + ROUND_W'(2 ** (FINE_SHIFT - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pred_phase_r <= '0;
       pred_slope_r <= '0;
-    end else if (ev_valid_r && !ev_cont) begin
+    end else if (event_valid_r && !event_continue) begin
       pred_phase_r <= '0;
       pred_slope_r <= '0;
-    end else if (adv5_valid_r) begin
-      pred_phase_r <= ANGLE_W'(ph_round[FINE_W-1:FINE_SHIFT]);
-      pred_slope_r <= (sl_round >>> FINE_SHIFT) > ROUND_W'(2 ** (ANGLE_W - 1) - 1)
-                    ? {1'b0, {(ANGLE_W - 1) {1'b1}}} : ANGLE_W'(sl_round >>> FINE_SHIFT);
+    end else if (advance5_valid_r) begin
+      pred_phase_r <= ANGLE_W'(phase_round[FINE_W-1:FINE_SHIFT]);
+      pred_slope_r <= (slope_round >>> FINE_SHIFT) > ROUND_W'(2 ** (ANGLE_W - 1) - 1)
+                    ? {1'b0, {(ANGLE_W - 1) {1'b1}}} : ANGLE_W'(slope_round >>> FINE_SHIFT);
     end
   end
 
   // descriptor fields and rounding bits the loops do not need
   logic unused_bits;
-  assign unused_bits = ^{ev_desc_r.nss_m1, ev_desc_r.modu, ev_desc_r.qr_bank, ph_round[ROUND_W-1],
-                         ph_round[FINE_SHIFT-1:0]};
+  assign unused_bits = ^{event_desc_r.nss_m1, event_desc_r.modu, event_desc_r.qr_bank,
+                         phase_round[ROUND_W-1], phase_round[FINE_SHIFT-1:0]};
 
   assign o_pred_phase = pred_phase_r;
   assign o_pred_slope = pred_slope_r;
-  assign o_pred_busy  = ev_valid_r || adv1_valid_r || adv2_valid_r || adv3_valid_r
-                     || adv4_valid_r || adv5_valid_r;
+  assign o_pred_busy  = event_valid_r || advance1_valid_r || advance2_valid_r || advance3_valid_r
+                     || advance4_valid_r || advance5_valid_r;
   assign o_trim_valid = trim_valid_r;
   assign o_trim_freq = trim_freq_r;
   assign o_trim_idx = trim_idx_r;
@@ -361,7 +365,8 @@ module oui_trk_loop
     end else if (slip_valid_r) begin
       outstanding_r      <= 1'b1;
       outstanding_slip_r <= slip_r;
-    end else if (ev_valid_r && (ev_desc_r.kind == SYM_HDR || ev_start || ev_slip != 2'sd0)) begin
+    end else if (event_valid_r &&
+                 (event_desc_r.kind == SYM_HDR || event_start || event_slip != 2'sd0)) begin
       outstanding_r <= 1'b0;
     end
   end
@@ -371,11 +376,12 @@ module oui_trk_loop
 
   a_slip_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_valid_r && ev_data && (ev_slip != 2'sd0) |->
-      outstanding_r && (ev_slip == outstanding_slip_r) && (ev_slip == q_r));
+      event_valid_r && event_data && (event_slip != 2'sd0) |->
+      outstanding_r && (event_slip == outstanding_slip_r) && (event_slip == q_r));
 
   a_fit_before_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_valid_r && active_r |-> upd_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_valid_r && active_r |-> update_done_r);
 
   a_slip_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -384,7 +390,7 @@ module oui_trk_loop
   // a data symbol carries a slip and sends the next trim at its first beat
   c_slip_with_trim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_valid_r && ev_send && (ev_slip != 2'sd0));
+      event_valid_r && event_send && (event_slip != 2'sd0));
 `endif
 
 endmodule
