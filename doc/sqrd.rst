@@ -367,7 +367,8 @@ rounding, as stated above, so the pipeline changes no bit of any result. Valid a
 delay lines are built from ``oui_delay``. A column step is ``oui_sqrd_step``, which carries
 the rows, accumulates ``P`` and updates the rows, and ``oui_sqrd_coef``, which asks the shared
 unit and forms the per-tone terms ``rv``, ``r_diag``, ``r_gain``, ``snr`` and the squared
-entries of the downdate.
+entries of the downdate. The product ``r_diag inv_m``, its rounding and its clamp to ``snr``
+are one module, ``oui_sqrd_snr``, which both ``oui_sqrd_coef`` and the one-stream path use.
 
 In a column step, with row 0 entering in cycle 0, the paths are:
 

@@ -149,7 +149,7 @@ module oui_sqrd
   meta_t       [          MS-1:0] wr_meta;
   layer_t      [          MS-1:0] wr_layer;
 
-  // ready order of the requested tone plan
+  // look up the ready order of the requested tone plan
   function automatic logic [USED_IDX_W-1:0] ready_tone(logic bw40, logic smooth,
                                                        logic [USED_IDX_W:0] n);
     if (bw40) begin
@@ -199,6 +199,7 @@ module oui_sqrd
     end
   end
 
+  // answer every request in one unit
   oui_sqrd_rsqrt #(
       .TAG_W(RS_TAG_W)
   ) u_rsqrt (
@@ -214,6 +215,7 @@ module oui_sqrd
       .o_y    (rs_y)
   );
 
+  // turn sigma^2 into the noise terms
   oui_sqrd_noise u_noise (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -227,7 +229,7 @@ module oui_sqrd
       .o_inv_e(noise_inv_e)
   );
 
-  // a header pass request announces a new packet, whose noise terms follow
+  // hold the noise terms until the next header pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inv_ready_r <= 1'b0;
@@ -350,6 +352,7 @@ module oui_sqrd
     for (int a = 0; a < NUM_ANT; a++) column0[a] = i_h_rd_data[0][a];
   end
 
+  // run the one-stream QR
   oui_sqrd_single #(
       .META_W(META_W)
   ) u_single (
@@ -408,6 +411,7 @@ module oui_sqrd
     end
   end
 
+  // form the augmented rows and their norms
   oui_sqrd_norm u_norm (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -427,7 +431,7 @@ module oui_sqrd
   assign step_row[0]   = norm_row;
   assign step_side[0]  = norm_side;
 
-  // one stage group per column step
+  // chain one stage group per column step
   for (genvar k = 0; k < MS; k++) begin : g_step
     oui_sqrd_step #(
         .STEP(k)
@@ -475,6 +479,7 @@ module oui_sqrd
     end
   end
 
+  // keep the layers in two banks
   oui_sqrd_store u_store (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -494,7 +499,7 @@ module oui_sqrd
       .o_done      (o_qr_done)
   );
 
-  // rounding biases of the house rounding of unsigned values by d
+  // form the biases of the house rounding of unsigned values by d
   function automatic logic [SIGMA_W:0] rs_bias_sigma(logic [5:0] d);
     if (d == '0) return '0;
     return (SIGMA_W + 1)'(1) << (d - 1'b1);

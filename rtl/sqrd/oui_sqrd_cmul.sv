@@ -74,7 +74,7 @@ module oui_sqrd_cmul #(
       .o_p  (im_re)
   );
 
-  // stage 3, the sums; a * conj(b) when CONJ is set
+  // add the products in stage 3, giving a conj(b) when CONJ is set
   always_ff @(posedge i_clk) begin
     if (CONJ) begin
       p_re_r <= P_W'(re_re) + P_W'(im_im);

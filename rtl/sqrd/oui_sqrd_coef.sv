@@ -178,7 +178,7 @@ module oui_sqrd_coef
   assign o_pivot = entry.tone[TINFO_W-1-:SLOT_W];
   assign o_done  = entry.tone[MS:1];
 
-  // R + 1 and R + 2: c y, f y and m y, each over two stages
+  // form c y and f y over R + 1 and R + 2, and m y in R + 1
   for (genvar s = 0; s < MS; s++) begin : g_c_y
     for (genvar c = 0; c < 2; c++) begin : g_part
       oui_sqrd_mul #(
@@ -234,15 +234,15 @@ module oui_sqrd_coef
       .o_data ({tone2, j2})
   );
 
-  // R + 2: the rounding bias of r_diag
+  // add the rounding bias of r_diag in R + 2
   always_ff @(posedge i_clk) begin
     r_biased_r <= (MY_W + 1)'(m_y_r) + ((MY_W + 1)'(1) << (30 - int'(j1)));
   end
 
   assign r_round = r_biased_r >> (31 - int'(j2));
 
-  // R + 3: the entries of R, r_diag and the subtracted term of r_gain, held for the tone;
-  // what follows them needs no enable
+  // Form the entries of R, r_diag and the MMSE bias of r_gain in R + 3 and hold them for the
+  // tone. What follows them needs no enable.
   always_ff @(posedge i_clk) begin
     logic [SLOT_W-1:0] pivot;
     logic [MS-1:0] done;
@@ -268,7 +268,7 @@ module oui_sqrd_coef
     end
   end
 
-  // R + 4 to R + 6: r_gain, snr and the squared entries
+  // form r_gain, snr and the squared entries in R + 4 to R + 6
   always_ff @(posedge i_clk) begin
     gain_r <= (FJ_W'(r_diag_r) > mmse_bias_r) ? R_W'(FJ_W'(r_diag_r) - mmse_bias_r) : '0;
   end
@@ -318,6 +318,7 @@ module oui_sqrd_coef
   assign o_r_gain       = gain_r;
   assign o_rv_square    = rv_square_r;
 
+  // round c y by 15 bits and saturate
   function automatic logic signed [RV_W-1:0] sat_rv(logic signed [CY_W-1:0] x);
     logic signed [CY_W-15:0] rounded;
     rounded = (CY_W - 14)'((x + CY_W'(1 << 14)) >>> 15);

@@ -25,7 +25,7 @@ module oui_sqrd_mul #(
   logic signed [PH_W-1:0] high_r;
   logic        [ P_W-1:0] sum;
 
-  // operands as signed values one bit wider, the low part never negative
+  // extend the operands to signed values one bit wider, the low part never negative
   assign a_extended = A_SIGNED ? $signed({i_a[A_W-1], i_a}) : $signed({1'b0, i_a});
   assign b_low = $signed({1'b0, i_b[LO_W-1:0]});
   assign b_high = B_SIGNED ? $signed(
@@ -34,13 +34,13 @@ module oui_sqrd_mul #(
       {1'b0, i_b[B_W-1:LO_W]}
   );
 
-  // stage 1, the two partial products
+  // form the two partial products in stage 1
   always_ff @(posedge i_clk) begin
     low_r  <= PL_W'(a_extended) * PL_W'(b_low);
     high_r <= PH_W'(a_extended) * PH_W'(b_high);
   end
 
-  // stage 2, the shifted sum, exact in P_W bits
+  // add them shifted in stage 2, exact in P_W bits
   assign sum = (P_W'(high_r) << LO_W) + P_W'(low_r);
 
   always_ff @(posedge i_clk) o_p <= sum;

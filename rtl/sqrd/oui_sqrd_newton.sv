@@ -92,7 +92,7 @@ module oui_sqrd_newton
 
   always_ff @(posedge i_clk) t_r <= T_W'((y_square_r + YY_W'(1 << 14)) >> 15);
 
-  // times the input
+  // multiply by the input
   always_ff @(posedge i_clk) m_t_r <= MT_W'(m2) * MT_W'(t_r);
 
   always_ff @(posedge i_clk) u_r <= U_W'((m_t_r + MT_W'(1 << 14)) >> 15);
@@ -102,7 +102,7 @@ module oui_sqrd_newton
 
   always_ff @(posedge i_clk) v_r <= difference[U_W] ? '0 : VN_W'(difference);
 
-  // times the estimate, halved
+  // multiply by the estimate and halve
   always_ff @(posedge i_clk) y_v_r <= YV_W'(y5) * YV_W'(v_r);
 
   assign y_next = (YV_W - 14)'((y_v_r + YV_W'(1 << 14)) >> 15);

@@ -59,13 +59,13 @@ module oui_sqrd_noise
       .o_data (j2)
   );
 
-  // stage 1, the square of the estimate and the square root
+  // square the estimate and form the square root in stage 1
   always_ff @(posedge i_clk) begin
     y_square_r <= PROD_W'(i_y) * PROD_W'(i_y);
     m_y_r <= PROD_W'(i_m) * PROD_W'(i_y);
   end
 
-  // stage 2, the rounding biases; 1/sigma^2 is normalized to a 16-bit mantissa
+  // Add the rounding biases in stage 2. 1/sigma^2 is normalized to a 16-bit mantissa.
   assign upper = |y_square_r[PROD_W-1:PROD_W-3];
 
   always_ff @(posedge i_clk) begin
@@ -75,7 +75,7 @@ module oui_sqrd_noise
     sigma_biased_r <= (PROD_W + 1)'(m_y_r) + ((PROD_W + 1)'(1) << (26 - int'(j1)));
   end
 
-  // stage 3, the shifts and clamps
+  // shift and clamp in stage 3
   assign inv_round   = upper_r ? inv_biased_r >> 14 : inv_biased_r >> 13;
   assign sigma_round = sigma_biased_r >> (27 - int'(j2));
 

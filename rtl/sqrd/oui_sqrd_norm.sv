@@ -150,7 +150,7 @@ module oui_sqrd_norm
     column_r[s] <= (SQ_W + 3)'(pair_r[s][0]) + (SQ_W + 3)'(pair_r[s][1]);
   end
 
-  // carry sigma^2 from stage 3 to stage 5
+  // square sigma_v in stages 4 and 5
   oui_sqrd_mul #(
       .A_W(V_W),
       .B_W(V_W),

@@ -77,8 +77,8 @@ package oui_sqrd_pkg;
     r_t [MAX_STREAMS-1:0] r_col;
   } layer_t;
 
-  // seed of 1/sqrt at the middle of interval i, round(131072 / sqrt(i + 0.5)), found exactly
-  // as the largest n with (2n - 1)^2 (2i + 1) <= 2^37
+  // Find the seed of 1/sqrt at the middle of interval i, round(131072 / sqrt(i + 0.5)),
+  // exactly as the largest n with (2n - 1)^2 (2i + 1) <= 2^37.
   function automatic logic [RS_Y_W-1:0] seed_value(int i);
     longint low;
     longint high;
@@ -94,6 +94,7 @@ package oui_sqrd_pkg;
     return RS_Y_W'(low);
   endfunction
 
+  // fill the seed table
   function automatic logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] seed_table();
     logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] table_out;
     for (int i = 0; i < (1 << SEED_IDX_W); i++) begin
@@ -104,8 +105,8 @@ package oui_sqrd_pkg;
 
   localparam logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] SEED = seed_table();
 
-  // the slot that is not done with the smallest norm, the lowest slot on a tie, and slot 0 when
-  // every slot is done; all pairs are compared at once
+  // Pick the slot that is not done with the smallest norm, the lowest slot on a tie, and slot 0
+  // when every slot is done. All pairs are compared at once.
   function automatic logic [SLOT_W-1:0] pick_pivot(logic [MAX_STREAMS-1:0][NRM_W-1:0] norm,
                                                    logic [MAX_STREAMS-1:0] done);
     logic [MAX_STREAMS-1:0] best;

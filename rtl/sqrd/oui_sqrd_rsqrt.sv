@@ -45,7 +45,7 @@ module oui_sqrd_rsqrt
     end
   end
 
-  // stage 1 takes x and its exponent, and the tag and exponent go on to stage 3
+  // take x and its exponent in stage 1 and carry the tag and exponent on to stage 3
   oui_delay #(
       .WIDTH(TAG_W + RS_X_W + RS_J_W),
       .DEPTH(1)
@@ -75,12 +75,13 @@ module oui_sqrd_rsqrt
 
   always_ff @(posedge i_clk) m2_r <= m_normalized;
 
-  // seed from the table
+  // look the seed up in the table
   always_ff @(posedge i_clk) begin
     m3_r <= m2_r;
     y3_r <= SEED[m2_r[RS_M_W-1-:SEED_IDX_W]];
   end
 
+  // refine the seed by two Newton steps
   oui_sqrd_newton #(
       .TAG_W(TAG_W)
   ) u_step1 (

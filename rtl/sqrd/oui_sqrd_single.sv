@@ -65,7 +65,7 @@ module oui_sqrd_single
   q_t         [NUM_ANT-1:0]                     q3_r;
   logic       [    R_W-1:0]                     r3_r;
 
-  // valid and side data through the norm
+  // carry valid and side data through the norm
   oui_delay #(
       .WIDTH(META_W + $bits(h_column_t)),
       .DEPTH(NORM_STAGES)
@@ -142,7 +142,7 @@ module oui_sqrd_single
       .o_data (meta3)
   );
 
-  // stage 1, scale the column and the norm
+  // scale the column and the norm in stage 1
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       q_product_r[a][0] <= QP_W'(rs_h[a].re) * $signed(QP_W'(i_rs_y));
@@ -151,7 +151,7 @@ module oui_sqrd_single
     m_y_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
   end
 
-  // stage 2, the rounding biases of q (Q1.14) and r (an integer)
+  // add the rounding biases of q (Q1.14) and r (an integer) in stage 2
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int c = 0; c < 2; c++)
@@ -160,7 +160,7 @@ module oui_sqrd_single
     r_biased_r <= (MY_W + 1)'(m_y_r) + ((MY_W + 1)'(1) << (28 - int'(j1)));
   end
 
-  // stage 3, the shifts and clamps
+  // shift and clamp q and r in stage 3
   assign r_round = r_biased_r >> (29 - int'(j2));
 
   always_ff @(posedge i_clk) begin
@@ -173,7 +173,7 @@ module oui_sqrd_single
     else r3_r <= R_W'(r_round);
   end
 
-  // stages 4 to 6, LLR weight r / sigma^2
+  // form the LLR weight r / sigma^2 in stages 4 to 6
   oui_sqrd_snr u_snr (
       .i_clk   (i_clk),
       .i_r_diag(r3_r),
@@ -181,6 +181,7 @@ module oui_sqrd_single
       .o_snr   (o_snr)
   );
 
+  // align q and r with the weight
   oui_delay #(
       .WIDTH(META_W + $bits(q_t) * NUM_ANT + R_W),
       .DEPTH(3)
@@ -193,7 +194,7 @@ module oui_sqrd_single
       .o_data ({o_meta, o_q, o_r})
   );
 
-  // saturation to Q_W bits of q rounded by j + 1
+  // round q by j + 1 and saturate to Q_W bits
   function automatic logic signed [Q_W-1:0] sat_q(logic signed [QP_W:0] biased,
                                                   logic [RS_J_W-1:0] j);
     logic signed [QP_W:0] rounded;

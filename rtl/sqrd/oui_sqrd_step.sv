@@ -225,7 +225,7 @@ module oui_sqrd_step
     end
   end
 
-  // the shared unit, the entries of R and the terms of the layer
+  // form the per-tone terms with the shared unit
   oui_sqrd_coef u_coef (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -324,9 +324,9 @@ module oui_sqrd_step
     if (stage3_valid && (stage3_idx == '0)) first_rv_r <= rv;
   end
 
-  // R + 1 to R + 3: g = sat(rs(2 a[r][p] y, j), 18). The partial products of a[r][p] and the
-  // low and high part of 2 y come first, the rounding bias riding on the low one, then their
-  // shifted sum, then the shift and the clamp.
+  // Form g = sat(rs(2 a[r][p] y, j), 18) in R + 1 to R + 3. The partial products of a[r][p]
+  // and the low and high part of 2 y come first, the rounding bias riding on the low one, then
+  // their shifted sum, then the shift and the clamp.
   assign stage0_pivot = SLOT_IDX_W'((stage0_idx == '0) ? answer_pivot : first_pivot_r);
   assign stage0_y = (stage0_idx == '0) ? i_rs_y : first_y_r;
   assign stage0_j = (stage0_idx == '0) ? i_rs_j : first_j_r;
@@ -367,7 +367,7 @@ module oui_sqrd_step
       .o_data ({stage3_idx, stage3_row})
   );
 
-  // R + 4 to R + 6: subtract r q from every remaining slot
+  // form r q for every remaining slot in R + 4 to R + 6
   for (genvar s = 0; s < MS; s++) begin : g_update
     oui_sqrd_cmul #(
         .A_W (RV_W),
@@ -420,7 +420,7 @@ module oui_sqrd_step
       .o_data ({stage7_idx, stage7_row})
   );
 
-  // R + 7: round the products
+  // round the products in R + 7
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MS; s++) begin
       term_r[s][0] <= (UPD_W - 15)'((update_re[s] + UPD_W'(1 << 15)) >>> 16);
@@ -428,7 +428,7 @@ module oui_sqrd_step
     end
   end
 
-  // R + 8: subtract
+  // subtract them from the rows in R + 8
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
     else out_valid_r <= stage7_valid;
@@ -452,7 +452,7 @@ module oui_sqrd_step
     if (stage7_valid && (stage7_idx == '0)) keep_held_r <= first_keep_r;
   end
 
-  // R + 6: downdate with the norms that travelled with the tone
+  // downdate the norms that travelled with the tone in R + 6
   assign side_first = stage6_valid && (stage6_idx == '0);
 
   always_ff @(posedge i_clk) begin
@@ -518,7 +518,7 @@ module oui_sqrd_step
   assign o_layer_meta  = layer_meta_r;
   assign o_layer       = layer_r;
 
-  // saturation of g once rounded
+  // saturate g once rounded
   function automatic logic signed [G_W-1:0] sat_g(logic signed [GB_W-1:0] rounded);
     if (rounded > GB_W'((1 <<< (G_W - 1)) - 1)) return G_W'((1 <<< (G_W - 1)) - 1);
     if (rounded < -GB_W'(1 <<< (G_W - 1))) return G_W'(-(1 <<< (G_W - 1)));

@@ -40,10 +40,10 @@ module oui_sqrd_store
   logic                                    run_bank_r;
   logic                                    done_r;
 
-  // bank b holds tones b * MAX_USED onwards
+  // place bank b at address b * MAX_USED
   assign rd_addr = i_rd_bank ? ADDR_W'(i_rd_tone) + ADDR_W'(MAX_USED) : ADDR_W'(i_rd_tone);
 
-  // one RAM per layer, so that every column step writes its own layer
+  // keep one RAM per layer, so that every column step writes its own layer
   for (genvar l = 0; l < MAX_STREAMS; l++) begin : g_layer
     assign wr_addr[l] = i_wr_meta[l].bank ? ADDR_W'(i_wr_meta[l].tone) + ADDR_W'(MAX_USED)
                                           : ADDR_W'(i_wr_meta[l].tone);
@@ -93,7 +93,7 @@ module oui_sqrd_store
     end
   end
 
-  // ready flags and pass information
+  // track the ready flags and pass information
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r    <= '0;

@@ -338,7 +338,7 @@ module oui_trk_loop
     end
   end
 
-  // descriptor fields and rounding bits the loops do not need
+  // collect the descriptor fields and rounding bits the loops do not need
   logic unused_bits;
   assign unused_bits = ^{event_desc_r.nss_m1, event_desc_r.modu, event_desc_r.qr_bank,
                          phase_round[ROUND_W-1], phase_round[FINE_SHIFT-1:0]};
@@ -354,7 +354,7 @@ module oui_trk_loop
   assign o_slip = slip_r;
 
 `ifndef SYNTHESIS
-  // outstanding slip, from the request to the symbol that carries it
+  // track the outstanding slip from the request to the symbol that carries it
   logic              outstanding_r;
   logic signed [1:0] outstanding_slip_r;
 
