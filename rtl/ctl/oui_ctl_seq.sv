@@ -59,7 +59,6 @@ module oui_ctl_seq
   localparam logic [SMP_IDX_W-1:0] LTF_STEP = SMP_IDX_W'(LTF_WIN_1 - LTF_WIN_0);
   localparam logic [SMP_IDX_W-1:0] HDR_STEP = SMP_IDX_W'(HDR_WIN_0 - LTF_WIN_1);
   localparam logic [SMP_IDX_W-1:0] TRAIN_STEP = SMP_IDX_W'(HDR_LEN);
-  localparam logic [SMP_IDX_W-1:0] LTF_0_TARGET = SMP_IDX_W'(LTF_WIN_0 - ISSUE_LEAD);
   localparam logic [SMP_IDX_W-1:0] LTF_STEP_LEAD = SMP_IDX_W'(LTF_WIN_1 - LTF_WIN_0 - ISSUE_LEAD);
   localparam logic [SMP_IDX_W-1:0] HDR_STEP_LEAD = SMP_IDX_W'(HDR_WIN_0 - LTF_WIN_1 - ISSUE_LEAD);
   localparam logic [SMP_IDX_W-1:0] TRAIN_STEP_LEAD = SMP_IDX_W'(HDR_LEN - ISSUE_LEAD);
@@ -240,11 +239,7 @@ module oui_ctl_seq
       all_issued_r    <= 1'b0;
       end_idx_r       <= '0;
     end else if (start_run) begin
-      next_kind_r     <= SYM_LTF;
-      next_idx_r      <= '0;
-      next_win_r      <= i_p0 + LTF_0_WIN;
-      next_target_r   <= i_p0 + LTF_0_TARGET;
-      next_resolved_r <= 1'b1;
+      next_resolved_r <= 1'b0;
       all_issued_r    <= 1'b0;
     end else if (xfer) begin
       unique case (desc_r.kind)
@@ -304,6 +299,19 @@ module oui_ctl_seq
       desc_valid_r <= 1'b0;
     end else if (xfer) begin
       desc_valid_r <= 1'b0;
+    end else if (start_run) begin
+      // Present long symbol 0 with the fine-timing event, so that it is transferred in the
+      // first cycle of the header wait and a header outcome in that cycle does not withdraw it.
+      desc_valid_r   <= 1'b1;
+      desc_r.ctx     <= ctx_r;
+      desc_r.kind    <= SYM_LTF;
+      desc_r.idx     <= '0;
+      desc_r.win     <= i_p0 + LTF_0_WIN;
+      desc_r.slip    <= 2'sd0;
+      desc_r.nss_m1  <= '0;
+      desc_r.modu    <= MOD_BPSK;
+      desc_r.last    <= 1'b0;
+      desc_r.qr_bank <= !last_bank_r;
     end else if (present) begin
       desc_valid_r   <= 1'b1;
       desc_r.ctx     <= ctx_r;

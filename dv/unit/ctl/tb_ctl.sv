@@ -40,6 +40,7 @@ module tb_ctl;
   localparam int H_EARLY = 0;
   localparam int H_DEADLINE = 1;
   localparam int H_LATE = 2;
+  localparam int H_FIRST = 3;
 
   // DUT ports
   logic                                clk;
@@ -224,8 +225,10 @@ module tb_ctl;
   int        stall_pct;
   logic      desc_valid_prev;
   longint    present_cyc;
+  longint    ready_low_cyc;
+  bit        ltf0_hold;
 
-  assign desc_ready = rst_n && (fft_len_r < 2) && !fft_stall_r;
+  assign desc_ready = rst_n && (fft_len_r < 2) && !fft_stall_r && (cyc != ready_low_cyc);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -256,6 +259,7 @@ module tb_ctl;
     int len;
     bit gi_short;
     bit accepted;
+    longint tim_cyc;
     longint accept_cyc;
     int pos;
     int slip_sum;
@@ -376,6 +380,10 @@ module tb_ctl;
                pm.accept_cyc
                ));
       end
+      // long symbol 0 presented in the first cycle of the header wait
+      if ((pm.pos == 0) && (present_cyc != pm.tim_cyc + 1))
+        fail($sformatf(
+             "long symbol 0 presented in cycle %0d, expected %0d", present_cyc, pm.tim_cyc + 1));
       if ((pm.pos == 0) && (desc.qr_bank != 1'(1 - last_started_bank)))
         fail("header pass took the bank of the previous pass");
       if (pm.pos == 0) last_started_bank = desc.qr_bank;
@@ -561,6 +569,8 @@ module tb_ctl;
     sync_info.p0 <= SMP_IDX_W'(p0);
     @(posedge clk);
     tim_valid <= 1'b0;
+    pm.tim_cyc = cyc;
+    if (ltf0_hold) ready_low_cyc = cyc + 1;
 
     // Pre-empt by a restart that oui_sync decides on sample restart_at, or by a loss of gain
     // lock after the header symbols.
@@ -597,7 +607,9 @@ module tb_ctl;
 
     // header return
     deadline_smp = p0 + 735;
-    if (plan == H_EARLY) begin
+    if (plan == H_FIRST) begin
+      hdr_cyc = pm.tim_cyc + 1;
+    end else if (plan == H_EARLY) begin
       wait_sample(p0 + 650);
       hdr_cyc = cyc + 1;
     end else begin
@@ -615,6 +627,9 @@ module tb_ctl;
     @(posedge clk);
     hdr_valid <= 1'b0;
     if (cyc != hdr_cyc) fail("header driven in the wrong cycle");
+
+    // Let the checks of this edge see long symbol 0, which is transferred with the header.
+    if (plan == H_FIRST) @(negedge clk);
     if (end_cause == C_COMPLETED) begin
       pm.accepted   = 1'b1;
       pm.accept_cyc = hdr_cyc;
@@ -658,8 +673,10 @@ module tb_ctl;
     end
     repeat (30) @(posedge clk);
     if (end_cause != C_COMPLETED) begin
-      if (pm.descs != 5)
-        fail($sformatf("%0d descriptors in an aborted packet, expected 5", pm.descs));
+      int descs;
+      descs = (plan != H_FIRST) ? 5 : ltf0_hold ? 0 : 1;
+      if (pm.descs != descs)
+        fail($sformatf("%0d descriptors in an aborted packet, expected %0d", pm.descs, descs));
       if (pm.train_seen) fail("training complete in an aborted packet");
     end
     expect_reg(A_LAST_PKT, 32'h17F, {23'd0, 1'b1, 1'b0, 3'(end_cause), 4'(pm.tag)}, "LAST_PKT");
@@ -962,6 +979,8 @@ module tb_ctl;
     stalled_cycles = 0;
     last_started_bank = 1;
     arm_expect_cyc = -1;
+    ready_low_cyc = -1;
+    ltf0_hold = 1'b0;
     strobe_extra = 0;
     stall_pct = 0;
     rst_n = 1'b0;
@@ -1010,6 +1029,14 @@ module tb_ctl;
     run_packet(1, 3, 2, H_EARLY, 0, C_HDR_INVALID);
     run_packet(5, 3, 2, H_EARLY, 1, C_UNSUPPORTED);
     run_packet(1, 3, 0, H_EARLY, 1, C_HDR_INVALID);
+
+    // header in the first cycle of the wait, and an invalid one with the FFT queue not ready
+    run_packet(2, 3, 2, H_FIRST, 1, C_COMPLETED);
+    run_packet(1, 3, 2, H_FIRST, 0, C_HDR_INVALID);
+    ltf0_hold = 1'b1;
+    run_packet(1, 3, 2, H_FIRST, 0, C_HDR_INVALID);
+    ltf0_hold = 1'b0;
+    run_packet(1, 3, 2, H_EARLY, 1, C_COMPLETED);
     run_packet(1, 3, 2, H_EARLY, 1, C_COMPLETED, -1, 0, 1);
     expect_reg(A_DISCARD_CNT, '1, 32'd2, "DISCARD_CNT after a stale tag");
 
