@@ -113,13 +113,21 @@ GI, the issue sample of data symbol 0 (packet sample 740) comes before the heade
 a header accepted late presents that descriptor up to about 3 samples after its window start.
 The FFT is then still flushing MTF symbol 0 and reads the window from its input FIFO.
 
-In cycles, a descriptor is presented in the second cycle after ``i_in_valid`` of the sample
-before its issue sample, so it is out before anything that ``oui_sync`` reports with the
-``i_in_valid`` of the issue sample itself. It is transferred in that cycle when
-``i_desc_ready`` is high, which the FFT queue always is at that point of a packet. A descriptor
-held back for the header is presented in the third cycle after the header transfer.
-``o_desc_valid`` then stays high and ``o_desc`` stays stable until the transfer, except that an
-abort withdraws a descriptor that has not been transferred.
+In cycles, long symbol 0 is presented in the cycle after ``i_tim_valid``, which is the first
+cycle of the header wait. Every later descriptor is presented in the second cycle after
+``i_in_valid`` of the sample before its issue sample, so it is out before anything that
+``oui_sync`` reports with the ``i_in_valid`` of the issue sample itself. A descriptor is
+transferred in the cycle it is presented when ``i_desc_ready`` is high, which the FFT queue
+always is at that point of a packet. A descriptor held back for the header is presented in the
+third cycle after the header transfer. ``o_desc_valid`` then stays high and ``o_desc`` stays
+stable until the transfer, except that an end of the packet withdraws a descriptor that has not
+been transferred.
+
+Long symbol 0 is therefore transferred before any header transfer can end the wait. A header
+outcome in the first cycle of the wait ends the packet in the cycle of that transfer, so long
+symbol 0 is still processed and its header pass keeps its bank. If ``i_desc_ready`` is low in
+that cycle, the descriptor is pending like any other, and an end of the packet withdraws it, a
+header outcome included. The packet then starts no QR pass.
 
 .. list-table:: Descriptor fields
    :header-rows: 1
@@ -166,8 +174,9 @@ the previously started pass did not take, so a pass never overwrites the bank of
 before it. The header pass starts when the descriptor of long symbol 0 is transferred, and the
 data pass starts with ``o_train_valid``. The data-pass bank is the complement of the header-pass
 bank of the same packet. A packet that ends before ``o_train_valid`` has started only its header
-pass, so the next packet's header pass takes the other bank. The first header pass after reset
-takes bank 0.
+pass, so the next packet's header pass takes the other bank. A packet whose long symbol 0 was
+withdrawn has started no pass, and the next packet's header pass takes the same bank. The first
+header pass after reset takes bank 0.
 
 Training complete
 ~~~~~~~~~~~~~~~~~
@@ -276,7 +285,9 @@ deadline cycle, the packet ends as a header timeout, and a transfer one cycle la
 discarded as not awaited.
 
 The header LLRs leave after the window of MTF symbol 0 has been issued, so a header outcome of
-a normal packet never meets a descriptor issue.
+a normal packet never meets a descriptor issue. A return that arrives early in the wait can
+only be a stale one whose tag has wrapped to the running packet's tag, and it is taken as that
+packet's header.
 
 LLR elastic buffer
 ------------------
@@ -443,14 +454,15 @@ assertions on. Their expected values come from the rules of this document and
        the cycle of every presentation, the training-complete event and its cycle, ``o_arm``
        and its cycle for every end cause, restarts on the sample before and on the issue
        sample of MTF symbol 0 and on sample ``E``, the header on the deadline cycle and one
-       cycle later, a stale tag, slips of +1 and -1, a configuration written during a packet,
-       uneven strobes with random FFT backpressure, and the registers (reset values, write and
-       read back, byte strobes, ``pslverr``, write-one-to-clear with a colliding event,
-       captures, counters and their clear, the interrupt, and the register races of
-       ``doc/interface.rst`` at the exact cycle). It runs in both builds, and in the minimum
+       cycle later, a header in the first cycle of the wait (accepted, invalid, and invalid with
+       the FFT queue not ready in that cycle), a stale tag, slips of +1 and -1, a
+       configuration written during a packet, uneven strobes with random FFT backpressure, and
+       the registers (reset values, write and read back, byte strobes, ``pslverr``,
+       write-one-to-clear with a colliding event, captures, counters and their clear, the
+       interrupt, and the register races of ``doc/interface.rst`` at the exact cycle). It runs in both builds, and in the minimum
        build its three- and four-stream packets end as unsupported.
 
-A full run of ``tb_ctl`` takes about 289,000 cycles in the default build and 261,000 in the
+A full run of ``tb_ctl`` takes about 319,000 cycles in the default build and 291,000 in the
 minimum build. Its watchdog ends a run that reaches 1,200,000 cycles as a failure, so a fault
 that stalls a packet is reported within seconds.
 

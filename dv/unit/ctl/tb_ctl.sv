@@ -161,8 +161,8 @@ module tb_ctl;
 
   always @(posedge clk) cyc <= cyc + 1;
 
-  // End a hung run as a failure. A full run takes about 289,000 cycles in the default build
-  // and 261,000 in the minimum build, so the limit is about four times the longer one.
+  // End a hung run as a failure. A full run takes about 319,000 cycles in the default build
+  // and 291,000 in the minimum build, so the limit is about four times the longer one.
   localparam longint WATCHDOG_CYCLES = 1_200_000;
 
   always @(posedge clk) begin
