@@ -55,6 +55,7 @@ module oui_sync
   logic                          tim_found;
   logic        [  SMP_IDX_W-1:0] tim_p0;
   logic        [  SMP_IDX_W-1:0] tim_decide_idx;
+  logic                          tim_early_fail;
   logic                          fine_start;
   logic        [  SMP_IDX_W-1:0] fine_p0;
   logic                          fine_done;
@@ -115,7 +116,8 @@ module oui_sync
       .o_done      (tim_done),
       .o_found     (tim_found),
       .o_p0        (tim_p0),
-      .o_decide_idx(tim_decide_idx)
+      .o_decide_idx(tim_decide_idx),
+      .o_early_fail(tim_early_fail)
   );
 
   oui_sync_fcfo u_fcfo (
@@ -172,6 +174,7 @@ module oui_sync
       .i_tim_found     (tim_found),
       .i_tim_p0        (tim_p0),
       .i_tim_decide_idx(tim_decide_idx),
+      .i_tim_early_fail(tim_early_fail),
       .o_fine_start    (fine_start),
       .o_fine_p0       (fine_p0),
       .i_fine_done     (fine_done),

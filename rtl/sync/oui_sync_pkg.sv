@@ -38,6 +38,7 @@ package oui_sync_pkg;
   localparam int TIM_SEARCH = 384;
   localparam int TIM_SPAN = 8;
   localparam int TIM_MIN_LEAD = COARSE_LOAD + TIM_TAPS;
+  localparam int TIM_EARLY_HIT = COARSE_LOAD - TIM_SPAN;
 
   // fine CFO, in packet samples
   localparam int FINE_LAG = 128;

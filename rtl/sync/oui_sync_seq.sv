@@ -37,6 +37,7 @@ module oui_sync_seq
     input  logic                          i_tim_found,
     input  logic        [  SMP_IDX_W-1:0] i_tim_p0,
     input  logic        [  SMP_IDX_W-1:0] i_tim_decide_idx,
+    input  logic                          i_tim_early_fail,
     output logic                          o_fine_start,
     output logic        [  SMP_IDX_W-1:0] o_fine_p0,
     input  logic                          i_fine_done,
@@ -63,6 +64,8 @@ module oui_sync_seq
 );
 
   localparam int POWER_W = $bits(o_info.power);
+  // a restart reaches the NCO commands three samples after its own at the minimum spacing
+  localparam int RESTART_REACH = 3;
 
   typedef enum logic [2:0] {
     ST_SEARCH  = 3'd0,
@@ -100,6 +103,7 @@ module oui_sync_seq
   logic                          coarse_busy_r;
   logic                          coarse_ready_r;
   logic signed [      NCO_W-1:0] coarse_freq_r;
+  logic                          fail_ahead_r;
   logic                          fine_busy_r;
   logic                          fine_ready_r;
   logic signed [      NCO_W-1:0] fine_total_r;
@@ -146,6 +150,7 @@ module oui_sync_seq
   logic                          stronger;
   logic        [  PLATEAU_W-1:0] strong_run_nxt;
   logic                          restart_take;
+  logic                          restart_early;
   logic                          restart_apply;
   logic                          settle_end;
   logic        [   SETTLE_W-1:0] settle_len;
@@ -210,6 +215,9 @@ module oui_sync_seq
   assign tim_pass = i_tim_done && (state_r == ST_PACKET) && !tim_fail && !arm_eff;
   assign fail = tim_fail && !arm_eff;
 
+  // let a restart that comes in time bring back a coarse load held for a false alarm
+  assign restart_early = (check_idx_r - det_idx_r) <= SMP_IDX_W'(COARSE_LOAD - RESTART_REACH);
+
   // open the fine timing window where the plateau ends
   assign plateau_end = i_det_valid && (state_r == ST_PACKET) && open_wait_r && !i_det_ok;
 
@@ -218,7 +226,7 @@ module oui_sync_seq
                                     ((state_r == ST_REARM) && (i_accept_idx == rearm_idx_r)));
   assign coarse_take = i_det_valid && (state_r == ST_PACKET) && coarse_wait_r &&
                        (i_det_meta.idx == det_idx_r + SMP_IDX_W'(COARSE_END));
-  assign coarse_due  = i_accept && in_packet && coarse_ready_r &&
+  assign coarse_due  = i_accept && in_packet && coarse_ready_r && !fail_ahead_r &&
                        (i_accept_idx == det_idx_r + SMP_IDX_W'(COARSE_LOAD));
   assign fine_due    = i_accept && in_packet && fine_ready_r &&
                        (i_accept_idx == p0_r + SMP_IDX_W'(FINE_CFO_LAND));
@@ -266,6 +274,15 @@ module oui_sync_seq
     if (fail) rearm_idx_r <= i_tim_decide_idx + SMP_IDX_W'(REARM_DELAY);
     if (restart_take) restart_idx_r <= check_idx_r + SMP_IDX_W'(RESTART_DELAY);
     if (settle_load_r) settle_idx_r <= restart_idx_r + settle_len;
+  end
+
+  // Hold the coarse load back from a first hit that must end as a false alarm before the
+  // load sample. The decision itself comes up to three samples after that load.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fail_ahead_r <= 1'b0;
+    else if (arm_eff || fail || restart_apply || detect) fail_ahead_r <= 1'b0;
+    else if (restart_take && restart_early) fail_ahead_r <= 1'b0;
+    else if (i_tim_early_fail && (state_r == ST_PACKET)) fail_ahead_r <= 1'b1;
   end
 
   // track CFO progress through the packet
@@ -436,6 +453,21 @@ module oui_sync_seq
   a_rearm_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fail |-> !(i_accept && (i_accept_idx == i_tim_decide_idx + SMP_IDX_W'(REARM_DELAY))));
+
+  // a first hit held as a false alarm comes before the coarse load and ends as one
+  a_fail_ahead_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tim_early_fail && (state_r == ST_PACKET) |-> coarse_wait_r || coarse_busy_r || coarse_ready_r);
+
+  a_fail_ahead_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tim_done && (state_r == ST_PACKET) && fail_ahead_r |-> tim_fail);
+
+  // a restart is decided before the sample it reaches is accepted
+  a_restart_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_take |-> ((i_in_idx - check_idx_r) < SMP_IDX_W'(RESTART_REACH)) &&
+      !(i_accept && (i_accept_idx == check_idx_r + SMP_IDX_W'(RESTART_REACH))));
 
   // the two CORDIC requests never meet
   a_cordic_single :

@@ -19,7 +19,8 @@ module oui_sync_tim
     output logic                     o_done,
     output logic                     o_found,
     output logic     [SMP_IDX_W-1:0] o_p0,
-    output logic     [SMP_IDX_W-1:0] o_decide_idx
+    output logic     [SMP_IDX_W-1:0] o_decide_idx,
+    output logic                     o_early_fail
 );
 
   localparam int SLOTS = 2 * NUM_ANT;
@@ -116,6 +117,8 @@ module oui_sync_tim
   logic        [  SMP_IDX_W-1:0] rel;
   logic                          better;
   logic        [  SMP_IDX_W-1:0] peak_idx;
+  logic                          first_hit;
+  logic                          early_fail_r;
 
   // round a derotated component to the reduced width
   function automatic logic signed [TIM_W-1:0] reduce(logic signed [SMP_W-1:0] value);
@@ -343,6 +346,7 @@ module oui_sync_tim
                       (rel <= SMP_IDX_W'(TIM_SEARCH));
   assign better = out_metric_r > best_metric_r;
   assign peak_idx = better ? out_idx_r : best_idx_r;
+  assign first_hit = out_valid_r && (search_r == SEARCH_HIT) && in_window && out_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -412,10 +416,17 @@ module oui_sync_tim
     end
   end
 
+  // flag a first hit too early to give a valid p0, decided before the coarse load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) early_fail_r <= 1'b0;
+    else early_fail_r <= first_hit && !i_abort && !i_start && (rel <= SMP_IDX_W'(TIM_EARLY_HIT));
+  end
+
   assign o_done       = done_r;
   assign o_found      = found_r;
   assign o_p0         = p0_r;
   assign o_decide_idx = decide_r;
+  assign o_early_fail = early_fail_r;
 
 `ifndef SYNTHESIS
   // one sample in the slots at a time
