@@ -292,6 +292,64 @@ def restart_boundary(build):
               % (name, anchor, load_at, "made" if made else "not made", ends[0]))
 
 
+def short_stf(bw40, stf_len, cfo, seed):
+    """A short training cut to its last stf_len samples, then the long training, header and data."""
+    rng = np.random.default_rng(seed)
+    tx = np.concatenate([preamble.stf(bw40)[len(preamble.stf(bw40)) - stf_len:], preamble.ltf(bw40),
+                         preamble.header(bw40, rng), preamble.data_symbols(bw40, rng, 2)])
+    tx = tx / np.sqrt(np.mean(np.abs(tx[stf_len:]) ** 2))
+    lead = 200
+    air = Air(lead + len(tx) + 300, rng, 0.001)
+    air.rx[lead:lead + len(tx)] += preamble.propagate(tx, cfo, rng, start=lead)
+    return air.adc(400.0)
+
+
+def false_alarm_load(build):
+    print("== false alarm decided one to three samples before the coarse load, on it and after it, "
+          "at three strobe spacings", flush=True)
+    # The short training is cut so that the detection comes too late and the fine-timing hit
+    # falls a chosen number of samples after it. The lead is taken from the model.
+    cases = (("fa_load_minus1_20", 0, 67, 100e3, 0, 67), ("fa_load_minus1_40", 1, 63, 100e3, 0, 67),
+             ("fa_load_minus2", 0, 61, 100e3, 0, 66), ("fa_load_minus3", 0, 60, -150e3, 2, 65),
+             ("fa_load_on", 1, 64, -150e3, 0, 68), ("fa_load_after", 0, 67, -150e3, 0, 69))
+    spacings = (("min", dict(gap_max=10)), ("jitter", dict(gap_max=19, junk=0.02)),
+                ("slow", dict(gap_min=40, gap_max=40)))
+    for name, bw40, stf_len, cfo, seed, lead in cases:
+        i_part, q_part = short_stf(bw40, stf_len, cfo, seed)
+        probe = make_stream(np.random.default_rng(seed), bw40, i_part, q_part)
+        events = model_events(probe, bw40)
+        dets = [e[1] for e in events if e[0] == "DET"]
+        fails = [e[1] for e in events if e[0] == "FAIL"]
+        got_lead = fails[0] - dets[0] if dets and fails else None
+        check(len(dets) == 1 and len(fails) == 1 and got_lead == lead,
+              "%s: the model's false alarm falls %s samples after the detection (wanted %d)"
+              % (name, got_lead, lead))
+        if got_lead != lead:
+            continue
+        load_made = lead >= ru.COARSE_LOAD
+        for label, spacing in spacings:
+            run_name = "%s_%s" % (name, label)
+            stream = ru.Stream(np.random.default_rng(seed + 1000))
+            stream.cfg(1, bw40, 0x1800, PLATEAU, 3, SETTLE)
+            stream.push(i_part, q_part, **spacing)
+            result = run_case(build, run_name, stream, bw40)
+            if result is None:
+                continue
+            ins, got, locks = result
+            load_at = dets[0] + ru.COARSE_LOAD
+            made = [s["idx"] for s in ins if s["load"]]
+            check(made == ([load_at] if load_made else []),
+                  "%s: coarse load at n_d + 68 %s with the false alarm at n_d + %d (loads %s)"
+                  % (run_name, "made" if load_made else "not made", lead, made))
+            clears = [s["idx"] for s in ins if s["clear"]]
+            check(fails[0] + sync_model.REARM_DELAY in clears,
+                  "%s: NCO clear on sample n_f + 4 = %d" % (run_name, fails[0] + sync_model.REARM_DELAY))
+            if label == "jitter":
+                gaps = [b["cycle"] - a["cycle"] for a, b in zip(ins, ins[1:])]
+                check(min(gaps) == 10 and max(gaps) > 10,
+                      "%s: strobes %d to %d cycles apart" % (run_name, min(gaps), max(gaps)))
+
+
 def cfo_limit(build):
     print("== CFO at the short-training ambiguity limit and beyond it", flush=True)
     rng = np.random.default_rng(75)
@@ -376,6 +434,7 @@ def run_all(build):
     restart_ratio(build)
     restart_arm(build)
     restart_boundary(build)
+    false_alarm_load(build)
     cfo_limit(build)
     back_to_back(build)
     if restart_leads:

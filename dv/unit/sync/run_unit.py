@@ -135,7 +135,7 @@ class Stream:
         self.settings = dict(bw40=bw40, det_thr=thr, plateau=plateau, enable=enable, ratio=ratio,
                              settle=settle)
 
-    def push(self, i_part, q_part, gap_max=10, long_gap=0.0, junk=0.0):
+    def push(self, i_part, q_part, gap_max=10, long_gap=0.0, junk=0.0, gap_min=10):
         for n in range(len(i_part)):
             if junk and self.rng.random() < junk:
                 self.lines.append("S 5 " + " ".join(["1234"] * 8))
@@ -144,7 +144,7 @@ class Stream:
             elif long_gap and self.rng.random() < long_gap:
                 gap = int(self.rng.integers(11, 60))
             else:
-                gap = int(self.rng.integers(10, gap_max + 1))
+                gap = int(self.rng.integers(gap_min, max(gap_min, gap_max) + 1))
             vals = []
             for a in range(4):
                 vals += [int(i_part[n, a]), int(q_part[n, a])]
@@ -363,6 +363,22 @@ def model_check(name, stream, bw40, ins, events, **settings):
     check(got_clears == clears and got_loads == loads,
           "%s: %d NCO clears and %d loads on the samples and with the values of the model"
           % (name, len(clears), len(loads)))
+
+    # o_info.coarse_freq changes only in the cycle of a coarse load of the model
+    cycle_of = {}
+    for s in ins:
+        cycle_of.setdefault(s["idx"], s["cycle"])
+    want_info, last = [], 0
+    for kind, idx, value in expect:
+        if kind == "COARSE" and value != last:
+            want_info.append((cycle_of.get(idx & 0xFFFF), value))
+            last = value
+    resets = [e[1] for e in events if e[0] == "RST"]
+    got_info = [(e[1], e[2][0]) for e in events if e[0] == "CINFO" and (not resets or e[1] < resets[0])]
+    if got_info != want_info:
+        print("  model o_info.coarse_freq %s\n  rtl   %s" % (want_info, got_info))
+    check(got_info == want_info, "%s: o_info.coarse_freq updated %d times, in the cycles of the model's coarse loads"
+          % (name, len(want_info)))
     return expect
 
 

@@ -11,6 +11,7 @@ static Vtb_sync_top* dut;
 static FILE* out;
 static unsigned long cycle = 0;
 static int last_lock = 0;
+static int last_coarse = 0;
 static int quiet = 0;
 static int arm_with_strobe = 0;
 
@@ -59,6 +60,10 @@ static void tick() {
             sext(dut->o_fine_angle, 16));
   if (dut->o_fail_valid) fprintf(out, "FAIL %lu\n", cycle);
   if (dut->o_restart_valid) fprintf(out, "RESTART %lu\n", cycle);
+  if (sext(dut->o_info_coarse, 24) != last_coarse) {
+    last_coarse = sext(dut->o_info_coarse, 24);
+    fprintf(out, "CINFO %lu %d\n", cycle, last_coarse);
+  }
   if (dut->o_gain_lock != last_lock) {
     fprintf(out, "LOCK %lu %d\n", cycle, dut->o_gain_lock);
     last_lock = dut->o_gain_lock;
