@@ -470,9 +470,22 @@ sample whose ``o_in_valid`` comes after the cycle of ``i_arm`` is searching, sta
 plateau count afresh and carries the NCO clear. ``i_arm`` while searching does nothing but
 clear the NCO again, and the plateau count runs on.
 
-A false alarm found at sample ``n_f`` pulses ``o_fail_valid``, drops ``o_gain_lock`` in the
-same cycle, and re-arms the search from sample ``n_f + 4``, which is the first searching
+A false alarm found at sample ``n_f`` ends the acquisition as ``i_arm`` does. From ``n_f`` on
+there is no further load, event or ``o_info`` update for the packet. The samples ``n_f + 1`` to
+``n_f + 3`` keep the NCO they had, so a coarse load due on one of them is not made and
+``o_info.coarse_freq`` keeps its value. ``o_fail_valid`` pulses and ``o_gain_lock`` falls in the
+same cycle, and the search is re-armed from sample ``n_f + 4``, which is the first searching
 sample and carries the NCO clear. ``oui_ctl`` does not need to arm after a false alarm.
+
+The rule holds at every strobe spacing, although ``o_fail_valid`` comes 30 cycles after
+``o_in_valid`` of ``n_f``, which at the minimum spacing is after the strobes of the next three
+samples. A false alarm before ``m_c`` can only be a late detection whose first hit ``n_x`` lies
+at or before ``n_d + 60``. No peak among its eight samples can then give ``p0 - n_d >= 132``, so
+the false alarm is certain from ``n_x`` on, and the RTL holds the coarse load back from there.
+A restart decided on ``n_d + 65`` or earlier releases it again. A restart decided on
+``n_d + 66`` or ``n_d + 67`` after such a hit drops the false alarm by the rule of the next
+section, which would bring the load on ``m_c`` back, but the RTL knows of that restart only 20
+cycles after ``o_in_valid`` of ``n_r``, so it keeps the load held and differs from the rule there.
 
 Restart on a stronger packet
 ----------------------------
