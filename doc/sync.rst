@@ -486,6 +486,8 @@ A restart decided on ``n_d + 65`` or earlier releases it again. A restart decide
 ``n_d + 66`` or ``n_d + 67`` after such a hit drops the false alarm by the rule of the next
 section, which would bring the load on ``m_c`` back, but the RTL knows of that restart only 20
 cycles after ``o_in_valid`` of ``n_r``, so it keeps the load held and differs from the rule there.
+``make test-unit-sync`` runs these cases at the minimum spacing, with jitter and at 40 cycles
+(``fa_load_*`` and ``fa_restart_*``).
 
 Restart on a stronger packet
 ----------------------------

@@ -292,15 +292,22 @@ def restart_boundary(build):
               % (name, anchor, load_at, "made" if made else "not made", ends[0]))
 
 
-def short_stf(bw40, stf_len, cfo, seed):
-    """A short training cut to its last stf_len samples, then the long training, header and data."""
+def short_stf(bw40, stf_len, cfo, seed, strong_offset=None, strong_db=0.0):
+    """A short training cut to its last stf_len samples, then the long training, header and data,
+    and optionally a stronger packet strong_offset samples after its start."""
     rng = np.random.default_rng(seed)
     tx = np.concatenate([preamble.stf(bw40)[len(preamble.stf(bw40)) - stf_len:], preamble.ltf(bw40),
                          preamble.header(bw40, rng), preamble.data_symbols(bw40, rng, 2)])
     tx = tx / np.sqrt(np.mean(np.abs(tx[stf_len:]) ** 2))
     lead = 200
-    air = Air(lead + len(tx) + 300, rng, 0.001)
+    air = Air(lead + len(tx) + (600 if strong_offset is not None else 300), rng, 0.001)
     air.rx[lead:lead + len(tx)] += preamble.propagate(tx, cfo, rng, start=lead)
+    if strong_offset is not None:
+        strong_rng = np.random.default_rng(seed + 500)
+        start = lead + strong_offset
+        rx = preamble.propagate(preamble.transmit(bw40, strong_rng, 2), -90e3, strong_rng, start=start)
+        end = min(len(air.rx), start + len(rx))
+        air.rx[start:end] += rx[: end - start] * 10 ** (strong_db / 20)
     return air.adc(400.0)
 
 
@@ -348,6 +355,54 @@ def false_alarm_load(build):
                 gaps = [b["cycle"] - a["cycle"] for a, b in zip(ins, ins[1:])]
                 check(min(gaps) == 10 and max(gaps) > 10,
                       "%s: strobes %d to %d cycles apart" % (run_name, min(gaps), max(gaps)))
+
+
+def false_alarm_restart(build):
+    print("== restart after a first hit that dooms the packet, decided before, on and after n_d + 65",
+          flush=True)
+    # A packet 3 dB above the long training of a late-detected one, with restart ratio 0, is
+    # placed so that the restart follows the first hit at n_d + 60. A restart decided on
+    # n_d + 66 or later comes too late for the RTL to release the held coarse load, so that
+    # case is compared with the model less that load.
+    cases = (("fa_restart_before", 55, 61), ("fa_restart_release", 56, 65), ("fa_restart_late", 58, 67))
+    spacings = (("min", dict(gap_max=10)), ("jitter", dict(gap_max=19, junk=0.02)),
+                ("slow", dict(gap_min=40, gap_max=40)))
+    bw40, stf_len, cfo, seed = 1, 63, 100e3, 0
+    for name, offset, restart_lead in cases:
+        i_part, q_part = short_stf(bw40, stf_len, cfo, seed, strong_offset=offset, strong_db=3.0)
+        probe = make_stream(np.random.default_rng(seed), bw40, i_part, q_part, ratio=0)
+        config = dict(probe.settings)
+        config.pop("bw40")
+        hits = []
+        events, _, _ = sync_model.run(probe.samples, bw40, arms=probe.arms, hits=hits, **config)
+        dets = [e[1] for e in events if e[0] == "DET"]
+        ends = [e[1] for e in events if e[0] == "RESTART"]
+        n_r = ends[0] - sync_model.RESTART_DELAY if ends else None
+        first_hit = hits[0] if hits else None
+        good = (bool(dets) and n_r == dets[0] + restart_lead and first_hit is not None and
+                first_hit <= dets[0] + ru.COARSE_LOAD - 8 and first_hit < n_r)
+        check(good, "%s: the model's first hit at n_d + %s and restart at n_d + %s (wanted at most 60 "
+              "and %d)" % (name, first_hit - dets[0] if dets and hits else None,
+                           n_r - dets[0] if dets and ends else None, restart_lead))
+        if not good:
+            continue
+        load_at = dets[0] + ru.COARSE_LOAD
+        held = load_at if restart_lead > ru.COARSE_LOAD - 3 else None
+        for label, spacing in spacings:
+            run_name = "%s_%s" % (name, label)
+            stream = ru.Stream(np.random.default_rng(seed + 1000))
+            stream.cfg(1, bw40, 0x1800, PLATEAU, 0, SETTLE)
+            stream.push(i_part, q_part, **spacing)
+            result = ru.simulate(build, run_name, stream)
+            if result is None:
+                continue
+            ins, outs, raw, trims, _ = result
+            ru.check_stream(run_name, stream, ins, outs, trims)
+            ru.model_check(run_name, stream, bw40, ins, raw, held_load=held)
+            made = [s["idx"] for s in ins if s["load"] and s["idx"] == load_at]
+            want = held is None and load_at < n_r + sync_model.RESTART_DELAY
+            check(bool(made) == want, "%s: coarse load at n_d + 68 %s with the restart at n_d + %d"
+                  % (run_name, "made" if want else "not made", restart_lead))
 
 
 def cfo_limit(build):
@@ -435,6 +490,7 @@ def run_all(build):
     restart_arm(build)
     restart_boundary(build)
     false_alarm_load(build)
+    false_alarm_restart(build)
     cfo_limit(build)
     back_to_back(build)
     if restart_leads:

@@ -65,10 +65,11 @@ def detector(x, det_thr):
     return ok, sums
 
 
-def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=()):
+def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=(), hits=None):
     """samples: list of 8 ints per set (I, Q of antennas 0 to 3).
 
-    arms: indices of the samples that arms reach. Returns (events, clears, loads).
+    arms: indices of the samples that arms reach. Returns (events, clears, loads), and the
+    first fine-timing hit of every packet in hits when a list is given.
     The run must start at reset. The model has no reset or trim, so a run may have those
     only after its last sync event."""
     tables = sign_tables()
@@ -173,6 +174,8 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             if peak is None:
                 if in_window and hit:
                     peak = [n, metric, n]
+                    if hits is not None:
+                        hits.append(n)
                 elif n - n_d == SEARCH_SPAN:
                     events.append(("FAIL", n, 0))
                     state, rearm_at = "rearm", n + REARM_DELAY
