@@ -329,10 +329,7 @@ class oui_env;
       oui_dpi_scn_hdr_plan(pkt.index, HDR_PLAN_TIMEOUT);
     else if (pkt.hdr_bad) oui_dpi_scn_hdr_plan(pkt.index, HDR_PLAN_INVALID);
     else oui_dpi_scn_hdr_plan(pkt.index, HDR_PLAN_ACCEPT);
-    hdr.plan_timing.push_back(pkt.hdr_timing);
-    hdr.plan_delay.push_back(pkt.hdr_delay);
-    hdr.plan_bad.push_back(pkt.hdr_bad);
-    hdr.plan_may_fail.push_back(pkt.hdr_may_fail);
+    hdr.add_plan(pkt.index, ret, pkt.hdr_timing, pkt.hdr_delay, pkt.hdr_bad, pkt.hdr_may_fail);
     oui_log::info($sformatf("scenario %0s", pkt.describe()));
   endfunction
 
@@ -634,6 +631,27 @@ class oui_env;
     cov.run_end();
   endtask
 
+  // stream sets from the first STF sample to the end of the channel of packet i
+  function void pkt_span(int i, output longint first, output longint last);
+    int n_ltf;
+    n_ltf = (pkts[i].nss > 2) ? 4 : pkts[i].nss;
+    first = pkts[i].p0 - LTF_LEN * 3;
+    last = pkts[i].p0 + MTF_START + MTF_LEN * n_ltf +
+        pkts[i].len * ((pkts[i].gi_short ? GI_SHORT : GI_LONG) + FFT_N) + 16;
+  endfunction
+
+  // no other packet reaches the header symbols of packet i, but for one 15 dB weaker or more
+  function bit hdr_clear(int i);
+    longint first;
+    longint last;
+    foreach (pkts[j]) begin
+      if (j == i || pkts[j].p0 < 0 || pkts[j].level_x100 <= pkts[i].level_x100 - 1500) continue;
+      pkt_span(j, first, last);
+      if (first <= pkts[i].p0 + MTF_START - 1 && last >= pkts[i].p0 + HDR_START) return 0;
+    end
+    return 1;
+  endfunction
+
   task final_check();
     bit [31:0] irq;
     bit [31:0] drop_cnt;
@@ -670,18 +688,20 @@ class oui_env;
           "DISCARD_CNT %0d, header returns not awaited since reset %0d", discard_cnt, hdr.n_discard
           ));
 
-    // compare decoded headers with the transmitted ones when every packet gave one
-    if (hdr.decoded_info.size() == pkts.size()) begin
-      foreach (pkts[i]) begin
-        int sent;
-        if (oui_dpi_scn_info(i, sent) != 0) continue;
-        if (hdr.decoded_info[i] != 32'(sent) && pkts[i].snr_x100 >= 2500 && cfg.early_every == 0 &&
-            !pkts[i].hdr_may_fail &&
-            pkts[i].chan inside {oui_pkt_item::CHAN_IDENTITY, oui_pkt_item::CHAN_UNITARY})
-          oui_log::error(
-              $sformatf(
-              "packet %0d: header decoded as %08h, sent %08h", i, hdr.decoded_info[i], sent));
+    // compare decoded headers with the transmitted ones where nothing else reached them
+    foreach (hdr.decoded_info[i]) begin
+      int sent;
+      if (i >= pkts.size() || oui_dpi_scn_info(i, sent) != 0) continue;
+      if (!hdr_clear(i)) begin
+        oui_log::info($sformatf("packet %0d: another packet overlaps the header symbols", i));
+        continue;
       end
+      if (hdr.decoded_info[i] != 32'(sent) && pkts[i].snr_x100 >= 2500 && cfg.early_every == 0 &&
+          !pkts[i].hdr_may_fail &&
+          pkts[i].chan inside {oui_pkt_item::CHAN_IDENTITY, oui_pkt_item::CHAN_UNITARY})
+        oui_log::error(
+            $sformatf(
+            "packet %0d: header decoded as %08h, sent %08h", i, hdr.decoded_info[i], sent));
     end
 
     // fail if a planned packet did not complete

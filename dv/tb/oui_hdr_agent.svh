@@ -6,6 +6,27 @@ class oui_hdr_agent;
 
   localparam int DEADLINE_SMP = MTF_START + MTF_LEN - 1;
 
+  // A timed packet belongs to the planned packet whose sample 0 lies within this many sets of
+  // its own, which is far inside the spacing of any two packet starts in the tests.
+  localparam int P0_TOL = 32;
+
+  typedef struct {
+    hdr_timing_e timing;
+    int          delay;
+    bit          bad;
+    bit          may_fail;
+    longint      p0;
+  } plan_s;
+
+  // a return reported to the model, until its outcome comes back
+  typedef struct {
+    int tag;
+    int pkt;
+    int nss;
+    int modu;
+    int len;
+  } posted_s;
+
   typedef struct {
     int     tag;
     int     ok;
@@ -25,12 +46,9 @@ class oui_hdr_agent;
   oui_model                   model;
   oui_timeline                timeline;
 
-  // return timing, per header in order, then the defaults
-  hdr_timing_e                plan_timing       [ $];
-  int                         plan_delay        [ $];
-  bit                         plan_bad          [ $];
-  bit                         plan_may_fail     [ $];
-  bit                         decoded_may_fail  [ $];
+  // return plans by scenario packet, the packet each tag was timed on, then the defaults
+  plan_s                      plan              [int];
+  int                         tag_pkt           [int];
   hdr_timing_e                default_timing          = HDR_AFTER;
   int                         default_delay           = 40;
 
@@ -47,6 +65,8 @@ class oui_hdr_agent;
   bit                         answered[int];
   bit                         ended[int];
   ret_s                       ret_q             [ $];
+  posted_s                    posted            [int];
+  int                         n_posted                = 0;
   longint                     gain_deadline     [ $];
   longint                     gain_release_by         = -1;
 
@@ -58,9 +78,12 @@ class oui_hdr_agent;
   int                         n_discard               = 0;
   int                         n_timeout               = 0;
   int                         n_lost                  = 0;
+  int                         n_unplanned             = 0;
+  int                         n_checked               = 0;
+  int                         n_accept_unplanned      = 0;
   int                         n_outcome         [ 4];
   longint                     min_budget              = -1;
-  bit                  [31:0] decoded_info      [ $];
+  bit                  [31:0] decoded_info      [int];
 
   function new(virtual oui_hdr_if vif, virtual oui_probe_if probe, oui_tb_cfg cfg,
                oui_timeline timeline);
@@ -81,8 +104,48 @@ class oui_hdr_agent;
     answered.delete();
     ended.delete();
     ret_q.delete();
+    tag_pkt.delete();
     gain_deadline.delete();
     gain_release_by = -1;
+  endfunction
+
+  function void add_plan(int pkt, longint p0, hdr_timing_e timing, int delay, bit bad,
+                        bit may_fail);
+    plan[pkt] = '{timing, delay, bad, may_fail, p0};
+  endfunction
+
+  // planned packet nearest to a stream set of packet sample 0, -1 if none is close
+  function int packet_at(longint p0);
+    int best;
+    longint best_err;
+    best = -1;
+    best_err = 0;
+    foreach (plan[i]) begin
+      longint err;
+      err = p0 - plan[i].p0;
+      if (err < 0) err = -err;
+      if (plan[i].p0 < 0 || err > P0_TOL) continue;
+      if (best < 0 || err < best_err) begin
+        best = i;
+        best_err = err;
+      end
+    end
+    return best;
+  endfunction
+
+  // long symbol 0 of a tag names the packet it was timed on
+  function void add_desc(int tag, int kind, int idx, int win);
+    longint p0;
+    if (kind != int'(SYM_LTF) || idx != 0) return;
+    p0 = timeline.stream_of(timeline.full_index(win)) + WIN_BACKOFF;
+    tag_pkt[tag] = packet_at(p0);
+    oui_log::info($sformatf(
+                  "header agent: tag %0d timed with packet sample 0 at stream set %0d, %0s",
+                  tag,
+                  p0,
+                  tag_pkt[tag] < 0 ? "no planned packet" :
+                      $sformatf("packet %0d, %0d sets from its plan", tag_pkt[tag], p0 - plan[tag_pkt[tag]].p0)
+                  ));
   endfunction
 
   // the model issued a symbol; header symbol 1 fixes the deadline
@@ -181,6 +244,7 @@ class oui_hdr_agent;
     hdr_timing_e timing;
     int delay;
     bit may_fail;
+    int pkt;
 
     foreach (combined[i]) info[i] = combined[i] > 0;
     ret.tag  = cur_tag;
@@ -190,10 +254,12 @@ class oui_hdr_agent;
     ret.len  = int'(info[15:4]);
     n_decoded++;
     if (!ret.ok) n_crc_fail++;
-    decoded_info.push_back(info);
+    pkt = tag_pkt.exists(cur_tag) ? tag_pkt[cur_tag] : -1;
+    if (pkt >= 0) decoded_info[pkt] = info;
     oui_log::info($sformatf(
-                  "header tag %0d decoded from %0d+%0d LLRs: info %08h ok %0d nss %0d mod %0d len %0d",
+                  "header tag %0d (packet %0d) decoded from %0d+%0d LLRs: info %08h ok %0d nss %0d mod %0d len %0d",
                   cur_tag,
+                  pkt,
                   hdr_beats[0],
                   hdr_beats[1],
                   info,
@@ -203,17 +269,23 @@ class oui_hdr_agent;
                   ret.len
                   ));
 
-    // pick the return time
+    // take the return plan of the packet, so a packet without a header moves no other plan
     may_fail = 0;
     timing = default_timing;
     delay = default_delay;
-    if (plan_timing.size() > 0) begin
-      timing = plan_timing.pop_front();
-      delay  = plan_delay.pop_front();
-      if (plan_bad.pop_front()) ret.ok = 0;
-      may_fail = plan_may_fail.pop_front();
+    if (pkt >= 0 && plan.exists(pkt)) begin
+      timing = plan[pkt].timing;
+      delay  = plan[pkt].delay;
+      if (plan[pkt].bad) ret.ok = 0;
+      may_fail = plan[pkt].may_fail;
+    end else begin
+      n_unplanned++;
+      oui_log::info($sformatf(
+                    "header agent: tag %0d belongs to no planned packet, returned %0d cycles on",
+                    cur_tag,
+                    delay
+                    ));
     end
-    decoded_may_fail.push_back(may_fail);
     if (!ret.ok && may_fail) n_lost++;
     ret.stray = 0;
     ret.at_deadline = (timing == HDR_DEADLINE || timing == HDR_LATE);
@@ -286,7 +358,15 @@ class oui_hdr_agent;
       if (on_time && !answered.exists(ret.tag) && !ended.exists(ret.tag)) begin
         answered[ret.tag] = 1;
         n_on_time++;
-        model.post_hdr(next, ret.tag, ret.ok, ret.nss, ret.modu, ret.len, with_strobe);
+        posted[n_posted] = '{
+            ret.tag,
+            tag_pkt.exists(ret.tag) ? tag_pkt[ret.tag] : -1,
+            ret.nss,
+            ret.modu,
+            ret.len
+        };
+        model.post_hdr(next, ret.tag, ret.ok, ret.nss, ret.modu, ret.len, with_strobe, n_posted);
+        n_posted++;
         if (!ret.ok) gain_deadline.push_back(next);
       end else begin
         n_late++;
@@ -337,22 +417,52 @@ class oui_hdr_agent;
     end
   endfunction
 
-  function void record_outcome(int outcome);
+  // an accepted header must carry the stream count, modulation and length that were sent
+  function void record_outcome(int outcome, int id);
+    posted_s p;
+    int sent;
     if (outcome >= 0 && outcome < 4) n_outcome[outcome]++;
+    if (!posted.exists(id)) return;
+    p = posted[id];
+    posted.delete(id);
+    if (outcome != 0) return;
+    if (p.pkt < 0 || oui_dpi_scn_info(p.pkt, sent) != 0) begin
+      n_accept_unplanned++;
+      oui_log::info($sformatf(
+                    "header agent: accepted header of tag %0d belongs to no planned packet", p.tag));
+      return;
+    end
+    n_checked++;
+    if (p.nss != int'(sent[1:0]) + 1 || p.modu != int'(sent[3:2]) || p.len != int'(sent[15:4]))
+      oui_log::error($sformatf(
+                     "seed %0d: header of tag %0d accepted as nss %0d mod %0d len %0d, packet %0d was sent with nss %0d mod %0d len %0d",
+                     cfg.seed,
+                     p.tag,
+                     p.nss,
+                     p.modu,
+                     p.len,
+                     p.pkt,
+                     int'(sent[1:0]) + 1,
+                     int'(sent[3:2]),
+                     int'(sent[15:4])
+                     ));
   endfunction
 
   function void report();
     oui_log::info($sformatf(
-                  "header agent: %0d decoded (%0d failed CRC), %0d on time, %0d late, %0d timeouts, outcomes accept %0d invalid %0d unsupported %0d discard %0d",
+                  "header agent: %0d decoded (%0d failed CRC, %0d of no planned packet), %0d on time, %0d late, %0d timeouts, outcomes accept %0d invalid %0d unsupported %0d discard %0d, %0d accepted headers compared with the packet sent, %0d of no planned packet",
                   n_decoded,
                   n_crc_fail,
+                  n_unplanned,
                   n_on_time,
                   n_late,
                   n_timeout,
                   n_outcome[0],
                   n_outcome[1],
                   n_outcome[2],
-                  n_outcome[3]
+                  n_outcome[3],
+                  n_checked,
+                  n_accept_unplanned
                   ));
     if (min_budget >= 0) oui_log::info($sformatf("decoder budget: %0d cycles", min_budget));
   endfunction

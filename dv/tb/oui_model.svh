@@ -64,7 +64,7 @@ class oui_model;
   endfunction
 
   function void post_hdr(longint cycle, int tag, int ok, int nss, int modu, int len,
-                         bit with_strobe);
+                         bit with_strobe, int id = -1);
     event_s ev;
     ev.cycle = cycle;
     ev.op = OP_HDR;
@@ -74,6 +74,7 @@ class oui_model;
     ev.arg[3] = modu;
     ev.arg[4] = len;
     ev.arg[5] = with_strobe;
+    ev.arg[6] = id;
     post(ev);
   endfunction
 
@@ -123,7 +124,7 @@ class oui_model;
         if (ev.arg[5] != 0)
           outcome = oui_dpi_rx_hdr_strobe(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4]);
         else outcome = oui_dpi_rx_hdr(ev.arg[0], ev.arg[1], ev.arg[2], ev.arg[3], ev.arg[4]);
-        hdr.record_outcome(outcome);
+        hdr.record_outcome(outcome, ev.arg[6]);
         oui_log::info($sformatf("model: header tag %0d outcome %0d", ev.arg[0], outcome));
       end
       OP_PUSH: begin
@@ -201,6 +202,8 @@ class oui_model;
                       rec.v[0],
                       rec.v[5]
                       ));
+      if (kind == REC_DESC && rec.v.size() >= 9)
+        hdr.add_desc(rec.v[0], rec.v[6], rec.v[7], rec.v[8]);
       chk[kind].put_ref(rec);
     end
   endfunction

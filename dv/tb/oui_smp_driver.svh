@@ -83,7 +83,7 @@ class oui_smp_driver;
     vif.data  = smp;
     if (rst_n_next && (last_accept < 0 || cycle - last_accept >= SMP_PERIOD)) begin
       last_accept = cycle;
-      timeline.add(cycle);
+      timeline.add(cycle, next);
       model.post_push(cycle, smp);
       n_accepted++;
       if (clipped(smp)) n_clipped++;

@@ -3,13 +3,16 @@
 class oui_timeline;
 
   longint strobe[$];
+  longint stream_idx[$];
 
   function void clear();
     strobe.delete();
+    stream_idx.delete();
   endfunction
 
-  function void add(longint cycle);
+  function void add(longint cycle, longint stream_n);
     strobe.push_back(cycle);
+    stream_idx.push_back(stream_n);
   endfunction
 
   function longint count();
@@ -31,6 +34,13 @@ class oui_timeline;
   function longint cycle_of(longint k);
     if (k < 0 || k >= strobe.size()) return -1;
     return strobe[k];
+  endfunction
+
+  // stream set of full index k, counted on from the newest set when it lies ahead
+  function longint stream_of(longint k);
+    if (k < 0 || strobe.size() == 0) return -1;
+    if (k < strobe.size()) return stream_idx[k];
+    return stream_idx[strobe.size()-1] + k - (strobe.size() - 1);
   endfunction
 
 endclass

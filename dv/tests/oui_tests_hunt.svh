@@ -585,14 +585,6 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
     int shift;
     start_watch(env);
 
-    // an invalid header ends packet 0 in its LTF, so packet 1 is the first decoded
-    if (env.cfg.arg_int("ok", 1) == 0) begin
-      void'(env.hdr.plan_timing.pop_front());
-      void'(env.hdr.plan_delay.pop_front());
-      void'(env.hdr.plan_bad.pop_front());
-      void'(env.hdr.plan_may_fail.pop_front());
-    end
-
     // wait for the model's fine timing, which names the cycle of the DUT's event
     while (env.chk[REC_TIM].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
     tim_cycle = env.chk[REC_TIM].expected_cycle(env.chk[REC_TIM].ref_q[0]);

@@ -14,8 +14,22 @@ class oui_test_random extends oui_test;
     RET_NEVER
   } ret_plan_e;
 
+  // points of the previous packet where an overlapping one starts
+  typedef enum int {
+    AT_PREAMBLE,
+    AT_HEADER,
+    AT_TRAINING,
+    AT_DATA,
+    AT_LAST
+  } overlap_point_e;
+
+  // The stronger packet of an overlap is placed at this level, and the weaker one is lowered
+  // to keep the drawn margin, to avoid clipping most of the stronger packet.
+  localparam int STRONG_LEVEL_MAX_X100 = -600;
+
   int n_pkt;
   int max_len;
+  int overlap_pct;
   bit smooth;
   int llr_scale;
   bit stop_watch = 0;
@@ -77,6 +91,49 @@ class oui_test_random extends oui_test;
     endcase
   endfunction
 
+  function string point_name(overlap_point_e at);
+    case (at)
+      AT_PREAMBLE: return "preamble";
+      AT_HEADER:   return "header";
+      AT_TRAINING: return "MIMO training";
+      AT_DATA:     return "data";
+      default:     return "last samples";
+    endcase
+  endfunction
+
+  // start pkt during prev, stronger by a margin drawn around the 9 dB restart ratio
+  function void draw_overlap(oui_pkt_item prev, oui_pkt_item pkt, output overlap_point_e at);
+    int n_ltf;
+    int data_start;
+    int pkt_end;
+    int pick;
+    int margin;
+
+    // sets after the STF of prev
+    n_ltf = (prev.nss > 2) ? 4 : prev.nss;
+    data_start = LTF_LEN * 3 + MTF_START + MTF_LEN * n_ltf;
+    pkt_end = data_start + prev.len * ((prev.gi_short ? GI_SHORT : GI_LONG) + FFT_N);
+    at = overlap_point_e'($urandom_range(4));
+    case (at)
+      AT_PREAMBLE: pkt.overlap = $urandom_range(LTF_LEN * 3 + HDR_START - 1, 40);
+      AT_HEADER:   pkt.overlap = $urandom_range(LTF_LEN * 3 + MTF_START - 1, LTF_LEN * 3 + HDR_START);
+      AT_TRAINING: pkt.overlap = $urandom_range(data_start - 1, LTF_LEN * 3 + MTF_START);
+      AT_DATA:     pkt.overlap = $urandom_range(pkt_end - 41, data_start);
+      default:     pkt.overlap = $urandom_range(pkt_end + 8, pkt_end - 40);
+    endcase
+
+    // below, around and above the restart ratio
+    pick = $urandom_range(99);
+    if (pick < 30) margin = $urandom_range(700, 300);
+    else if (pick < 60) margin = $urandom_range(1100, 700);
+    else margin = $urandom_range(2000, 1100);
+    pkt.level_x100 = prev.level_x100 + margin;
+    if (pkt.level_x100 > STRONG_LEVEL_MAX_X100) begin
+      pkt.level_x100 = STRONG_LEVEL_MAX_X100;
+      prev.level_x100 = STRONG_LEVEL_MAX_X100 - margin;
+    end
+  endfunction
+
   // strobe spacing, backpressure and packet context for the whole run
   function void draw_run(oui_env env);
     int pick;
@@ -105,25 +162,31 @@ class oui_test_random extends oui_test;
   endfunction
 
   virtual function void configure(oui_env env);
+    oui_pkt_item pkts[$];
+    ret_plan_e plans[$];
+    overlap_point_e points[$];
+    int margins[$];
+
     n_pkt   = env.cfg.arg_int("npkt", 8);
     max_len = env.cfg.arg_int("max_len", 120);
+    overlap_pct = env.cfg.arg_int("overlap_pct", 25);
     draw_run(env);
     oui_log::info($sformatf(
-                  "random run: %0d packets up to %0d symbols, backpressure %0s, strobe extra up to %0d, smooth %0d, LLR scale %0d, latency %0s",
+                  "random run: %0d packets up to %0d symbols, backpressure %0s, strobe extra up to %0d, smooth %0d, LLR scale %0d, latency %0s, overlaps %0d%%",
                   n_pkt,
                   max_len,
                   env.cfg.bp_name(),
                   env.cfg.strobe_extra_max,
                   smooth,
                   llr_scale,
-                  env.cfg.check_latency ? "checked" : "not checked"
+                  env.cfg.check_latency ? "checked" : "not checked",
+                  overlap_pct
                   ));
 
+    // draw every packet in the order that older seeds were drawn in
     for (int i = 0; i < n_pkt; i++) begin
       oui_pkt_item pkt;
       ret_plan_e p;
-      string spread;
-      string ret_text;
       pkt = new;
       pkt.max_len = max_len;
       if (pkt.randomize() == 0) begin
@@ -144,9 +207,32 @@ class oui_test_random extends oui_test;
 
       apply_plan(pkt, p);
 
-      // A lost packet and a false header can pair the decoded headers with the wrong packets,
-      // so the comparison with the transmitted header is left to the directed tests.
+      // low SNR and overlaps lose headers, which the model and the agent's CRC decide
       pkt.hdr_may_fail = 1;
+      pkts.push_back(pkt);
+      plans.push_back(p);
+      points.push_back(AT_PREAMBLE);
+      margins.push_back(0);
+    end
+
+    // Draw overlaps after every other draw, so that a run without them keeps its older
+    // scenario. Packet 0 stays clear, and an overlapping packet is not overlapped in turn.
+    for (int i = 2; i < pkts.size() && overlap_pct > 0; i++) begin
+      overlap_point_e at;
+      if (pkts[i-1].overlap > 0 || $urandom_range(99) >= overlap_pct) continue;
+      draw_overlap(pkts[i-1], pkts[i], at);
+      points[i]  = at;
+      margins[i] = pkts[i].level_x100 - pkts[i-1].level_x100;
+    end
+
+    // add the packets to the scenario
+    foreach (pkts[i]) begin
+      oui_pkt_item pkt;
+      ret_plan_e p;
+      string spread;
+      string ret_text;
+      pkt = pkts[i];
+      p = plans[i];
 
       // the delay spread applies to the multipath profiles only
       if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
@@ -169,6 +255,15 @@ class oui_test_random extends oui_test;
                     spread,
                     ret_text
                     ));
+      if (pkt.overlap > 0)
+        oui_log::info($sformatf(
+                      "random pkt %0d: starts %0d sets after the STF of packet %0d, in its %0s, %0.2f dB stronger",
+                      i,
+                      pkt.overlap,
+                      i - 1,
+                      point_name(points[i]),
+                      real'(margins[i]) / 100.0
+                      ));
     end
   endfunction
 
@@ -230,6 +325,19 @@ class oui_test_random extends oui_test;
                   n_end_checked
                   ));
     if (env.hdr.n_decoded == 0) oui_log::error("random run: no header was decoded");
+
+    // every header the model accepted went through the agent's comparison
+    oui_log::info($sformatf(
+                  "random run: %0d accepted headers compared with the packets sent, %0d of no planned packet",
+                  env.hdr.n_checked,
+                  env.hdr.n_accept_unplanned
+                  ));
+    if (env.hdr.n_checked + env.hdr.n_accept_unplanned != env.hdr.n_outcome[0])
+      oui_log::error($sformatf(
+                     "random run: %0d headers accepted in the model, %0d seen by the comparison",
+                     env.hdr.n_outcome[0],
+                     env.hdr.n_checked + env.hdr.n_accept_unplanned
+                     ));
 
     // sticky end and discard events against the model and the agent
     env.read_reg(oui_regs::IRQ_STATUS, irq);

@@ -40,17 +40,12 @@ class oui_test_bank_window extends oui_test;
       env.add_packet(pkt);
       if (k == n_steps) break;
 
-      // The next packet's header symbols reach a full tone buffer, so it is never decoded.
-      // Take its return plan back, because the agent hands plans out in decoding order.
+      // the next packet's header symbols reach a full tone buffer, so it is never decoded
       pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
       pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
       pkt.gap = 400;
       pkt.hdr_timing = HDR_NEVER;
       env.add_packet(pkt);
-      void'(env.hdr.plan_timing.pop_back());
-      void'(env.hdr.plan_delay.pop_back());
-      void'(env.hdr.plan_bad.pop_back());
-      void'(env.hdr.plan_may_fail.pop_back());
     end
   endfunction
 
