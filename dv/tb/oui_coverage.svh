@@ -38,6 +38,7 @@ class oui_coverage;
   localparam int CFO_STEP_HZ = CFO_50PPM_HZ / 4;
   localparam int STALL_SHORT = LLR_BUF_DEPTH / 4;
   localparam int DELAY_SPREAD_NS = 50;
+  localparam int RESTART_DB_X100 = 900;
 
   oui_env env;
 
@@ -197,6 +198,21 @@ class oui_coverage;
     }
   endgroup
 
+  covergroup cg_overlap with function sample (int field, int margin_x100);
+    option.per_instance = 0;
+    cp_field: coverpoint field {
+      bins preamble = {oui_pkt_item::FIELD_PREAMBLE};
+      bins header = {oui_pkt_item::FIELD_HEADER};
+      bins training = {oui_pkt_item::FIELD_TRAINING};
+      bins data = {oui_pkt_item::FIELD_DATA};
+      bins last = {oui_pkt_item::FIELD_LAST};
+    }
+    cp_margin: coverpoint margin_x100 {
+      bins below_ratio = {[$ : RESTART_DB_X100 - 1]};
+      bins above_ratio = {[RESTART_DB_X100 : $]};
+    }
+  endgroup
+
   covergroup cg_reset with function sample (int at, bit window, bit block);
     option.per_instance = 0;
     cp_phase: coverpoint at {
@@ -286,6 +302,7 @@ class oui_coverage;
     cg_header = new;
     cg_end = new;
     cg_restart = new;
+    cg_overlap = new;
     cg_reset = new;
     cg_apb = new;
     cg_irq = new;
@@ -461,6 +478,9 @@ class oui_coverage;
       cg_channel.sample(pkt.cfo_hz, pkt.sfo_ppm_x100, pkt.snr_x100, pkt.chan,
                         pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS} ?
                         DELAY_SPREAD_NS : 0);
+      if (i > 0 && pkt.overlap > 0)
+        cg_overlap.sample(pkt.overlap_field(env.pkts[i-1]),
+                          pkt.level_x100 - env.pkts[i-1].level_x100);
     end
 
     // a drop without the flag is an error of the final check, not a bin

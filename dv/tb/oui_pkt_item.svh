@@ -9,6 +9,14 @@ class oui_pkt_item;
   localparam int CHAN_SAME_COLS = 3;
   localparam int CHAN_UNITARY = 4;
 
+  // fields of a packet where another one can start, the last 40 sets apart
+  localparam int FIELD_PREAMBLE = 0;
+  localparam int FIELD_HEADER = 1;
+  localparam int FIELD_TRAINING = 2;
+  localparam int FIELD_DATA = 3;
+  localparam int FIELD_LAST = 4;
+  localparam int LAST_SETS = 40;
+
   rand bit          bw40;
   rand bit          gi_short;
   rand int unsigned nss;
@@ -107,6 +115,30 @@ class oui_pkt_item;
     gap = 600;
     chan_seed = $urandom();
     data_seed = $urandom();
+  endfunction
+
+  // sets from the STF to the start of a field, FIELD_LAST giving the end of the data
+  function int field_start(int field);
+    int n_ltf;
+    int data_start;
+    n_ltf = (nss > 2) ? 4 : nss;
+    data_start = LTF_LEN * 3 + MTF_START + MTF_LEN * n_ltf;
+    case (field)
+      FIELD_PREAMBLE: return 0;
+      FIELD_HEADER:   return LTF_LEN * 3 + HDR_START;
+      FIELD_TRAINING: return LTF_LEN * 3 + MTF_START;
+      FIELD_DATA:     return data_start;
+      default:        return data_start + len * ((gi_short ? GI_SHORT : GI_LONG) + FFT_N);
+    endcase
+  endfunction
+
+  // field of prev in which the STF of this packet starts
+  function int overlap_field(oui_pkt_item prev);
+    if (overlap < prev.field_start(FIELD_HEADER)) return FIELD_PREAMBLE;
+    if (overlap < prev.field_start(FIELD_TRAINING)) return FIELD_HEADER;
+    if (overlap < prev.field_start(FIELD_DATA)) return FIELD_TRAINING;
+    if (overlap < prev.field_start(FIELD_LAST) - LAST_SETS) return FIELD_DATA;
+    return FIELD_LAST;
   endfunction
 
   function string describe();

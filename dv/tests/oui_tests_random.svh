@@ -14,15 +14,6 @@ class oui_test_random extends oui_test;
     RET_NEVER
   } ret_plan_e;
 
-  // points of the previous packet where an overlapping one starts
-  typedef enum int {
-    AT_PREAMBLE,
-    AT_HEADER,
-    AT_TRAINING,
-    AT_DATA,
-    AT_LAST
-  } overlap_point_e;
-
   // The stronger packet of an overlap is placed at this level, and the weaker one is lowered
   // to keep the drawn margin, to avoid clipping most of the stronger packet.
   localparam int STRONG_LEVEL_MAX_X100 = -600;
@@ -91,36 +82,37 @@ class oui_test_random extends oui_test;
     endcase
   endfunction
 
-  function string point_name(overlap_point_e at);
-    case (at)
-      AT_PREAMBLE: return "preamble";
-      AT_HEADER:   return "header";
-      AT_TRAINING: return "MIMO training";
-      AT_DATA:     return "data";
-      default:     return "last samples";
+  function string field_name(int field);
+    case (field)
+      oui_pkt_item::FIELD_PREAMBLE: return "preamble";
+      oui_pkt_item::FIELD_HEADER:   return "header";
+      oui_pkt_item::FIELD_TRAINING: return "MIMO training";
+      oui_pkt_item::FIELD_DATA:     return "data";
+      default:                      return "last samples";
     endcase
   endfunction
 
-  // start pkt during prev, stronger by a margin drawn around the 9 dB restart ratio
-  function void draw_overlap(oui_pkt_item prev, oui_pkt_item pkt, output overlap_point_e at);
-    int n_ltf;
-    int data_start;
-    int pkt_end;
+  // start pkt in a drawn field of prev, stronger by a margin drawn around the 9 dB restart ratio
+  function void draw_overlap(oui_pkt_item prev, oui_pkt_item pkt);
+    int field;
+    int first;
+    int last;
     int pick;
     int margin;
 
-    // sets after the STF of prev
-    n_ltf = (prev.nss > 2) ? 4 : prev.nss;
-    data_start = LTF_LEN * 3 + MTF_START + MTF_LEN * n_ltf;
-    pkt_end = data_start + prev.len * ((prev.gi_short ? GI_SHORT : GI_LONG) + FFT_N);
-    at = overlap_point_e'($urandom_range(4));
-    case (at)
-      AT_PREAMBLE: pkt.overlap = $urandom_range(LTF_LEN * 3 + HDR_START - 1, 40);
-      AT_HEADER:   pkt.overlap = $urandom_range(LTF_LEN * 3 + MTF_START - 1, LTF_LEN * 3 + HDR_START);
-      AT_TRAINING: pkt.overlap = $urandom_range(data_start - 1, LTF_LEN * 3 + MTF_START);
-      AT_DATA:     pkt.overlap = $urandom_range(pkt_end - 41, data_start);
-      default:     pkt.overlap = $urandom_range(pkt_end + 8, pkt_end - 40);
-    endcase
+    // An overlap in the preamble starts 40 sets in or later, and one in the last samples can
+    // start up to 8 sets past the end of prev.
+    field = $urandom_range(oui_pkt_item::FIELD_LAST);
+    first = (field == oui_pkt_item::FIELD_PREAMBLE) ? 40 : prev.field_start(field);
+    if (field == oui_pkt_item::FIELD_LAST) begin
+      first = prev.field_start(oui_pkt_item::FIELD_LAST) - oui_pkt_item::LAST_SETS;
+      last  = prev.field_start(oui_pkt_item::FIELD_LAST) + 8;
+    end else if (field == oui_pkt_item::FIELD_DATA) begin
+      last = prev.field_start(oui_pkt_item::FIELD_LAST) - oui_pkt_item::LAST_SETS - 1;
+    end else begin
+      last = prev.field_start(field + 1) - 1;
+    end
+    pkt.overlap = $urandom_range(last, first);
 
     // below, around and above the restart ratio
     pick = $urandom_range(99);
@@ -164,8 +156,6 @@ class oui_test_random extends oui_test;
   virtual function void configure(oui_env env);
     oui_pkt_item pkts[$];
     ret_plan_e plans[$];
-    overlap_point_e points[$];
-    int margins[$];
 
     n_pkt   = env.cfg.arg_int("npkt", 8);
     max_len = env.cfg.arg_int("max_len", 120);
@@ -211,18 +201,13 @@ class oui_test_random extends oui_test;
       pkt.hdr_may_fail = 1;
       pkts.push_back(pkt);
       plans.push_back(p);
-      points.push_back(AT_PREAMBLE);
-      margins.push_back(0);
     end
 
     // Draw overlaps after every other draw, so that a run without them keeps its older
     // scenario. Packet 0 stays clear, and an overlapping packet is not overlapped in turn.
     for (int i = 2; i < pkts.size() && overlap_pct > 0; i++) begin
-      overlap_point_e at;
       if (pkts[i-1].overlap > 0 || $urandom_range(99) >= overlap_pct) continue;
-      draw_overlap(pkts[i-1], pkts[i], at);
-      points[i]  = at;
-      margins[i] = pkts[i].level_x100 - pkts[i-1].level_x100;
+      draw_overlap(pkts[i-1], pkts[i]);
     end
 
     // add the packets to the scenario
@@ -261,8 +246,8 @@ class oui_test_random extends oui_test;
                       i,
                       pkt.overlap,
                       i - 1,
-                      point_name(points[i]),
-                      real'(margins[i]) / 100.0
+                      field_name(pkt.overlap_field(pkts[i-1])),
+                      real'(pkt.level_x100 - pkts[i-1].level_x100) / 100.0
                       ));
     end
   endfunction
