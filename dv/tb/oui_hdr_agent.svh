@@ -6,9 +6,9 @@ class oui_hdr_agent;
 
   localparam int DEADLINE_SMP = MTF_START + MTF_LEN - 1;
 
-  // A timed packet belongs to the planned packet whose sample 0 lies within this many sets of
-  // its own, which is far inside the spacing of any two packet starts in the tests.
-  localparam int P0_TOL = 32;
+  // Match a timed packet to the nearest planned packet within one header symbol of sample 0,
+  // because timing under interference can land tens of sets early and still decode the header.
+  localparam int P0_TOL = HDR_LEN;
 
   typedef struct {
     hdr_timing_e timing;
@@ -136,15 +136,19 @@ class oui_hdr_agent;
   // long symbol 0 of a tag names the packet it was timed on
   function void add_desc(int tag, int kind, int idx, int win);
     longint p0;
+    string text;
     if (kind != int'(SYM_LTF) || idx != 0) return;
     p0 = timeline.stream_of(timeline.full_index(win)) + WIN_BACKOFF;
     tag_pkt[tag] = packet_at(p0);
+    text = "no planned packet";
+    if (tag_pkt[tag] >= 0)
+      text = $sformatf("packet %0d, %0d sets from its plan", tag_pkt[tag],
+                       p0 - plan[tag_pkt[tag]].p0);
     oui_log::info($sformatf(
                   "header agent: tag %0d timed with packet sample 0 at stream set %0d, %0s",
                   tag,
                   p0,
-                  tag_pkt[tag] < 0 ? "no planned packet" :
-                      $sformatf("packet %0d, %0d sets from its plan", tag_pkt[tag], p0 - plan[tag_pkt[tag]].p0)
+                  text
                   ));
   endfunction
 
