@@ -1,4 +1,4 @@
-// Strobe cycle of every accepted sample set since reset
+// Strobe cycle and stream set of every accepted sample set since reset
 
 class oui_timeline;
 
