@@ -64,7 +64,7 @@ class oui_model;
   endfunction
 
   function void post_hdr(longint cycle, int tag, int ok, int nss, int modu, int len,
-                         bit with_strobe);
+                         bit with_strobe, int id = -1);
     event_s entry;
     entry.cycle = cycle;
     entry.op = OP_HDR;
@@ -74,6 +74,7 @@ class oui_model;
     entry.arg[3] = modu;
     entry.arg[4] = len;
     entry.arg[5] = with_strobe;
+    entry.arg[6] = id;
     post(entry);
   endfunction
 
@@ -127,7 +128,7 @@ class oui_model;
         else
           outcome = oui_dpi_rx_hdr(entry.arg[0], entry.arg[1], entry.arg[2], entry.arg[3],
                                    entry.arg[4]);
-        hdr.record_outcome(outcome);
+        hdr.record_outcome(outcome, entry.arg[6]);
         oui_log::info($sformatf("model: header tag %0d outcome %0d", entry.arg[0], outcome));
       end
       OP_PUSH: begin
@@ -205,6 +206,8 @@ class oui_model;
                       rec.v[0],
                       rec.v[5]
                       ));
+      if (kind == REC_DESC && rec.v.size() >= 9)
+        hdr.add_desc(rec.v[0], rec.v[6], rec.v[7], rec.v[8]);
       chk[kind].put_ref(rec);
     end
   endfunction
