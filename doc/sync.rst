@@ -479,13 +479,13 @@ sample and carries the NCO clear. ``oui_ctl`` does not need to arm after a false
 
 The rule holds at every strobe spacing, although ``o_fail_valid`` comes 30 cycles after
 ``o_in_valid`` of ``n_f``, which at the minimum spacing is after the strobes of the next three
-samples. A false alarm before ``m_c`` can only be a late detection whose first hit ``n_x`` lies
-at or before ``n_d + 60``. No peak among its eight samples can then give ``p0 - n_d >= 132``, so
-the false alarm is certain from ``n_x`` on, and the RTL holds the coarse load back from there.
-A restart decided on ``n_d + 65`` or earlier releases it again. A restart decided on
-``n_d + 66`` or ``n_d + 67`` after such a hit drops the false alarm by the rule of the next
-section, which would bring the load on ``m_c`` back, but the RTL knows of that restart only 20
-cycles after ``o_in_valid`` of ``n_r``, so it keeps the load held and differs from the rule there.
+samples. A false alarm before ``m_c`` can only be a late detection whose first hit ``n_x``
+lies at or before ``n_d + 60``, because no peak among its eight samples can then give
+``p0 - n_d >= 132``. Such a first hit cancels the coarse load on ``m_c``. Only a restart
+decided on ``n_d + 65`` or earlier restores the load, and a restart decided on ``n_d + 66`` or
+later leaves it cancelled while the restart itself takes effect as the next section describes.
+A later restart cannot restore the load because at the minimum strobe spacing its decision is
+known only 20 cycles after ``o_in_valid`` of ``n_r``, which is too late for the load on ``m_c``.
 ``make test-unit-sync`` runs these cases at the minimum spacing, with jitter and at 40 cycles
 (``fa_load_*`` and ``fa_restart_*``).
 
@@ -526,7 +526,8 @@ later. The restart takes effect at sample ``n_e = n_r + 4``:
 
 - Until then the dropped packet goes on in part. Its events whose decision sample is before
   ``n_r`` still come, and its NCO loads on samples before ``n_e`` are still made, with the
-  update of ``o_info.coarse_freq`` at a coarse load. It makes no other event, load or
+  update of ``o_info.coarse_freq`` at a coarse load, except a coarse load cancelled by an early
+  first hit (see "Re-arm and false alarm"). It makes no other event, load or
   ``o_info`` update, and every one of its events comes before ``o_restart_valid``.
 - ``o_restart_valid`` pulses and ``o_gain_lock`` falls, both in the cycle of ``o_in_valid`` of
   ``n_e``. ``o_fail_valid`` stays low, and ``o_info`` keeps its values until the next
