@@ -22,6 +22,7 @@ struct oui_sync_state {
   uint32_t n_d, n_f, n_x, n_1, p0;
   int det_bw40;
   int window_open, have_x, tim_done, fine_done;
+  int coarse_cancel;
 
   /* restart on a stronger packet */
   int strong_count, restart;
@@ -272,6 +273,7 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
     s->n_d = n;
     s->det_bw40 = rx->cfg.bw40 ? 1 : 0;
     s->window_open = s->have_x = s->tim_done = s->fine_done = 0;
+    s->coarse_cancel = 0;
     s->strong_count = s->restart = 0;
     s->info_power = (uint32_t)s->power;
     if (rx->auto_stream) rx->pkt = oui_stream_pkt_at(rx->auto_stream, (long)n);
@@ -287,7 +289,9 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
       int32_t angle = oui_cordic(s->corr_re, s->corr_im, 24, OUI_ANGLE_W, 14, NULL);
       s->coarse = wrap24((int64_t)angle * 8);
     }
-    if (n == s->n_d + 68) {
+    /* A doomed late detection keeps its coarse load only with a restart decided by n_d + 65 */
+    int restored = s->restart && s->n_r <= s->n_d + 65;
+    if (n == s->n_d + 68 && (!s->coarse_cancel || restored)) {
       s->info_coarse = s->coarse;
       oui_cfo_load(rx, s->coarse, n);
       sync_rec(rx, OUI_REC_COARSE, (int32_t)idx16(n));
@@ -351,6 +355,7 @@ void oui_sync_rot(oui_rx_t *rx, const oui_cpx_t rot[OUI_NUM_ANT]) {
       if (s->window_open && n <= s->n_d + 384 && hit) {
         s->have_x = 1;
         s->n_x = n;
+        s->coarse_cancel = n <= s->n_d + 60;
         s->n_1 = n;
         s->best_m = metric;
       } else if (n >= s->n_d + 384) {

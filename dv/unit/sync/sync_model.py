@@ -12,6 +12,8 @@ MIN_LEAD = 132
 REARM_DELAY = 4
 RESTART_DELAY = 4
 FINE_LAND = 264
+CANCEL_HIT = 60
+RESTORE_RESTART = 65
 
 
 def sign_tables():
@@ -88,6 +90,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
     rearm_at = restart_at = settle_end = None
     n_d = n_o = p0 = None
     coarse = fine_total = None
+    coarse_cancel = False
     peak = None
     f_sum = [0, 0]
     for n in range(n_total):
@@ -113,7 +116,8 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             theta, freq = 0, 0
             clears.append(n)
         else:
-            if in_packet and n == n_d + COARSE_LOAD and coarse is not None:
+            restored = state == "restart" and restart_at - RESTART_DELAY - n_d <= RESTORE_RESTART
+            if in_packet and n == n_d + COARSE_LOAD and coarse is not None and (not coarse_cancel or restored):
                 freq = coarse
                 loads.append((n, freq))
                 events.append(("COARSE", n, coarse))
@@ -134,6 +138,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         if searching and ok[n] and run_count >= max(plateau, 1):
             state, n_d, n_o, p0, peak = "packet", n, None, None, None
             coarse = fine_total = None
+            coarse_cancel = False
             strong_count = 0
             f_sum = [0, 0]
             events.append(("DET", n, sums[n][2]))
@@ -174,6 +179,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             if peak is None:
                 if in_window and hit:
                     peak = [n, metric, n]
+                    coarse_cancel = n - n_d <= CANCEL_HIT
                     if hits is not None:
                         hits.append(n)
                 elif n - n_d == SEARCH_SPAN:
