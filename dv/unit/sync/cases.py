@@ -367,9 +367,8 @@ def false_alarm_restart(build):
     print("== restart after a first hit that dooms the packet, decided before, on and after n_d + 65",
           flush=True)
     # A packet 3 dB above the long training of a late-detected one, with restart ratio 0, is
-    # placed so that the restart follows the first hit at n_d + 60. A restart decided on
-    # n_d + 66 or later comes too late for the RTL to release the held coarse load, so that
-    # case is compared with the model less that load.
+    # placed so that the restart follows the first hit at n_d + 60. The model decides whether
+    # the coarse load is made, and the RTL is compared with it in full.
     cases = (("fa_restart_before", 55, 61), ("fa_restart_release", 56, 65), ("fa_restart_late", 58, 67))
     spacings = (("min", dict(gap_max=10)), ("jitter", dict(gap_max=19, junk=0.02)),
                 ("slow", dict(gap_min=40, gap_max=40)))
@@ -380,7 +379,7 @@ def false_alarm_restart(build):
         config = dict(probe.settings)
         config.pop("bw40")
         hits = []
-        events, _, _ = sync_model.run(probe.samples, bw40, arms=probe.arms, hits=hits, **config)
+        events, _, model_loads = sync_model.run(probe.samples, bw40, arms=probe.arms, hits=hits, **config)
         dets = [e[1] for e in events if e[0] == "DET"]
         ends = [e[1] for e in events if e[0] == "RESTART"]
         n_r = ends[0] - sync_model.RESTART_DELAY if ends else None
@@ -393,7 +392,9 @@ def false_alarm_restart(build):
         if not good:
             continue
         load_at = dets[0] + ru.COARSE_LOAD
-        held = load_at if restart_lead > ru.COARSE_LOAD - 3 else None
+        want = any(load[0] == load_at for load in model_loads)
+        print("INFO %s: the model %s the coarse load at n_d + 68 with the restart at n_d + %d"
+              % (name, "makes" if want else "cancels", restart_lead))
         for label, spacing in spacings:
             run_name = "%s_%s" % (name, label)
             stream = ru.Stream(np.random.default_rng(seed + 1000))
@@ -404,9 +405,8 @@ def false_alarm_restart(build):
                 continue
             ins, outs, raw, trims, _ = result
             ru.check_stream(run_name, stream, ins, outs, trims)
-            ru.model_check(run_name, stream, bw40, ins, raw, held_load=held)
+            ru.model_check(run_name, stream, bw40, ins, raw)
             made = [s["idx"] for s in ins if s["load"] and s["idx"] == load_at]
-            want = held is None and load_at < n_r + sync_model.RESTART_DELAY
             check(bool(made) == want, "%s: coarse load at n_d + 68 %s with the restart at n_d + %d"
                   % (run_name, "made" if want else "not made", restart_lead))
 

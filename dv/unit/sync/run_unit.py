@@ -349,20 +349,13 @@ def rtl_events(ins, events, unwrap=False):
     return sorted(got, key=lambda e: (-1 if e[1] is None else e[1], e[0]))
 
 
-def model_check(name, stream, bw40, ins, events, held_load=None, **settings):
-    """Compare events, NCO clears and loads with the document model, bit for bit.
-
-    held_load is a coarse load of the model that the RTL is documented to hold back."""
+def model_check(name, stream, bw40, ins, events, **settings):
+    """Compare events, NCO clears and loads with the document model, bit for bit."""
     import sync_model
     config = dict(stream.settings)
     config.update(settings)
     config.pop("bw40", None)
     expect, clears, loads = sync_model.run(stream.samples, bw40, arms=stream.arms, **config)
-    if held_load is not None:
-        held = [l for l in loads if l[0] == held_load]
-        check(len(held) == 1, "%s: the model loads the coarse CFO on sample %d" % (name, held_load))
-        loads = [l for l in loads if l[0] != held_load]
-        expect = [e for e in expect if not (e[0] == "COARSE" and e[1] == held_load)]
     want = []
     coarse = 0
     for kind, idx, value in expect:
