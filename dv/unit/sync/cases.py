@@ -331,6 +331,7 @@ def false_alarm_load(build):
         i_part, q_part = short_stf(bw40, stf_len, cfo, seed)
         probe = make_stream(np.random.default_rng(seed), bw40, i_part, q_part)
         events = model_events(probe, bw40)
+        ru.c_model_check(name, probe, bw40, events)
         dets = [e[1] for e in events if e[0] == "DET"]
         fails = [e[1] for e in events if e[0] == "FAIL"]
         got_lead = fails[0] - dets[0] if dets and fails else None
@@ -380,6 +381,7 @@ def false_alarm_restart(build):
         config.pop("bw40")
         hits = []
         events, _, model_loads = sync_model.run(probe.samples, bw40, arms=probe.arms, hits=hits, **config)
+        ru.c_model_check(name, probe, bw40, events)
         dets = [e[1] for e in events if e[0] == "DET"]
         ends = [e[1] for e in events if e[0] == "RESTART"]
         n_r = ends[0] - sync_model.RESTART_DELAY if ends else None

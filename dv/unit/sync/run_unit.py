@@ -22,6 +22,7 @@ COARSE_LOAD = 68
 FINE_LAND = 264
 
 failures = []
+MODEL_LIB = None
 
 
 def check(ok, what):
@@ -397,6 +398,65 @@ def model_check(name, stream, bw40, ins, events, **settings):
     return expect
 
 
+def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle):
+    """Detections, coarse loads, false alarms and restarts of the C model, by sample."""
+    import ctypes
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model", "py"))
+    import oui_cmodel
+    lib = ctypes.CDLL(os.path.abspath(MODEL_LIB))
+    lib.oui_rx_new.restype = ctypes.c_void_p
+    lib.oui_rx_new.argtypes = [ctypes.c_int, ctypes.c_int]
+    lib.oui_rx_free.argtypes = [ctypes.c_void_p]
+    lib.oui_cfg_default.argtypes = [ctypes.POINTER(oui_cmodel.Cfg)]
+    lib.oui_rx_cfg.argtypes = [ctypes.c_void_p, ctypes.POINTER(oui_cmodel.Cfg)]
+    lib.oui_rx_push.argtypes = [ctypes.c_void_p, ctypes.POINTER(ctypes.c_uint32)]
+    lib.oui_rx_num_recs.argtypes = [ctypes.c_void_p, ctypes.c_int]
+    lib.oui_rx_num_recs.restype = ctypes.c_long
+    lib.oui_rx_rec.argtypes = [ctypes.c_void_p, ctypes.c_int, ctypes.c_long, ctypes.POINTER(oui_cmodel.Rec)]
+
+    # configure a default build like the unit harness
+    cfg = oui_cmodel.Cfg()
+    lib.oui_cfg_default(ctypes.byref(cfg))
+    cfg.enable, cfg.bw40, cfg.det_thr, cfg.plateau_len = enable, bw40, det_thr, plateau
+    cfg.restart_ratio, cfg.agc_settle = ratio, settle
+    rx = lib.oui_rx_new(4, 1)
+    lib.oui_rx_cfg(rx, ctypes.byref(cfg))
+
+    # push every set as 12-bit I and Q words
+    word = (ctypes.c_uint32 * 4)()
+    for values in samples:
+        for a in range(4):
+            word[a] = ((values[2 * a] & 0xFFF) << 12) | (values[2 * a + 1] & 0xFFF)
+        lib.oui_rx_push(rx, word)
+
+    # collect the sync records with the coarse_freq they leave
+    events = []
+    rec = oui_cmodel.Rec()
+    for kind in ("DET", "COARSE", "FAIL", "RESTART"):
+        for i in range(lib.oui_rx_num_recs(rx, oui_cmodel.REC[kind])):
+            lib.oui_rx_rec(rx, oui_cmodel.REC[kind], i, ctypes.byref(rec))
+            events.append((kind, rec.smp, rec.v[2] if kind == "COARSE" else 0))
+    lib.oui_rx_free(rx)
+    return sorted(events, key=lambda e: (e[1], e[0]))
+
+
+def c_model_check(name, stream, bw40, expect):
+    """Compare the first packet's sync events of the C model with those of the document model."""
+    config = dict(stream.settings)
+    config.pop("bw40", None)
+    got = c_model_sync(stream.samples, bw40, **config)
+    ends = [e[1] for e in expect if e[0] in ("FAIL", "RESTART")]
+    last = ends[0] if ends else None
+    want = [(e[0], e[1], e[2] if e[0] == "COARSE" else 0) for e in expect
+            if e[0] in ("DET", "COARSE", "FAIL", "RESTART") and (last is None or e[1] <= last)]
+    got = [e for e in got if last is None or e[1] <= last]
+    if got != want:
+        print("  python %s\n  c      %s" % (want, got))
+    check(last is not None and got == want,
+          "%s: the C model's detection, coarse load and end of the first packet match the document "
+          "model (%d events)" % (name, len(want)))
+
+
 def scenario_packet(build, name, seed, bw40, snr, cfo, taps, tol_p0, tol_coarse, tol_fine,
                     gap_max=10, long_gap=0.0, junk=0.0, rms=400.0, trim=False, late_trim=False):
     print("== %s: %s MHz, %d dB, %+.0f Hz, %d taps" % (name, "40" if bw40 else "20", snr, cfo, taps), flush=True)
@@ -626,10 +686,13 @@ def scenario_reset(build):
 
 
 def main():
-    """Usage: run_unit.py BUILD_DIR, the folder of the tb_lib and tb_sync binaries."""
+    """Usage: run_unit.py BUILD_DIR MODEL_LIB, the folder of the tb_lib and tb_sync binaries and
+    the shared C model library."""
     # Take expected values from the preamble generator or the models here, not from the RTL,
     # so that a fault in the RTL cannot hide in its own expected values.
+    global MODEL_LIB
     build = sys.argv[1]
+    MODEL_LIB = sys.argv[2]
     test_lib(build)
 
     # run the directed scenarios

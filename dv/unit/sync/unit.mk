@@ -8,8 +8,8 @@ UNIT_SYNC_VFLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -O2
 
 .PHONY: test-unit-sync test-unit-sync-stats
 
-test-unit-sync: unit-sync-build
-	python3 dv/unit/sync/run_unit.py $(UNIT_SYNC_DIR)
+test-unit-sync: unit-sync-build model-lib
+	python3 dv/unit/sync/run_unit.py $(UNIT_SYNC_DIR) $(MODEL_BUILD)/liboui_model.so
 
 test-unit-sync-stats: unit-sync-build
 	python3 dv/unit/sync/stats.py $(UNIT_SYNC_DIR)
