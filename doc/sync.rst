@@ -487,7 +487,8 @@ later leaves it cancelled while the restart itself takes effect as the next sect
 A later restart cannot restore the load because at the minimum strobe spacing its decision is
 known only 20 cycles after ``o_in_valid`` of ``n_r``, which is too late for the load on ``m_c``.
 ``make test-unit-sync`` runs these cases at the minimum spacing, with jitter and at 40 cycles
-(``fa_load_*`` and ``fa_restart_*``).
+(``fa_load_*`` and ``fa_restart_*``), and it checks that the C model gives the same
+detection, coarse load and packet end on each of their inputs.
 
 Restart on a stronger packet
 ----------------------------
