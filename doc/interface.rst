@@ -400,7 +400,9 @@ Reset
 The block has one clock domain and one synchronous reset, sampled at the rising edge. At every
 edge at which ``i_rst_n`` is low, every register of control state takes its reset value, so
 ``o_hdr_ready``, ``o_llr_tvalid``, ``o_apb_pready``, ``o_gain_lock`` and ``o_irq`` are low from
-the first such edge until reset ends. Reset ends at the first edge at which ``i_rst_n`` is high.
+the first such edge until reset ends. The output beat register is reset as well, so
+``o_llr_tlast``, ``o_llr_tdata`` and ``o_llr_tuser`` are zero from that edge until the first beat
+is presented. Reset ends at the first edge at which ``i_rst_n`` is high.
 That edge already takes a sample strobe, because the input stage has no ready, and it raises
 ``o_hdr_ready`` and ``o_apb_pready``. A header return, an APB transfer and ``i_llr_tready`` are
 therefore taken from the next edge on, which closes the first cycle after reset. The receiver

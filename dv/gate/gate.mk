@@ -76,9 +76,10 @@ gate-sim: $(GATE_TB)
 	  grep -E 'scoreboard:|checkpoint|TEST ' $$log.log | tail -30; cat $$log.time; \
 	  grep -q '^TEST .*: PASS$$' $$log.log || { echo "FAIL gate-sim $(GATE_BUILD) $(GATE_NAME), log $$log.log"; exit 1; }
 
-# Cut the netlist to the logic that can reach a control output. Nothing
-# outside that cone can change those outputs, and the whole netlist does not
-# fit in Icarus.
+# Cut the netlist to the logic that a control output reads. The data outputs
+# stop being ports, so opt_clean removes every cell outside the fan-in of the
+# control outputs. Nothing it removes can change them, and the whole netlist
+# does not fit in Icarus.
 GATE_CONTROLS := o_gain_lock o_llr_tvalid o_llr_tlast o_hdr_ready o_apb_pready o_apb_pslverr o_irq
 GATE_CONE     := $(GATE_DIR)/reset_cone.v
 GATE_MACROS   := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
@@ -89,9 +90,9 @@ $(GATE_CONE): $(GATE_NETLIST)
 	@ulimit -v $(GATE_MEM_KB); TMPDIR=/tmp /usr/bin/time -f 'cone wall %e s, peak %M KB' -o $(GATE_DIR)/reset_cone.time \
 	  $(YOSYS) -q -l $(GATE_DIR)/reset_cone.log -p "read_liberty -lib $(GATE_LIBS) $(GATE_MACROS); \
 	  read_verilog $(GATE_NETLIST); hierarchy -top oui_rx; setattr -mod -unset keep_hierarchy; flatten -noscopeinfo; hierarchy -top oui_rx; \
-	  select -set cone $(patsubst %,o:%,$(GATE_CONTROLS)) $(foreach c,$(wordlist 2,99,$(GATE_CONTROLS)),%u) %ci*; \
-	  tee -o $(GATE_DIR)/reset_cone.stat stat; delete t:* @cone %d; opt_clean; \
-	  tee -a $(GATE_DIR)/reset_cone.stat stat; write_verilog -noattr $@" \
+	  delete -output o:* $(patsubst %,o:%,$(GATE_CONTROLS)) $(foreach c,$(wordlist 2,99,$(GATE_CONTROLS)),%u) %d; \
+	  tee -o $(GATE_DIR)/reset_cone.stat stat; opt_clean; tee -a $(GATE_DIR)/reset_cone.stat stat; \
+	  write_verilog -noattr $@" \
 	  || { rm -f $@; tail -20 $(GATE_DIR)/reset_cone.log; echo "FAIL gate-reset $(GATE_BUILD): cone"; exit 1; }
 	@grep -E '^ +[0-9]+ +cells' $(GATE_DIR)/reset_cone.stat | awk 'NR==1{a=$$1} NR==2{b=$$1} END{if (NR!=2) exit 1; printf "cells %d of %d kept\n", b, a}' \
 	  || { echo "FAIL gate-reset $(GATE_BUILD): no cell count"; exit 1; }

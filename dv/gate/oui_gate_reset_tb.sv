@@ -14,9 +14,6 @@ module oui_gate_reset_tb;
   logic                               clk = 1'b0;
   logic                               rst_n = 1'b0;
   logic [   NUM_ANT-1:0][2*SMP_W-1:0] smp_data = '0;
-  logic [LLR_DATA_W-1:0]              llr_tdata;
-  logic [LLR_USER_W-1:0]              llr_tuser;
-  logic [          31:0]              apb_prdata;
   logic                               gain_lock;
   logic                               llr_tvalid;
   logic                               llr_tlast;
@@ -29,7 +26,8 @@ module oui_gate_reset_tb;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
-  // Every input is driven from time zero, with the stream and APB idle
+  // Drive every input from time zero, with the stream and APB idle. The data
+  // outputs are left open, because the netlist is cut to the control outputs.
   oui_rx u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -38,8 +36,6 @@ module oui_gate_reset_tb;
       .o_gain_lock  (gain_lock),
       .o_llr_tvalid (llr_tvalid),
       .i_llr_tready (1'b1),
-      .o_llr_tdata  (llr_tdata),
-      .o_llr_tuser  (llr_tuser),
       .o_llr_tlast  (llr_tlast),
       .i_hdr_valid  (1'b0),
       .o_hdr_ready  (hdr_ready),
@@ -55,7 +51,6 @@ module oui_gate_reset_tb;
       .i_apb_pwdata (32'd0),
       .i_apb_pstrb  (4'd0),
       .i_apb_pprot  (3'd0),
-      .o_apb_prdata (apb_prdata),
       .o_apb_pready (apb_pready),
       .o_apb_pslverr(apb_pslverr),
       .o_irq        (irq)

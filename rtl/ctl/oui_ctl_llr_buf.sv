@@ -136,8 +136,10 @@ module oui_ctl_llr_buf
     else if (out_load) tvalid_r <= !queue_empty;
   end
 
+  // Reset the beat too, so that TLAST and the data are known out of reset
   always_ff @(posedge i_clk) begin
-    if (queue_pop) out_r <= queue_data;
+    if (!i_rst_n) out_r <= '0;
+    else if (queue_pop) out_r <= queue_data;
   end
 
   assign o_credit_ret = credit_r;
