@@ -41,7 +41,7 @@ module oui_sqrd
   localparam int H_RD_LAT = oui_chest_pkg::H_RD_LAT;
   localparam int GAP_W = $clog2(READ_GAP);
 
-  localparam int MS = MAX_STREAMS;
+  localparam int STREAMS = MAX_STREAMS;
   localparam int META_W = $bits(meta_t);
   localparam int SINGLE_PAY_W = META_W + $bits(h_t) * NUM_ANT;
   localparam int PAY_W = SINGLE_PAY_W;
@@ -134,20 +134,20 @@ module oui_sqrd
   logic        [   ROW_IDX_W-1:0] norm_idx;
   row_t                           norm_row;
   side_t                          norm_side;
-  logic        [            MS:0] step_valid;
-  logic        [   ROW_IDX_W-1:0] step_idx           [MS+1];
-  row_t                           step_row           [MS+1];
-  side_t                          step_side          [MS+1];
-  logic        [          MS-1:0] step_rs_valid;
-  logic        [      RS_X_W-1:0] step_rs_x          [  MS];
-  logic        [          MS-1:0] step_layer_valid;
-  meta_t                          step_layer_meta    [  MS];
-  layer_t                         step_layer         [  MS];
+  logic        [       STREAMS:0] step_valid;
+  logic        [   ROW_IDX_W-1:0] step_idx           [STREAMS+1];
+  row_t                           step_row           [STREAMS+1];
+  side_t                          step_side          [STREAMS+1];
+  logic        [     STREAMS-1:0] step_rs_valid;
+  logic        [      RS_X_W-1:0] step_rs_x          [  STREAMS];
+  logic        [     STREAMS-1:0] step_layer_valid;
+  meta_t                          step_layer_meta    [  STREAMS];
+  layer_t                         step_layer         [  STREAMS];
 
   // layer writes
-  logic        [          MS-1:0] wr_en;
-  meta_t       [          MS-1:0] wr_meta;
-  layer_t      [          MS-1:0] wr_layer;
+  logic        [     STREAMS-1:0] wr_en;
+  meta_t       [     STREAMS-1:0] wr_meta;
+  layer_t      [     STREAMS-1:0] wr_layer;
 
   // look up the ready order of the requested tone plan
   function automatic logic [USED_IDX_W-1:0] ready_tone(logic bw40, logic smooth,
@@ -191,7 +191,7 @@ module oui_sqrd
       rs_in_x   = tone_rs_x;
       rs_in_tag = {ID_SINGLE, PAY_W'(tone_rs_tag)};
     end
-    for (int k = 0; k < MS; k++) begin
+    for (int k = 0; k < STREAMS; k++) begin
       if (step_rs_valid[k]) begin
         rs_in_x   = step_rs_x[k];
         rs_in_tag = {ID_STEP + ID_W'(k), PAY_W'(0)};
@@ -258,7 +258,7 @@ module oui_sqrd
   assign begin_pass = (state_r == PASS_WAIT) && !held_by_older && inv_ready_r;
   assign issue      = (state_r == PASS_READ) && (gap_r == '0) && (i_ready_cnt > count_r) &&
                       (!mgs_r || (grid_r == '0));
-  assign complete   = mgs_r ? step_layer_valid[MS-1] && step_layer_meta[MS-1].last
+  assign complete   = mgs_r ? step_layer_valid[STREAMS-1] && step_layer_meta[STREAMS-1].last
                                : result_valid && result_meta.last;
 
   always_comb begin
@@ -336,7 +336,7 @@ module oui_sqrd
   oui_delay #(
       .WIDTH(META_W),
       .DEPTH(H_RD_LAT)
-  ) u_rd_dly (
+  ) u_read_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(issue),
@@ -432,7 +432,7 @@ module oui_sqrd
   assign step_side[0]  = norm_side;
 
   // chain one stage group per column step
-  for (genvar k = 0; k < MS; k++) begin : g_step
+  for (genvar k = 0; k < STREAMS; k++) begin : g_step
     oui_sqrd_step #(
         .STEP(k)
     ) u_step (
@@ -462,7 +462,7 @@ module oui_sqrd
 
   // write layers from the one-stream path or the column steps
   always_comb begin
-    for (int l = 0; l < MS; l++) begin
+    for (int l = 0; l < STREAMS; l++) begin
       wr_en[l]    = mgs_r ? step_layer_valid[l] : result_valid;
       wr_meta[l]  = mgs_r ? step_layer_meta[l] : result_meta;
       wr_layer[l] = step_layer[l];
@@ -520,7 +520,7 @@ module oui_sqrd
   // every column has been taken once the rows leave the last step
   a_rows_consumed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_valid[MS] |-> (step_row[MS] == '0) && (step_side[MS].done == '1 || step_idx[MS] != '0));
+      step_valid[STREAMS] |-> (step_row[STREAMS] == '0) && (step_side[STREAMS].done == '1 || step_idx[STREAMS] != '0));
 
   // a header pass averages the two long symbols
   a_header_shift :

@@ -35,65 +35,65 @@ module oui_sqrd_coef
     output logic    [MAX_STREAMS-1:0][2*RV_W:0] o_rv_square
 );
 
-  localparam int MS = MAX_STREAMS;
-  localparam int POS_W = $clog2(RS_X_W);
-  localparam int FJ_W = 24;
-  localparam int CY_W = P_W + RS_Y_W;
-  localparam int FY_W = FJ_W + RS_Y_W;
-  localparam int MY_W = RS_M_W + RS_Y_W;
-  localparam int SQ_W = 2 * RV_W;
-  localparam int TINFO_W = SLOT_W + MS + 1;
+  localparam int STREAMS = MAX_STREAMS;
+  localparam int POSITION_W = $clog2(RS_X_W);
+  localparam int FLOOR_ROUNDED_W = 24;
+  localparam int C_PRODUCT_W = P_W + RS_Y_W;
+  localparam int FLOOR_PRODUCT_W = FLOOR_ROUNDED_W + RS_Y_W;
+  localparam int M_PRODUCT_W = RS_M_W + RS_Y_W;
+  localparam int SQUARE_W = 2 * RV_W;
+  localparam int TONE_STATE_W = SLOT_W + STREAMS + 1;
 
   typedef logic signed [P_W:0] p_biased_t;
 
   typedef struct packed {
-    p_word_t            c;
-    logic [FJ_W-1:0]    floor_rounded;
-    logic [RS_J_W-1:0]  j;
-    logic [TINFO_W-1:0] tone;
+    p_word_t                    c;
+    logic [FLOOR_ROUNDED_W-1:0] floor_rounded;
+    logic [RS_J_W-1:0]          j;
+    logic [TONE_STATE_W-1:0]    tone;
   } entry_t;
 
   // Request and round by j. Cycle R is the cycle in which the shared unit answers. The pivot
   // and done bits are valid in cycle R only. rv, r_diag, order and active are ready at R + 3,
   // r_gain at R + 4, and snr and the squared entries at R + 6, and each is held until the next
   // tone arrives eight cycles later.
-  logic                                      rs_request_r;
-  logic      [  NRM_W-1:0]                   pivot_norm_r;
-  p_word_t                                   p_r;
-  logic      [TINFO_W-1:0]                   tone_r;
-  logic      [  POS_W-1:0]                   lead;
-  logic                                      j_valid_r;
-  logic      [ RS_J_W-1:0]                   j_r;
-  logic                                      biased_valid_r;
-  logic      [ RS_J_W-1:0]                   biased_j_r;
-  p_biased_t [     MS-1:0][   1:0]           p_biased_r;
-  logic      [    NRM_W:0]                   floor_biased_r;
-  entry_t                                    entry_in;
-  entry_t                                    buffer_r       [2];
-  logic                                      wr_ptr_r;
-  logic                                      rd_ptr_r;
-  entry_t                                    entry;
+  logic                                                         rs_request_r;
+  logic      [          NRM_W-1:0]                              pivot_norm_r;
+  p_word_t                                                      p_r;
+  logic      [   TONE_STATE_W-1:0]                              tone_r;
+  logic      [     POSITION_W-1:0]                              lead;
+  logic                                                         j_valid_r;
+  logic      [         RS_J_W-1:0]                              j_r;
+  logic                                                         biased_valid_r;
+  logic      [         RS_J_W-1:0]                              biased_j_r;
+  p_biased_t [        STREAMS-1:0][       1:0]                  p_biased_r;
+  logic      [            NRM_W:0]                              floor_biased_r;
+  entry_t                                                       entry_in;
+  entry_t                                                       buffer_r       [2];
+  logic                                                         wr_ptr_r;
+  logic                                                         rd_ptr_r;
+  entry_t                                                       entry;
 
   // after the answer
-  logic                                      valid1;
-  logic      [TINFO_W-1:0]                   tone1;
-  logic      [ RS_J_W-1:0]                   j1;
-  logic                                      valid2;
-  logic      [TINFO_W-1:0]                   tone2;
-  logic      [ RS_J_W-1:0]                   j2;
-  logic      [ SLOT_W-1:0]                   order_r;
-  logic                                      active_r;
-  logic      [     MS-1:0][   1:0][CY_W-1:0] c_y;
-  logic      [   FY_W-1:0]                   f_y;
-  logic      [   MY_W-1:0]                   m_y_r;
-  logic      [     MY_W:0]                   r_biased_r;
-  logic      [     MY_W:0]                   r_round;
-  logic      [    R_W-1:0]                   r_diag_r;
-  logic      [   FJ_W-1:0]                   mmse_bias_r;
-  logic      [    R_W-1:0]                   gain_r;
-  rv_row_t                                   rv_r;
-  logic      [     MS-1:0][   1:0][SQ_W-1:0] square;
-  logic      [     MS-1:0][SQ_W:0]           rv_square_r;
+  logic                                                         valid1;
+  logic      [   TONE_STATE_W-1:0]                              tone1;
+  logic      [         RS_J_W-1:0]                              j1;
+  logic                                                         valid2;
+  logic      [   TONE_STATE_W-1:0]                              tone2;
+  logic      [         RS_J_W-1:0]                              j2;
+  logic      [         SLOT_W-1:0]                              order_r;
+  logic                                                         active_r;
+  logic      [        STREAMS-1:0][       1:0][C_PRODUCT_W-1:0] c_y;
+  logic      [FLOOR_PRODUCT_W-1:0]                              f_y;
+  logic      [    M_PRODUCT_W-1:0]                              m_y_r;
+  logic      [      M_PRODUCT_W:0]                              r_biased_r;
+  logic      [      M_PRODUCT_W:0]                              r_round;
+  logic      [            R_W-1:0]                              r_diag_r;
+  logic      [FLOOR_ROUNDED_W-1:0]                              mmse_bias_r;
+  logic      [            R_W-1:0]                              gain_r;
+  rv_row_t                                                      rv_r;
+  logic      [        STREAMS-1:0][       1:0][   SQUARE_W-1:0] square;
+  logic      [        STREAMS-1:0][SQUARE_W:0]                  rv_square_r;
 
   // clamp the fresh pivot norm and send it to the shared unit
   always_ff @(posedge i_clk) begin
@@ -120,7 +120,7 @@ module oui_sqrd_coef
   always_comb begin
     lead = '0;
     for (int i = 0; i < RS_X_W; i++) begin
-      if (pivot_norm_r[i]) lead = POS_W'(i);
+      if (pivot_norm_r[i]) lead = POSITION_W'(i);
     end
   end
 
@@ -139,7 +139,7 @@ module oui_sqrd_coef
   // Round P and the floor by j while the shared unit computes y. This needs j only, so the
   // rounded values wait in a two-entry buffer for the answer.
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MS; s++) begin
+    for (int s = 0; s < STREAMS; s++) begin
       for (int c = 0; c < 2; c++) begin
         p_biased_r[s][c] <= (P_W + 1)'(p_r[s][c])
                             + ((j_r == '0) ? '0 : ((P_W + 1)'(1) <<< (j_r - 1'b1)));
@@ -151,10 +151,10 @@ module oui_sqrd_coef
   end
 
   always_comb begin
-    for (int s = 0; s < MS; s++) begin
+    for (int s = 0; s < STREAMS; s++) begin
       for (int c = 0; c < 2; c++) entry_in.c[s][c] = P_W'(p_biased_r[s][c] >>> biased_j_r);
     end
-    entry_in.floor_rounded   = FJ_W'(floor_biased_r >> biased_j_r);
+    entry_in.floor_rounded   = FLOOR_ROUNDED_W'(floor_biased_r >> biased_j_r);
     entry_in.j    = biased_j_r;
     entry_in.tone = tone_r;
   end
@@ -175,18 +175,18 @@ module oui_sqrd_coef
   end
 
   assign entry   = buffer_r[rd_ptr_r];
-  assign o_pivot = entry.tone[TINFO_W-1-:SLOT_W];
-  assign o_done  = entry.tone[MS:1];
+  assign o_pivot = entry.tone[TONE_STATE_W-1-:SLOT_W];
+  assign o_done  = entry.tone[STREAMS:1];
 
   // form c y and f y over R + 1 and R + 2, and m y in R + 1
-  for (genvar s = 0; s < MS; s++) begin : g_c_y
+  for (genvar s = 0; s < STREAMS; s++) begin : g_c_y
     for (genvar c = 0; c < 2; c++) begin : g_part
       oui_sqrd_mul #(
           .A_W(P_W),
           .B_W(RS_Y_W),
           .A_SIGNED(1'b1),
           .B_SIGNED(1'b0)
-      ) u_c_y (
+      ) u_c_product (
           .i_clk(i_clk),
           .i_a  (entry.c[s][c]),
           .i_b  (i_rs_y),
@@ -196,24 +196,24 @@ module oui_sqrd_coef
   end
 
   oui_sqrd_mul #(
-      .A_W(FJ_W),
+      .A_W(FLOOR_ROUNDED_W),
       .B_W(RS_Y_W),
       .A_SIGNED(1'b0),
       .B_SIGNED(1'b0)
-  ) u_f_y (
+  ) u_floor_product (
       .i_clk(i_clk),
       .i_a  (entry.floor_rounded),
       .i_b  (i_rs_y),
       .o_p  (f_y)
   );
 
-  always_ff @(posedge i_clk) m_y_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
+  always_ff @(posedge i_clk) m_y_r <= M_PRODUCT_W'(i_rs_m) * M_PRODUCT_W'(i_rs_y);
 
   // carry the tone along the products
   oui_delay #(
-      .WIDTH(TINFO_W + RS_J_W),
+      .WIDTH(TONE_STATE_W + RS_J_W),
       .DEPTH(1)
-  ) u_t1_dly (
+  ) u_tone1_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_rs_valid),
@@ -223,9 +223,9 @@ module oui_sqrd_coef
   );
 
   oui_delay #(
-      .WIDTH(TINFO_W + RS_J_W),
+      .WIDTH(TONE_STATE_W + RS_J_W),
       .DEPTH(1)
-  ) u_t2_dly (
+  ) u_tone2_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid1),
@@ -236,7 +236,7 @@ module oui_sqrd_coef
 
   // add the rounding bias of r_diag in R + 2
   always_ff @(posedge i_clk) begin
-    r_biased_r <= (MY_W + 1)'(m_y_r) + ((MY_W + 1)'(1) << (30 - int'(j1)));
+    r_biased_r <= (M_PRODUCT_W + 1)'(m_y_r) + ((M_PRODUCT_W + 1)'(1) << (30 - int'(j1)));
   end
 
   assign r_round = r_biased_r >> (31 - int'(j2));
@@ -244,16 +244,16 @@ module oui_sqrd_coef
   // Form the entries of R, r_diag and the MMSE bias of r_gain in R + 3 and hold them for the
   // tone. What follows them needs no enable.
   always_ff @(posedge i_clk) begin
-    logic [SLOT_W-1:0] pivot;
-    logic [MS-1:0] done;
-    pivot = tone2[TINFO_W-1-:SLOT_W];
-    done  = tone2[MS:1];
+    logic [ SLOT_W-1:0] pivot;
+    logic [STREAMS-1:0] done;
+    pivot = tone2[TONE_STATE_W-1-:SLOT_W];
+    done  = tone2[STREAMS:1];
     if (valid2) begin
       order_r  <= pivot;
       active_r <= tone2[0];
     end
     if (valid2) begin
-      for (int s = 0; s < MS; s++) begin
+      for (int s = 0; s < STREAMS; s++) begin
         if (done[s] || (SLOT_W'(s) == pivot)) begin
           rv_r[s] <= '0;
         end else begin
@@ -262,15 +262,15 @@ module oui_sqrd_coef
         end
       end
       if (r_round == '0) r_diag_r <= R_W'(1);
-      else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r_diag_r <= {R_W{1'b1}};
+      else if (r_round > (M_PRODUCT_W + 1)'({R_W{1'b1}})) r_diag_r <= {R_W{1'b1}};
       else r_diag_r <= R_W'(r_round);
-      mmse_bias_r <= FJ_W'((f_y + FY_W'(1 << 16)) >> 17);
+      mmse_bias_r <= FLOOR_ROUNDED_W'((f_y + FLOOR_PRODUCT_W'(1 << 16)) >> 17);
     end
   end
 
   // form r_gain, snr and the squared entries in R + 4 to R + 6
   always_ff @(posedge i_clk) begin
-    gain_r <= (FJ_W'(r_diag_r) > mmse_bias_r) ? R_W'(FJ_W'(r_diag_r) - mmse_bias_r) : '0;
+    gain_r <= (FLOOR_ROUNDED_W'(r_diag_r) > mmse_bias_r) ? R_W'(FLOOR_ROUNDED_W'(r_diag_r) - mmse_bias_r) : '0;
   end
 
   oui_sqrd_snr u_snr (
@@ -280,13 +280,13 @@ module oui_sqrd_coef
       .o_snr   (o_snr)
   );
 
-  for (genvar s = 0; s < MS; s++) begin : g_square
+  for (genvar s = 0; s < STREAMS; s++) begin : g_square
     oui_sqrd_mul #(
         .A_W(RV_W),
         .B_W(RV_W),
         .A_SIGNED(1'b1),
         .B_SIGNED(1'b1)
-    ) u_re (
+    ) u_square_re (
         .i_clk(i_clk),
         .i_a  (rv_r[s].re),
         .i_b  (rv_r[s].re),
@@ -298,7 +298,7 @@ module oui_sqrd_coef
         .B_W(RV_W),
         .A_SIGNED(1'b1),
         .B_SIGNED(1'b1)
-    ) u_im (
+    ) u_square_im (
         .i_clk(i_clk),
         .i_a  (rv_r[s].im),
         .i_b  (rv_r[s].im),
@@ -307,8 +307,8 @@ module oui_sqrd_coef
   end
 
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MS; s++)
-    rv_square_r[s] <= (SQ_W + 1)'(square[s][0]) + (SQ_W + 1)'(square[s][1]);
+    for (int s = 0; s < STREAMS; s++)
+    rv_square_r[s] <= (SQUARE_W + 1)'(square[s][0]) + (SQUARE_W + 1)'(square[s][1]);
   end
 
   assign o_order        = order_r;
@@ -319,11 +319,11 @@ module oui_sqrd_coef
   assign o_rv_square    = rv_square_r;
 
   // round c y by 15 bits and saturate
-  function automatic logic signed [RV_W-1:0] sat_rv(logic signed [CY_W-1:0] x);
-    logic signed [CY_W-15:0] rounded;
-    rounded = (CY_W - 14)'((x + CY_W'(1 << 14)) >>> 15);
-    if (rounded > (CY_W - 14)'((1 <<< (RV_W - 1)) - 1)) return RV_W'((1 <<< (RV_W - 1)) - 1);
-    if (rounded < -(CY_W - 14)'(1 <<< (RV_W - 1))) return RV_W'(-(1 <<< (RV_W - 1)));
+  function automatic logic signed [RV_W-1:0] sat_rv(logic signed [C_PRODUCT_W-1:0] x);
+    logic signed [C_PRODUCT_W-15:0] rounded;
+    rounded = (C_PRODUCT_W - 14)'((x + C_PRODUCT_W'(1 << 14)) >>> 15);
+    if (rounded > (C_PRODUCT_W - 14)'((1 <<< (RV_W - 1)) - 1)) return RV_W'((1 <<< (RV_W - 1)) - 1);
+    if (rounded < -(C_PRODUCT_W - 14)'(1 <<< (RV_W - 1))) return RV_W'(-(1 <<< (RV_W - 1)));
     return RV_W'(rounded);
   endfunction
 

@@ -20,41 +20,41 @@ module oui_sqrd_newton
 );
 
   localparam int STAGES = 7;
-  localparam int YY_W = 2 * RS_Y_W;
+  localparam int Y_SQUARE_W = 2 * RS_Y_W;
   localparam int T_W = RS_Y_W + 1;
-  localparam int MT_W = RS_M_W + T_W;
-  localparam int U_W = MT_W - 15;
-  localparam int VN_W = RS_Y_W + 1;
-  localparam int YV_W = RS_Y_W + VN_W;
+  localparam int M_T_W = RS_M_W + T_W;
+  localparam int U_W = M_T_W - 15;
+  localparam int CORRECTION_W = RS_Y_W + 1;
+  localparam int Y_V_W = RS_Y_W + CORRECTION_W;
   localparam logic [U_W:0] THREE = (U_W + 1)'(3 << 14);
 
   localparam int CARRY_W = TAG_W + RS_M_W + RS_J_W;
 
-  logic              valid2;
-  logic [ TAG_W-1:0] tag2;
-  logic [RS_M_W-1:0] m2;
-  logic [RS_J_W-1:0] j2;
-  logic [RS_Y_W-1:0] y2;
-  logic              valid5;
-  logic [ TAG_W-1:0] tag5;
-  logic [RS_M_W-1:0] m5;
-  logic [RS_J_W-1:0] j5;
-  logic [RS_Y_W-1:0] y5;
-  logic [  YY_W-1:0] y_square_r;
-  logic [   T_W-1:0] t_r;
-  logic [  MT_W-1:0] m_t_r;
-  logic [   U_W-1:0] u_r;
-  logic [  VN_W-1:0] v_r;
-  logic [  YV_W-1:0] y_v_r;
-  logic [RS_Y_W-1:0] y_out_r;
-  logic [     U_W:0] difference;
-  logic [ YV_W-15:0] y_next;
+  logic                    valid2;
+  logic [       TAG_W-1:0] tag2;
+  logic [      RS_M_W-1:0] m2;
+  logic [      RS_J_W-1:0] j2;
+  logic [      RS_Y_W-1:0] y2;
+  logic                    valid5;
+  logic [       TAG_W-1:0] tag5;
+  logic [      RS_M_W-1:0] m5;
+  logic [      RS_J_W-1:0] j5;
+  logic [      RS_Y_W-1:0] y5;
+  logic [  Y_SQUARE_W-1:0] y_square_r;
+  logic [         T_W-1:0] t_r;
+  logic [       M_T_W-1:0] m_t_r;
+  logic [         U_W-1:0] u_r;
+  logic [CORRECTION_W-1:0] v_r;
+  logic [       Y_V_W-1:0] y_v_r;
+  logic [      RS_Y_W-1:0] y_out_r;
+  logic [           U_W:0] difference;
+  logic [      Y_V_W-15:0] y_next;
 
   // carry the operands along, m taken in stage 2 and y in stage 5
   oui_delay #(
       .WIDTH(CARRY_W + RS_Y_W),
       .DEPTH(2)
-  ) u_dly2 (
+  ) u_stage2_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
@@ -66,7 +66,7 @@ module oui_sqrd_newton
   oui_delay #(
       .WIDTH(CARRY_W + RS_Y_W),
       .DEPTH(3)
-  ) u_dly5 (
+  ) u_stage5_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid2),
@@ -78,7 +78,7 @@ module oui_sqrd_newton
   oui_delay #(
       .WIDTH(CARRY_W),
       .DEPTH(STAGES - 5)
-  ) u_dly7 (
+  ) u_stage7_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid5),
@@ -88,27 +88,27 @@ module oui_sqrd_newton
   );
 
   // square the estimate
-  always_ff @(posedge i_clk) y_square_r <= YY_W'(i_y) * YY_W'(i_y);
+  always_ff @(posedge i_clk) y_square_r <= Y_SQUARE_W'(i_y) * Y_SQUARE_W'(i_y);
 
-  always_ff @(posedge i_clk) t_r <= T_W'((y_square_r + YY_W'(1 << 14)) >> 15);
+  always_ff @(posedge i_clk) t_r <= T_W'((y_square_r + Y_SQUARE_W'(1 << 14)) >> 15);
 
   // multiply by the input
-  always_ff @(posedge i_clk) m_t_r <= MT_W'(m2) * MT_W'(t_r);
+  always_ff @(posedge i_clk) m_t_r <= M_T_W'(m2) * M_T_W'(t_r);
 
-  always_ff @(posedge i_clk) u_r <= U_W'((m_t_r + MT_W'(1 << 14)) >> 15);
+  always_ff @(posedge i_clk) u_r <= U_W'((m_t_r + M_T_W'(1 << 14)) >> 15);
 
   // subtract the product from three, clamped at zero
   assign difference = THREE - (U_W + 1)'(u_r);
 
-  always_ff @(posedge i_clk) v_r <= difference[U_W] ? '0 : VN_W'(difference);
+  always_ff @(posedge i_clk) v_r <= difference[U_W] ? '0 : CORRECTION_W'(difference);
 
   // multiply by the estimate and halve
-  always_ff @(posedge i_clk) y_v_r <= YV_W'(y5) * YV_W'(v_r);
+  always_ff @(posedge i_clk) y_v_r <= Y_V_W'(y5) * Y_V_W'(v_r);
 
-  assign y_next = (YV_W - 14)'((y_v_r + YV_W'(1 << 14)) >> 15);
+  assign y_next = (Y_V_W - 14)'((y_v_r + Y_V_W'(1 << 14)) >> 15);
 
   always_ff @(posedge i_clk) begin
-    y_out_r <= (y_next > (YV_W - 14)'({RS_Y_W{1'b1}})) ? {RS_Y_W{1'b1}} : RS_Y_W'(y_next);
+    y_out_r <= (y_next > (Y_V_W - 14)'({RS_Y_W{1'b1}})) ? {RS_Y_W{1'b1}} : RS_Y_W'(y_next);
   end
 
   assign o_y = y_out_r;

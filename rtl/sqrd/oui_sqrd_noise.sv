@@ -38,7 +38,7 @@ module oui_sqrd_noise
   oui_delay #(
       .WIDTH(RS_J_W),
       .DEPTH(1)
-  ) u_dly1 (
+  ) u_stage1_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
@@ -50,7 +50,7 @@ module oui_sqrd_noise
   oui_delay #(
       .WIDTH(RS_J_W),
       .DEPTH(1)
-  ) u_dly2 (
+  ) u_stage2_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid1),

@@ -19,62 +19,62 @@ module oui_sqrd_norm
     output side_t                   o_side
 );
 
-  localparam int SQ_W = 2 * H_W;
-  localparam int SIG_SQ_W = 2 * V_W;
+  localparam int SQUARE_W = 2 * H_W;
+  localparam int SIGMA_SQUARE_W = 2 * V_W;
 
   typedef logic [MAX_STREAMS-1:0][NRM_W-1:0] norm_t;
 
-  localparam int NTONE_W = $bits(meta_t) + NSS_W + $bits(h_word_t) + V_W;
+  localparam int CARRY_W = $bits(meta_t) + NSS_W + $bits(h_word_t) + V_W;
 
   // the tone, taken in stage 1, 3, 5 and 6
-  logic                                                       valid1;
-  meta_t                                                      meta1;
-  logic    [      NSS_W-1:0]                                  nss1;
-  h_word_t                                                    h1;
-  logic    [        V_W-1:0]                                  sigma1;
-  logic                                                       valid3;
-  meta_t                                                      meta3;
-  logic    [      NSS_W-1:0]                                  nss3;
-  h_word_t                                                    h3;
-  logic    [        V_W-1:0]                                  sigma3;
-  logic                                                       valid5;
-  meta_t                                                      meta5;
-  logic    [      NSS_W-1:0]                                  nss5;
-  h_word_t                                                    h5;
-  logic    [        V_W-1:0]                                  sigma5;
-  logic                                                       valid6;
-  meta_t                                                      meta6;
-  logic    [      NSS_W-1:0]                                  nss6;
-  h_word_t                                                    h6;
-  logic    [        V_W-1:0]                                  sigma6;
-  logic    [     H_COLS-1:0][NUM_ANT-1:0][     1:0][SQ_W-1:0] square_r;
-  logic    [     H_COLS-1:0][NUM_ANT-1:0][  SQ_W:0]           antenna_r;
-  logic    [     H_COLS-1:0][        1:0][SQ_W+1:0]           pair_r;
-  logic    [     H_COLS-1:0][   SQ_W+2:0]                     column_r;
-  logic    [   SIG_SQ_W-1:0]                                  sigma_square;
-  norm_t                                                      norm6_r;
-  logic    [MAX_STREAMS-1:0]                                  done;
-  logic    [     SLOT_W-1:0]                                  pivot;
+  logic                                                                   valid1;
+  meta_t                                                                  meta1;
+  logic    [         NSS_W-1:0]                                           nss1;
+  h_word_t                                                                h1;
+  logic    [           V_W-1:0]                                           sigma1;
+  logic                                                                   valid3;
+  meta_t                                                                  meta3;
+  logic    [         NSS_W-1:0]                                           nss3;
+  h_word_t                                                                h3;
+  logic    [           V_W-1:0]                                           sigma3;
+  logic                                                                   valid5;
+  meta_t                                                                  meta5;
+  logic    [         NSS_W-1:0]                                           nss5;
+  h_word_t                                                                h5;
+  logic    [           V_W-1:0]                                           sigma5;
+  logic                                                                   valid6;
+  meta_t                                                                  meta6;
+  logic    [         NSS_W-1:0]                                           nss6;
+  h_word_t                                                                h6;
+  logic    [           V_W-1:0]                                           sigma6;
+  logic    [        H_COLS-1:0][ NUM_ANT-1:0][         1:0][SQUARE_W-1:0] square_r;
+  logic    [        H_COLS-1:0][ NUM_ANT-1:0][  SQUARE_W:0]               antenna_r;
+  logic    [        H_COLS-1:0][         1:0][SQUARE_W+1:0]               pair_r;
+  logic    [        H_COLS-1:0][SQUARE_W+2:0]                             column_r;
+  logic    [SIGMA_SQUARE_W-1:0]                                           sigma_square;
+  norm_t                                                                  norm6_r;
+  logic    [   MAX_STREAMS-1:0]                                           done;
+  logic    [        SLOT_W-1:0]                                           pivot;
 
   // emission of the held tone
-  logic                                                       emit_r;
-  logic    [  ROW_IDX_W-1:0]                                  emit_idx_r;
-  meta_t                                                      emit_meta_r;
-  logic    [      NSS_W-1:0]                                  emit_nss_r;
-  h_word_t                                                    emit_h_r;
-  logic    [        V_W-1:0]                                  emit_sigma_r;
-  norm_t                                                      emit_norm_r;
-  logic    [     SLOT_W-1:0]                                  emit_pivot_r;
-  logic                                                       out_valid_r;
-  logic    [  ROW_IDX_W-1:0]                                  out_idx_r;
-  row_t                                                       out_row_r;
-  side_t                                                      out_side_r;
+  logic                                                                   emit_r;
+  logic    [     ROW_IDX_W-1:0]                                           emit_idx_r;
+  meta_t                                                                  emit_meta_r;
+  logic    [         NSS_W-1:0]                                           emit_nss_r;
+  h_word_t                                                                emit_h_r;
+  logic    [           V_W-1:0]                                           emit_sigma_r;
+  norm_t                                                                  emit_norm_r;
+  logic    [        SLOT_W-1:0]                                           emit_pivot_r;
+  logic                                                                   out_valid_r;
+  logic    [     ROW_IDX_W-1:0]                                           out_idx_r;
+  row_t                                                                   out_row_r;
+  side_t                                                                  out_side_r;
 
   // carry the tone through the norm
   oui_delay #(
-      .WIDTH(NTONE_W),
+      .WIDTH(CARRY_W),
       .DEPTH(1)
-  ) u_dly1 (
+  ) u_stage1_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
@@ -84,9 +84,9 @@ module oui_sqrd_norm
   );
 
   oui_delay #(
-      .WIDTH(NTONE_W),
+      .WIDTH(CARRY_W),
       .DEPTH(2)
-  ) u_dly3 (
+  ) u_stage3_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid1),
@@ -96,9 +96,9 @@ module oui_sqrd_norm
   );
 
   oui_delay #(
-      .WIDTH(NTONE_W),
+      .WIDTH(CARRY_W),
       .DEPTH(2)
-  ) u_dly5 (
+  ) u_stage5_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid3),
@@ -108,9 +108,9 @@ module oui_sqrd_norm
   );
 
   oui_delay #(
-      .WIDTH(NTONE_W),
+      .WIDTH(CARRY_W),
       .DEPTH(1)
-  ) u_dly6 (
+  ) u_stage6_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid5),
@@ -123,8 +123,8 @@ module oui_sqrd_norm
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        square_r[s][a][0] <= SQ_W'(h1[s][a].re * h1[s][a].re);
-        square_r[s][a][1] <= SQ_W'(h1[s][a].im * h1[s][a].im);
+        square_r[s][a][0] <= SQUARE_W'(h1[s][a].re * h1[s][a].re);
+        square_r[s][a][1] <= SQUARE_W'(h1[s][a].im * h1[s][a].im);
       end
     end
   end
@@ -132,7 +132,7 @@ module oui_sqrd_norm
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        antenna_r[s][a] <= (SQ_W + 1)'(square_r[s][a][0]) + (SQ_W + 1)'(square_r[s][a][1]);
+        antenna_r[s][a] <= (SQUARE_W + 1)'(square_r[s][a][0]) + (SQUARE_W + 1)'(square_r[s][a][1]);
       end
     end
   end
@@ -140,14 +140,14 @@ module oui_sqrd_norm
   // add up each column
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++) begin
-      pair_r[s][0] <= (SQ_W + 2)'(antenna_r[s][0]) + (SQ_W + 2)'(antenna_r[s][1]);
-      pair_r[s][1] <= (SQ_W + 2)'(antenna_r[s][2]) + (SQ_W + 2)'(antenna_r[s][3]);
+      pair_r[s][0] <= (SQUARE_W + 2)'(antenna_r[s][0]) + (SQUARE_W + 2)'(antenna_r[s][1]);
+      pair_r[s][1] <= (SQUARE_W + 2)'(antenna_r[s][2]) + (SQUARE_W + 2)'(antenna_r[s][3]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < H_COLS; s++)
-    column_r[s] <= (SQ_W + 3)'(pair_r[s][0]) + (SQ_W + 3)'(pair_r[s][1]);
+    column_r[s] <= (SQUARE_W + 3)'(pair_r[s][0]) + (SQUARE_W + 3)'(pair_r[s][1]);
   end
 
   // square sigma_v in stages 4 and 5

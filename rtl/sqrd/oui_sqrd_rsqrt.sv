@@ -17,31 +17,31 @@ module oui_sqrd_rsqrt
     output logic [RS_Y_W-1:0] o_y
 );
 
-  localparam int POS_W = $clog2(RS_X_W);
+  localparam int POSITION_W = $clog2(RS_X_W);
 
-  logic              valid1;
-  logic [ TAG_W-1:0] tag1;
-  logic [RS_X_W-1:0] x1;
-  logic [RS_J_W-1:0] j1;
-  logic              valid3;
-  logic [ TAG_W-1:0] tag3;
-  logic [RS_J_W-1:0] j3;
-  logic [RS_M_W-1:0] m2_r;
-  logic [RS_M_W-1:0] m3_r;
-  logic [RS_Y_W-1:0] y3_r;
-  logic [ POS_W-1:0] lead;
-  logic [RS_M_W-1:0] m_normalized;
-  logic              mid_valid;
-  logic [ TAG_W-1:0] mid_tag;
-  logic [RS_M_W-1:0] mid_m;
-  logic [RS_J_W-1:0] mid_j;
-  logic [RS_Y_W-1:0] mid_y;
+  logic                  valid1;
+  logic [     TAG_W-1:0] tag1;
+  logic [    RS_X_W-1:0] x1;
+  logic [    RS_J_W-1:0] j1;
+  logic                  valid3;
+  logic [     TAG_W-1:0] tag3;
+  logic [    RS_J_W-1:0] j3;
+  logic [    RS_M_W-1:0] m2_r;
+  logic [    RS_M_W-1:0] m3_r;
+  logic [    RS_Y_W-1:0] y3_r;
+  logic [POSITION_W-1:0] lead;
+  logic [    RS_M_W-1:0] m_normalized;
+  logic                  mid_valid;
+  logic [     TAG_W-1:0] mid_tag;
+  logic [    RS_M_W-1:0] mid_m;
+  logic [    RS_J_W-1:0] mid_j;
+  logic [    RS_Y_W-1:0] mid_y;
 
   // find the leading one
   always_comb begin
     lead = '0;
     for (int i = 0; i < RS_X_W; i++) begin
-      if (i_x[i]) lead = POS_W'(i);
+      if (i_x[i]) lead = POSITION_W'(i);
     end
   end
 
@@ -49,7 +49,7 @@ module oui_sqrd_rsqrt
   oui_delay #(
       .WIDTH(TAG_W + RS_X_W + RS_J_W),
       .DEPTH(1)
-  ) u_dly1 (
+  ) u_stage1_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
@@ -61,7 +61,7 @@ module oui_sqrd_rsqrt
   oui_delay #(
       .WIDTH(TAG_W + RS_J_W),
       .DEPTH(2)
-  ) u_dly3 (
+  ) u_stage3_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid1),

@@ -31,45 +31,45 @@ module oui_sqrd_single
     output logic [                    SNR_W-1:0] o_snr
 );
 
-  localparam int SQ_W = 2 * H_W;
+  localparam int SQUARE_W = 2 * H_W;
   localparam int NORM_STAGES = 4;
-  localparam int QP_W = H_W + RS_Y_W + 1;
-  localparam int MY_W = RS_M_W + RS_Y_W;
+  localparam int Q_PRODUCT_W = H_W + RS_Y_W + 1;
+  localparam int M_PRODUCT_W = RS_M_W + RS_Y_W;
 
   typedef h_t [NUM_ANT-1:0] h_column_t;
-  typedef logic signed [QP_W-1:0] q_product_t;
-  typedef logic signed [QP_W:0] q_biased_t;
+  typedef logic signed [Q_PRODUCT_W-1:0] q_product_t;
+  typedef logic signed [Q_PRODUCT_W:0] q_biased_t;
 
-  logic                                         norm_valid;
-  logic       [ META_W-1:0]                     norm_meta;
-  h_column_t                                    norm_h;
-  logic       [NUM_ANT-1:0][     1:0][SQ_W-1:0] square_r;
-  logic       [NUM_ANT-1:0][  SQ_W:0]           antenna_r;
-  logic       [        1:0][SQ_W+1:0]           half_r;
-  logic       [ RS_X_W-1:0]                     n2_r;
-  h_column_t                                    rs_h;
-  logic       [ META_W-1:0]                     rs_meta;
-  logic                                         valid1;
-  logic       [ META_W-1:0]                     meta1;
-  logic       [ RS_J_W-1:0]                     j1;
-  logic                                         valid2;
-  logic       [ META_W-1:0]                     meta2;
-  logic       [ RS_J_W-1:0]                     j2;
-  logic                                         valid3;
-  logic       [ META_W-1:0]                     meta3;
-  q_product_t [NUM_ANT-1:0][     1:0]           q_product_r;
-  q_biased_t  [NUM_ANT-1:0][     1:0]           q_biased_r;
-  logic       [   MY_W-1:0]                     m_y_r;
-  logic       [     MY_W:0]                     r_biased_r;
-  logic       [     MY_W:0]                     r_round;
-  q_t         [NUM_ANT-1:0]                     q3_r;
-  logic       [    R_W-1:0]                     r3_r;
+  logic                                                     norm_valid;
+  logic       [     META_W-1:0]                             norm_meta;
+  h_column_t                                                norm_h;
+  logic       [    NUM_ANT-1:0][         1:0][SQUARE_W-1:0] square_r;
+  logic       [    NUM_ANT-1:0][  SQUARE_W:0]               antenna_r;
+  logic       [            1:0][SQUARE_W+1:0]               half_r;
+  logic       [     RS_X_W-1:0]                             n2_r;
+  h_column_t                                                rs_h;
+  logic       [     META_W-1:0]                             rs_meta;
+  logic                                                     valid1;
+  logic       [     META_W-1:0]                             meta1;
+  logic       [     RS_J_W-1:0]                             j1;
+  logic                                                     valid2;
+  logic       [     META_W-1:0]                             meta2;
+  logic       [     RS_J_W-1:0]                             j2;
+  logic                                                     valid3;
+  logic       [     META_W-1:0]                             meta3;
+  q_product_t [    NUM_ANT-1:0][         1:0]               q_product_r;
+  q_biased_t  [    NUM_ANT-1:0][         1:0]               q_biased_r;
+  logic       [M_PRODUCT_W-1:0]                             m_y_r;
+  logic       [  M_PRODUCT_W:0]                             r_biased_r;
+  logic       [  M_PRODUCT_W:0]                             r_round;
+  q_t         [    NUM_ANT-1:0]                             q3_r;
+  logic       [        R_W-1:0]                             r3_r;
 
   // carry valid and side data through the norm
   oui_delay #(
       .WIDTH(META_W + $bits(h_column_t)),
       .DEPTH(NORM_STAGES)
-  ) u_norm_dly (
+  ) u_norm_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
@@ -81,19 +81,19 @@ module oui_sqrd_single
   // sum the squared column
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      square_r[a][0] <= SQ_W'(i_h[a].re * i_h[a].re);
-      square_r[a][1] <= SQ_W'(i_h[a].im * i_h[a].im);
+      square_r[a][0] <= SQUARE_W'(i_h[a].re * i_h[a].re);
+      square_r[a][1] <= SQUARE_W'(i_h[a].im * i_h[a].im);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++)
-    antenna_r[a] <= (SQ_W + 1)'(square_r[a][0]) + (SQ_W + 1)'(square_r[a][1]);
+    antenna_r[a] <= (SQUARE_W + 1)'(square_r[a][0]) + (SQUARE_W + 1)'(square_r[a][1]);
   end
 
   always_ff @(posedge i_clk) begin
     for (int h = 0; h < NUM_ANT / 2; h++) begin
-      half_r[h] <= (SQ_W + 2)'(antenna_r[2*h]) + (SQ_W + 2)'(antenna_r[2*h+1]);
+      half_r[h] <= (SQUARE_W + 2)'(antenna_r[2*h]) + (SQUARE_W + 2)'(antenna_r[2*h+1]);
     end
   end
 
@@ -109,7 +109,7 @@ module oui_sqrd_single
   oui_delay #(
       .WIDTH(META_W + RS_J_W),
       .DEPTH(1)
-  ) u_answer1_dly (
+  ) u_answer1_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_rs_valid),
@@ -121,7 +121,7 @@ module oui_sqrd_single
   oui_delay #(
       .WIDTH(META_W + RS_J_W),
       .DEPTH(1)
-  ) u_answer2_dly (
+  ) u_answer2_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid1),
@@ -133,7 +133,7 @@ module oui_sqrd_single
   oui_delay #(
       .WIDTH(META_W),
       .DEPTH(1)
-  ) u_answer3_dly (
+  ) u_answer3_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid2),
@@ -145,19 +145,19 @@ module oui_sqrd_single
   // scale the column and the norm in stage 1
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      q_product_r[a][0] <= QP_W'(rs_h[a].re) * $signed(QP_W'(i_rs_y));
-      q_product_r[a][1] <= QP_W'(rs_h[a].im) * $signed(QP_W'(i_rs_y));
+      q_product_r[a][0] <= Q_PRODUCT_W'(rs_h[a].re) * $signed(Q_PRODUCT_W'(i_rs_y));
+      q_product_r[a][1] <= Q_PRODUCT_W'(rs_h[a].im) * $signed(Q_PRODUCT_W'(i_rs_y));
     end
-    m_y_r <= MY_W'(i_rs_m) * MY_W'(i_rs_y);
+    m_y_r <= M_PRODUCT_W'(i_rs_m) * M_PRODUCT_W'(i_rs_y);
   end
 
   // add the rounding biases of q (Q1.14) and r (an integer) in stage 2
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int c = 0; c < 2; c++)
-      q_biased_r[a][c] <= (QP_W + 1)'(q_product_r[a][c]) + ((QP_W + 1)'(1) <<< j1);
+      q_biased_r[a][c] <= (Q_PRODUCT_W + 1)'(q_product_r[a][c]) + ((Q_PRODUCT_W + 1)'(1) <<< j1);
     end
-    r_biased_r <= (MY_W + 1)'(m_y_r) + ((MY_W + 1)'(1) << (28 - int'(j1)));
+    r_biased_r <= (M_PRODUCT_W + 1)'(m_y_r) + ((M_PRODUCT_W + 1)'(1) << (28 - int'(j1)));
   end
 
   // shift and clamp q and r in stage 3
@@ -169,7 +169,7 @@ module oui_sqrd_single
       q3_r[a].im <= sat_q(q_biased_r[a][1], j2);
     end
     if (r_round == '0) r3_r <= R_W'(1);
-    else if (r_round > (MY_W + 1)'({R_W{1'b1}})) r3_r <= {R_W{1'b1}};
+    else if (r_round > (M_PRODUCT_W + 1)'({R_W{1'b1}})) r3_r <= {R_W{1'b1}};
     else r3_r <= R_W'(r_round);
   end
 
@@ -185,7 +185,7 @@ module oui_sqrd_single
   oui_delay #(
       .WIDTH(META_W + $bits(q_t) * NUM_ANT + R_W),
       .DEPTH(3)
-  ) u_out_dly (
+  ) u_out_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid3),
@@ -195,12 +195,12 @@ module oui_sqrd_single
   );
 
   // round q by j + 1 and saturate to Q_W bits
-  function automatic logic signed [Q_W-1:0] sat_q(logic signed [QP_W:0] biased,
+  function automatic logic signed [Q_W-1:0] sat_q(logic signed [Q_PRODUCT_W:0] biased,
                                                   logic [RS_J_W-1:0] j);
-    logic signed [QP_W:0] rounded;
+    logic signed [Q_PRODUCT_W:0] rounded;
     rounded = biased >>> (int'(j) + 1);
-    if (rounded > (QP_W + 1)'((1 <<< (Q_W - 1)) - 1)) return Q_W'((1 <<< (Q_W - 1)) - 1);
-    if (rounded < -(QP_W + 1)'(1 <<< (Q_W - 1))) return Q_W'(-(1 <<< (Q_W - 1)));
+    if (rounded > (Q_PRODUCT_W + 1)'((1 <<< (Q_W - 1)) - 1)) return Q_W'((1 <<< (Q_W - 1)) - 1);
+    if (rounded < -(Q_PRODUCT_W + 1)'(1 <<< (Q_W - 1))) return Q_W'(-(1 <<< (Q_W - 1)));
     return Q_W'(rounded);
   endfunction
 

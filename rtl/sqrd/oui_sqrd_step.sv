@@ -34,117 +34,117 @@ module oui_sqrd_step
     output layer_t                 o_layer
 );
 
-  localparam int MS = MAX_STREAMS;
-  localparam int SLOT_IDX_W = (MS > 1) ? $clog2(MS) : 1;
-  localparam int CM_W = V_W + V_W + 1;
-  localparam int BUF_DEPTH = 32;
-  localparam int BUF_AW = 5;
-  localparam int BUF_DELAY = 27;
+  localparam int STREAMS = MAX_STREAMS;
+  localparam int SLOT_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
+  localparam int CMUL_PRODUCT_W = V_W + V_W + 1;
+  localparam int BUFFER_DEPTH = 32;
+  localparam int BUFFER_ADDR_W = 5;
+  localparam int BUFFER_DELAY = 27;
   localparam int SIDE_DEPTH = 64;
-  localparam int SIDE_AW = 6;
+  localparam int SIDE_ADDR_W = 6;
   localparam int SIDE_DELAY = 33;
   localparam int CMUL_LAT = 3;
   localparam int TAP_R = 29;
-  localparam int GB_W = V_W + RS_Y_W + 3;
-  localparam int G_LO_W = 8;
-  localparam int UPD_W = RV_W + G_W + 1;
-  localparam int SQ_W = 2 * RV_W;
+  localparam int G_BIASED_W = V_W + RS_Y_W + 3;
+  localparam int G_LOW_W = 8;
+  localparam int UPDATE_W = RV_W + G_W + 1;
+  localparam int SQUARE_W = 2 * RV_W;
   localparam int ROW_W = $bits(row_t);
   localparam int SIDE_W = $bits(side_t);
-  localparam int IR_W = ROW_IDX_W + ROW_W;
+  localparam int INDEXED_ROW_W = ROW_IDX_W + ROW_W;
 
   // Register and accumulate the input. Row r of a tone enters in cycle r and leaves in cycle
   // r + 38. The last row is accumulated into P in cycle 12, and the shared unit is asked in
   // cycle 13 and answers in cycle R = 30.
-  logic                                    row_valid_r;
-  logic        [ ROW_IDX_W-1:0]            row_idx_r;
-  row_t                                    row_r;
-  logic        [    SLOT_W-1:0]            row_pivot_r;
-  logic        [    SLOT_W-1:0]            pivot_hold_r;
-  logic        [    SLOT_W-1:0]            row_pivot;
-  logic        [        MS-1:0]            done_hold_r;
-  logic                                    active_hold_r;
-  logic        [        MS-1:0]            row_done;
-  logic                                    row_active;
-  side_t                                   side_in_r;
-  logic                                    product_valid;
-  logic        [ ROW_IDX_W-1:0]            product_idx;
-  logic        [    SLOT_W-1:0]            product_pivot;
-  logic        [        MS-1:0]            product_done;
-  logic                                    product_active;
-  logic signed [      CM_W-1:0]            product_re       [MS];
-  logic signed [      CM_W-1:0]            product_im       [MS];
-  logic        [    SLOT_W-1:0]            tone_pivot_r;
-  logic        [        MS-1:0]            tone_done_r;
-  logic                                    tone_active_r;
-  p_word_t                                 p_sum_r;
-  logic                                    p_done_r;
+  logic                                         row_valid_r;
+  logic        [     ROW_IDX_W-1:0]             row_idx_r;
+  row_t                                         row_r;
+  logic        [        SLOT_W-1:0]             row_pivot_r;
+  logic        [        SLOT_W-1:0]             pivot_hold_r;
+  logic        [        SLOT_W-1:0]             row_pivot;
+  logic        [       STREAMS-1:0]             done_hold_r;
+  logic                                         active_hold_r;
+  logic        [       STREAMS-1:0]             row_done;
+  logic                                         row_active;
+  side_t                                        side_in_r;
+  logic                                         product_valid;
+  logic        [     ROW_IDX_W-1:0]             product_idx;
+  logic        [        SLOT_W-1:0]             product_pivot;
+  logic        [       STREAMS-1:0]             product_done;
+  logic                                         product_active;
+  logic signed [CMUL_PRODUCT_W-1:0]             product_re       [STREAMS];
+  logic signed [CMUL_PRODUCT_W-1:0]             product_im       [STREAMS];
+  logic        [        SLOT_W-1:0]             tone_pivot_r;
+  logic        [       STREAMS-1:0]             tone_done_r;
+  logic                                         tone_active_r;
+  p_word_t                                      p_sum_r;
+  logic                                         p_done_r;
 
   // per-tone terms
-  logic        [    SLOT_W-1:0]            answer_pivot;
-  logic        [        MS-1:0]            answer_done;
-  logic        [    SLOT_W-1:0]            order;
-  logic                                    layer_active;
-  rv_row_t                                 rv;
-  logic        [       R_W-1:0]            r_diag;
-  logic        [       R_W-1:0]            r_gain;
-  logic        [     SNR_W-1:0]            snr;
-  logic        [        MS-1:0][   SQ_W:0] rv_square;
+  logic        [        SLOT_W-1:0]             answer_pivot;
+  logic        [       STREAMS-1:0]             answer_done;
+  logic        [        SLOT_W-1:0]             order;
+  logic                                         layer_active;
+  rv_row_t                                      rv;
+  logic        [           R_W-1:0]             r_diag;
+  logic        [           R_W-1:0]             r_gain;
+  logic        [         SNR_W-1:0]             snr;
+  logic        [       STREAMS-1:0][SQUARE_W:0] rv_square;
 
   // buffers
-  logic        [    BUF_AW-1:0]            row_count_r;
-  logic        [   SIDE_AW-1:0]            side_count_r;
-  logic        [     ROW_W-1:0]            row_data;
-  logic        [    SIDE_W-1:0]            side_data;
-  side_t                                   side_r;
+  logic        [ BUFFER_ADDR_W-1:0]             row_count_r;
+  logic        [   SIDE_ADDR_W-1:0]             side_count_r;
+  logic        [         ROW_W-1:0]             row_data;
+  logic        [        SIDE_W-1:0]             side_data;
+  side_t                                        side_r;
 
   // rows through the update, stage k in cycle R + k for row 0
-  logic                                    stage0_valid;
-  logic        [ ROW_IDX_W-1:0]            stage0_idx;
-  row_t                                    stage0_row_r;
-  logic        [    RS_Y_W-1:0]            stage0_y;
-  logic        [    RS_J_W-1:0]            stage0_j;
-  logic        [SLOT_IDX_W-1:0]            stage0_pivot;
-  logic signed [      GB_W-1:0]            g_low_r          [ 2];
-  logic signed [      GB_W-1:0]            g_high_r         [ 2];
-  logic signed [      GB_W-1:0]            g_biased_r       [ 2];
-  logic        [    RS_J_W-1:0]            g_j_r            [ 2];
-  logic                                    stage3_valid;
-  logic        [ ROW_IDX_W-1:0]            stage3_idx;
-  row_t                                    stage3_row;
-  logic signed [       G_W-1:0]            g_r              [ 2];
-  logic                                    stage4_valid;
-  logic        [ ROW_IDX_W-1:0]            stage4_idx;
-  row_t                                    stage4_row;
-  logic                                    stage6_valid;
-  logic        [ ROW_IDX_W-1:0]            stage6_idx;
-  row_t                                    stage6_row;
-  logic                                    stage7_valid;
-  logic        [ ROW_IDX_W-1:0]            stage7_idx;
-  row_t                                    stage7_row;
-  logic signed [     UPD_W-1:0]            update_re        [MS];
-  logic signed [     UPD_W-1:0]            update_im        [MS];
-  logic signed [    UPD_W-16:0]            term_r           [MS] [2];
-  logic        [    SLOT_W-1:0]            first_pivot_r;
-  logic        [        MS-1:0]            first_keep_r;
-  logic        [    RS_Y_W-1:0]            first_y_r;
-  logic        [    RS_J_W-1:0]            first_j_r;
-  rv_row_t                                 first_rv_r;
-  logic        [        MS-1:0]            keep_held_r;
-  logic        [        MS-1:0]            keep;
-  logic        [        MS-1:0]            done_next;
-  logic        [        MS-1:0][NRM_W-1:0] norm_downdated_r;
-  logic                                    side_first;
-  logic                                    out_valid_r;
-  logic        [ ROW_IDX_W-1:0]            out_idx_r;
-  row_t                                    out_row_r;
-  side_t                                   out_side_r;
+  logic                                         stage0_valid;
+  logic        [     ROW_IDX_W-1:0]             stage0_idx;
+  row_t                                         stage0_row_r;
+  logic        [        RS_Y_W-1:0]             stage0_y;
+  logic        [        RS_J_W-1:0]             stage0_j;
+  logic        [    SLOT_IDX_W-1:0]             stage0_pivot;
+  logic signed [    G_BIASED_W-1:0]             g_low_r          [      2];
+  logic signed [    G_BIASED_W-1:0]             g_high_r         [      2];
+  logic signed [    G_BIASED_W-1:0]             g_biased_r       [      2];
+  logic        [        RS_J_W-1:0]             g_j_r            [      2];
+  logic                                         stage3_valid;
+  logic        [     ROW_IDX_W-1:0]             stage3_idx;
+  row_t                                         stage3_row;
+  logic signed [           G_W-1:0]             g_r              [      2];
+  logic                                         stage4_valid;
+  logic        [     ROW_IDX_W-1:0]             stage4_idx;
+  row_t                                         stage4_row;
+  logic                                         stage6_valid;
+  logic        [     ROW_IDX_W-1:0]             stage6_idx;
+  row_t                                         stage6_row;
+  logic                                         stage7_valid;
+  logic        [     ROW_IDX_W-1:0]             stage7_idx;
+  row_t                                         stage7_row;
+  logic signed [      UPDATE_W-1:0]             update_re        [STREAMS];
+  logic signed [      UPDATE_W-1:0]             update_im        [STREAMS];
+  logic signed [     UPDATE_W-16:0]             term_r           [STREAMS] [2];
+  logic        [        SLOT_W-1:0]             first_pivot_r;
+  logic        [       STREAMS-1:0]             first_keep_r;
+  logic        [        RS_Y_W-1:0]             first_y_r;
+  logic        [        RS_J_W-1:0]             first_j_r;
+  rv_row_t                                      first_rv_r;
+  logic        [       STREAMS-1:0]             keep_held_r;
+  logic        [       STREAMS-1:0]             keep;
+  logic        [       STREAMS-1:0]             done_next;
+  logic        [       STREAMS-1:0][ NRM_W-1:0] norm_downdated_r;
+  logic                                         side_first;
+  logic                                         out_valid_r;
+  logic        [     ROW_IDX_W-1:0]             out_idx_r;
+  row_t                                         out_row_r;
+  side_t                                        out_side_r;
 
   // layer
-  q_t          [   NUM_ANT-1:0]            q_column_r;
-  logic                                    layer_valid_r;
-  layer_t                                  layer_r;
-  meta_t                                   layer_meta_r;
+  q_t          [       NUM_ANT-1:0]             q_column_r;
+  logic                                         layer_valid_r;
+  layer_t                                       layer_r;
+  meta_t                                        layer_meta_r;
 
   // take the pivot with the first row of the tone
   assign row_pivot  = (row_idx_r == '0) ? row_pivot_r : pivot_hold_r;
@@ -176,7 +176,7 @@ module oui_sqrd_step
   end
 
   // accumulate conj(a_p) a_s over the rows
-  for (genvar s = 0; s < MS; s++) begin : g_acc
+  for (genvar s = 0; s < STREAMS; s++) begin : g_acc
     oui_sqrd_cmul #(
         .A_W (V_W),
         .B_W (V_W),
@@ -193,9 +193,9 @@ module oui_sqrd_step
   end
 
   oui_delay #(
-      .WIDTH(ROW_IDX_W + SLOT_W + MS + 1),
+      .WIDTH(ROW_IDX_W + SLOT_W + STREAMS + 1),
       .DEPTH(CMUL_LAT)
-  ) u_product_dly (
+  ) u_product_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(row_valid_r),
@@ -216,11 +216,11 @@ module oui_sqrd_step
       tone_active_r <= product_active;
     end
     if (product_valid) begin
-      for (int s = 0; s < MS; s++) begin
+      for (int s = 0; s < STREAMS; s++) begin
         p_sum_r[s][0] <= ((product_idx == '0) ? '0 : p_sum_r[s][0])
-                         + {{(P_W - CM_W){product_re[s][CM_W-1]}}, product_re[s]};
+                         + {{(P_W - CMUL_PRODUCT_W){product_re[s][CMUL_PRODUCT_W-1]}}, product_re[s]};
         p_sum_r[s][1] <= ((product_idx == '0) ? '0 : p_sum_r[s][1])
-                         + {{(P_W - CM_W){product_im[s][CM_W-1]}}, product_im[s]};
+                         + {{(P_W - CMUL_PRODUCT_W){product_im[s][CMUL_PRODUCT_W-1]}}, product_im[s]};
       end
     end
   end
@@ -265,7 +265,7 @@ module oui_sqrd_step
   end
 
   oui_ram_1r1w #(
-      .DEPTH(BUF_DEPTH),
+      .DEPTH(BUFFER_DEPTH),
       .WIDTH(ROW_W)
   ) u_rows (
       .i_clk    (i_clk),
@@ -273,7 +273,7 @@ module oui_sqrd_step
       .i_wr_addr(row_count_r),
       .i_wr_data(row_r),
       .i_rd_en  (i_rst_n),
-      .i_rd_addr(row_count_r - BUF_AW'(BUF_DELAY)),
+      .i_rd_addr(row_count_r - BUFFER_ADDR_W'(BUFFER_DELAY)),
       .o_rd_data(row_data)
   );
 
@@ -286,7 +286,7 @@ module oui_sqrd_step
       .i_wr_addr(side_count_r),
       .i_wr_data(side_in_r),
       .i_rd_en  (i_rst_n),
-      .i_rd_addr(side_count_r - SIDE_AW'(SIDE_DELAY)),
+      .i_rd_addr(side_count_r - SIDE_ADDR_W'(SIDE_DELAY)),
       .o_rd_data(side_data)
   );
 
@@ -299,7 +299,7 @@ module oui_sqrd_step
   oui_delay #(
       .WIDTH(ROW_IDX_W),
       .DEPTH(TAP_R)
-  ) u_answer_dly (
+  ) u_answer_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(row_valid_r),
@@ -338,16 +338,16 @@ module oui_sqrd_step
     a[1] = stage0_row_r[stage0_pivot].im;
     y2   = {stage0_y, 1'b0};
     for (int c = 0; c < 2; c++) begin
-      g_low_r[c] <= GB_W'(a[c]) * $signed(
-          GB_W'(y2[G_LO_W-1:0])
-      ) + ((stage0_j == '0) ? '0 : (GB_W'(1) <<< (stage0_j - 1'b1)));
-      g_high_r[c] <= GB_W'(a[c]) * $signed(GB_W'(y2[RS_Y_W:G_LO_W]));
+      g_low_r[c] <= G_BIASED_W'(a[c]) * $signed(
+          G_BIASED_W'(y2[G_LOW_W-1:0])
+      ) + ((stage0_j == '0) ? '0 : (G_BIASED_W'(1) <<< (stage0_j - 1'b1)));
+      g_high_r[c] <= G_BIASED_W'(a[c]) * $signed(G_BIASED_W'(y2[RS_Y_W:G_LOW_W]));
     end
     g_j_r[0] <= stage0_j;
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < 2; c++) g_biased_r[c] <= (g_high_r[c] <<< G_LO_W) + g_low_r[c];
+    for (int c = 0; c < 2; c++) g_biased_r[c] <= (g_high_r[c] <<< G_LOW_W) + g_low_r[c];
     g_j_r[1] <= g_j_r[0];
   end
 
@@ -356,9 +356,9 @@ module oui_sqrd_step
   end
 
   oui_delay #(
-      .WIDTH(IR_W),
+      .WIDTH(INDEXED_ROW_W),
       .DEPTH(3)
-  ) u_stage3_dly (
+  ) u_stage3_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(stage0_valid),
@@ -368,7 +368,7 @@ module oui_sqrd_step
   );
 
   // form r q for every remaining slot in R + 4 to R + 6
-  for (genvar s = 0; s < MS; s++) begin : g_update
+  for (genvar s = 0; s < STREAMS; s++) begin : g_update
     oui_sqrd_cmul #(
         .A_W (RV_W),
         .B_W (G_W),
@@ -385,9 +385,9 @@ module oui_sqrd_step
   end
 
   oui_delay #(
-      .WIDTH(IR_W),
+      .WIDTH(INDEXED_ROW_W),
       .DEPTH(1)
-  ) u_stage4_dly (
+  ) u_stage4_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(stage3_valid),
@@ -397,9 +397,9 @@ module oui_sqrd_step
   );
 
   oui_delay #(
-      .WIDTH(IR_W),
+      .WIDTH(INDEXED_ROW_W),
       .DEPTH(CMUL_LAT - 1)
-  ) u_stage6_dly (
+  ) u_stage6_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(stage4_valid),
@@ -409,9 +409,9 @@ module oui_sqrd_step
   );
 
   oui_delay #(
-      .WIDTH(IR_W),
+      .WIDTH(INDEXED_ROW_W),
       .DEPTH(1)
-  ) u_stage7_dly (
+  ) u_stage7_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(stage6_valid),
@@ -422,9 +422,9 @@ module oui_sqrd_step
 
   // round the products in R + 7
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MS; s++) begin
-      term_r[s][0] <= (UPD_W - 15)'((update_re[s] + UPD_W'(1 << 15)) >>> 16);
-      term_r[s][1] <= (UPD_W - 15)'((update_im[s] + UPD_W'(1 << 15)) >>> 16);
+    for (int s = 0; s < STREAMS; s++) begin
+      term_r[s][0] <= (UPDATE_W - 15)'((update_re[s] + UPDATE_W'(1 << 15)) >>> 16);
+      term_r[s][1] <= (UPDATE_W - 15)'((update_im[s] + UPDATE_W'(1 << 15)) >>> 16);
     end
   end
 
@@ -436,7 +436,7 @@ module oui_sqrd_step
 
   always_ff @(posedge i_clk) begin
     out_idx_r <= stage7_idx;
-    for (int s = 0; s < MS; s++) begin
+    for (int s = 0; s < STREAMS; s++) begin
       if (keep[s]) begin
         out_row_r[s].re <= sat_v((V_W + 2)'(stage7_row[s].re) - (V_W + 2)'(term_r[s][0]));
         out_row_r[s].im <= sat_v((V_W + 2)'(stage7_row[s].im) - (V_W + 2)'(term_r[s][1]));
@@ -457,7 +457,7 @@ module oui_sqrd_step
 
   always_ff @(posedge i_clk) begin
     if (side_first) begin
-      for (int s = 0; s < MS; s++) begin
+      for (int s = 0; s < STREAMS; s++) begin
         if (NRM_W'(rv_square[s]) >= side_r.norm[s]) norm_downdated_r[s] <= '0;
         else norm_downdated_r[s] <= side_r.norm[s] - NRM_W'(rv_square[s]);
       end
@@ -472,8 +472,8 @@ module oui_sqrd_step
     end
     if (stage7_valid && (stage7_idx == '0)) begin
       out_side_r.norm  <= norm_downdated_r;
-      out_side_r.done  <= first_keep_r ^ {MS{1'b1}};
-      out_side_r.pivot <= pick_pivot(norm_downdated_r, first_keep_r ^ {MS{1'b1}});
+      out_side_r.done  <= first_keep_r ^ {STREAMS{1'b1}};
+      out_side_r.pivot <= pick_pivot(norm_downdated_r, first_keep_r ^ {STREAMS{1'b1}});
     end
   end
 
@@ -519,9 +519,9 @@ module oui_sqrd_step
   assign o_layer       = layer_r;
 
   // saturate g once rounded
-  function automatic logic signed [G_W-1:0] sat_g(logic signed [GB_W-1:0] rounded);
-    if (rounded > GB_W'((1 <<< (G_W - 1)) - 1)) return G_W'((1 <<< (G_W - 1)) - 1);
-    if (rounded < -GB_W'(1 <<< (G_W - 1))) return G_W'(-(1 <<< (G_W - 1)));
+  function automatic logic signed [G_W-1:0] sat_g(logic signed [G_BIASED_W-1:0] rounded);
+    if (rounded > G_BIASED_W'((1 <<< (G_W - 1)) - 1)) return G_W'((1 <<< (G_W - 1)) - 1);
+    if (rounded < -G_BIASED_W'(1 <<< (G_W - 1))) return G_W'(-(1 <<< (G_W - 1)));
     return G_W'(rounded);
   endfunction
 

@@ -26,80 +26,80 @@ module oui_trk
     output logic signed [          1:0] o_slip
 );
 
-  localparam int CNT_W = PILOT_IDX_W + 1;
-  localparam int N_W = SYM_IDX_W + 1;
+  localparam int COUNT_W = PILOT_IDX_W + 1;
+  localparam int SYMBOL_NUMBER_W = SYM_IDX_W + 1;
 
   // input beat
-  logic                                            beat_valid_r;
-  tone_beat_t                                      beat_r;
+  logic                                                beat_valid_r;
+  tone_beat_t                                          beat_r;
 
   // symbol being captured
-  logic                                            track_r;
-  trk_sym_t                                        sym_r;
-  trk_sym_t                                        sym_nxt;
-  logic         [        N_W-1:0]                  pol_n;
-  logic         [     PN_IDX_W:0]                  pol_fold;
-  logic         [   PN_IDX_W-1:0]                  pol_idx;
-  logic         [      CNT_W-1:0]                  num_pilots;
+  logic                                                track_r;
+  trk_sym_t                                            sym_r;
+  trk_sym_t                                            sym_nxt;
+  logic         [SYMBOL_NUMBER_W-1:0]                  pol_n;
+  logic         [         PN_IDX_W:0]                  pol_fold;
+  logic         [       PN_IDX_W-1:0]                  pol_idx;
+  logic         [        COUNT_W-1:0]                  num_pilots;
 
   // pilot match
-  pilot_bins_t                                     bin_list;
-  logic                                            pilot_hit;
-  logic         [PILOT_IDX_W-1:0]                  pilot_m;
+  pilot_bins_t                                         bin_list;
+  logic                                                pilot_hit;
+  logic         [    PILOT_IDX_W-1:0]                  pilot_m;
 
   // captured pilots in arrival order
-  tone_word_t   [ MAX_PILOTS-1:0]                  cap_y_r;
-  logic         [ MAX_PILOTS-1:0][PILOT_IDX_W-1:0] cap_m_r;
-  logic         [      CNT_W-1:0]                  cap_cnt_r;
+  tone_word_t   [     MAX_PILOTS-1:0]                  cap_y_r;
+  logic         [     MAX_PILOTS-1:0][PILOT_IDX_W-1:0] cap_m_r;
+  logic         [        COUNT_W-1:0]                  cap_cnt_r;
 
   // pilot channel copies
-  h_t           [ MAX_PILOTS-1:0][    NUM_ANT-1:0] ltf_h_r;
-  h_word_t      [ MAX_PILOTS-1:0]                  mtf_h_r;
-  logic         [      TAG_W-1:0]                  ltf_tag_r;
-  logic         [      TAG_W-1:0]                  mtf_tag_r;
+  h_t           [     MAX_PILOTS-1:0][    NUM_ANT-1:0] ltf_h_r;
+  h_word_t      [     MAX_PILOTS-1:0]                  mtf_h_r;
+  logic         [          TAG_W-1:0]                  ltf_tag_r;
+  logic         [          TAG_W-1:0]                  mtf_tag_r;
 
   // term issue
-  logic         [      CNT_W-1:0]                  iss_pilot_r;
-  logic         [   STREAM_W-1:0]                  iss_ant_r;
-  logic                                            iss_valid;
-  logic                                            iss_first;
-  logic                                            iss_last;
-  logic                                            iss_term_first;
-  logic                                            iss_term_last;
-  logic                                            iss_sum_first;
-  logic                                            iss_sum_last;
-  logic         [PILOT_IDX_W-1:0]                  iss_m;
-  tone_t                                           iss_y;
-  h_t           [MAX_STREAMS-1:0]                  iss_h;
-  logic         [MAX_STREAMS-1:0]                  iss_neg;
+  logic         [        COUNT_W-1:0]                  iss_pilot_r;
+  logic         [       STREAM_W-1:0]                  iss_ant_r;
+  logic                                                iss_valid;
+  logic                                                iss_first;
+  logic                                                iss_last;
+  logic                                                iss_term_first;
+  logic                                                iss_term_last;
+  logic                                                iss_sum_first;
+  logic                                                iss_sum_last;
+  logic         [    PILOT_IDX_W-1:0]                  iss_m;
+  tone_t                                               iss_y;
+  h_t           [    MAX_STREAMS-1:0]                  iss_h;
+  logic         [    MAX_STREAMS-1:0]                  iss_neg;
 
   // pilot angles and fit
-  logic         [      TAG_W-1:0]                  pass_tag_r;
-  sym_kind_e                                       pass_kind_r;
-  logic         [  SYM_IDX_W-1:0]                  pass_idx_r;
-  logic                                            acc_valid;
-  logic signed  [      ACC_W-1:0]                  acc_re;
-  logic signed  [      ACC_W-1:0]                  acc_im;
-  logic                                            angle_valid;
-  logic signed  [    ANGLE_W-1:0]                  angle;
-  logic         [      CNT_W-1:0]                  angle_cnt_r;
-  logic                                            angle_first;
-  logic                                            angle_last;
-  logic signed  [        K_W-1:0]                  angle_tone;
-  pilot_tones_t                                    tone_list;
-  logic                                            fit_valid;
-  logic signed  [    ANGLE_W-1:0]                  fit_res_phase;
-  logic signed  [    ANGLE_W-1:0]                  fit_res_slope;
-  logic signed  [    ANGLE_W-1:0]                  fit_phase;
-  logic signed  [    ANGLE_W-1:0]                  fit_slope;
-  logic signed  [    ANGLE_W-1:0]                  hdr_phase_r;
+  logic         [          TAG_W-1:0]                  pass_tag_r;
+  sym_kind_e                                           pass_kind_r;
+  logic         [      SYM_IDX_W-1:0]                  pass_idx_r;
+  logic                                                acc_valid;
+  logic signed  [          ACC_W-1:0]                  acc_re;
+  logic signed  [          ACC_W-1:0]                  acc_im;
+  logic                                                angle_valid;
+  logic signed  [        ANGLE_W-1:0]                  angle;
+  logic         [        COUNT_W-1:0]                  angle_cnt_r;
+  logic                                                angle_first;
+  logic                                                angle_last;
+  logic signed  [            K_W-1:0]                  angle_tone;
+  pilot_tones_t                                        tone_list;
+  logic                                                fit_valid;
+  logic signed  [        ANGLE_W-1:0]                  fit_res_phase;
+  logic signed  [        ANGLE_W-1:0]                  fit_res_slope;
+  logic signed  [        ANGLE_W-1:0]                  fit_phase;
+  logic signed  [        ANGLE_W-1:0]                  fit_slope;
+  logic signed  [        ANGLE_W-1:0]                  hdr_phase_r;
 
   // loops
-  logic signed  [    ANGLE_W-1:0]                  pred_phase;
-  logic signed  [    ANGLE_W-1:0]                  pred_slope;
-  logic                                            pred_busy;
-  logic                                            corr_valid_r;
-  trk_corr_t                                       corr_r;
+  logic signed  [        ANGLE_W-1:0]                  pred_phase;
+  logic signed  [        ANGLE_W-1:0]                  pred_slope;
+  logic                                                pred_busy;
+  logic                                                corr_valid_r;
+  trk_corr_t                                           corr_r;
 
   // register the tone beat
   always_ff @(posedge i_clk) begin
@@ -112,9 +112,9 @@ module oui_trk
   end
 
   // fold the polarity index mod 127, since 128 = 1 mod 127
-  assign pol_n = (beat_r.desc.kind == SYM_DATA) ? N_W'(beat_r.desc.idx) + N_W'(2)
-                                                : N_W'(beat_r.desc.idx);
-  assign pol_fold = (PN_IDX_W + 1)'(pol_n[N_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(pol_n[PN_IDX_W-1:0]);
+  assign pol_n = (beat_r.desc.kind == SYM_DATA) ? SYMBOL_NUMBER_W'(beat_r.desc.idx) + SYMBOL_NUMBER_W'(2)
+                                                : SYMBOL_NUMBER_W'(beat_r.desc.idx);
+  assign pol_fold = (PN_IDX_W + 1)'(pol_n[SYMBOL_NUMBER_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(pol_n[PN_IDX_W-1:0]);
   assign pol_idx = (pol_fold >= (PN_IDX_W + 1)'(PN_LEN)) ? PN_IDX_W'(pol_fold - (PN_IDX_W + 1)'(PN_LEN))
                                                        : PN_IDX_W'(pol_fold);
 
@@ -141,7 +141,7 @@ module oui_trk
     else if (beat_valid_r && beat_r.first) sym_r <= sym_nxt;
   end
 
-  assign num_pilots = sym_r.bw40 ? CNT_W'(PILOTS_40) : CNT_W'(PILOTS_20);
+  assign num_pilots = sym_r.bw40 ? COUNT_W'(PILOTS_40) : COUNT_W'(PILOTS_20);
 
   // match the bin against the pilot bins of the bandwidth
   assign bin_list   = sym_r.bw40 ? PILOT_BINS_40 : PILOT_BINS_20;
@@ -150,7 +150,7 @@ module oui_trk
     pilot_hit = 1'b0;
     pilot_m   = '0;
     for (int m = 0; m < MAX_PILOTS; m++) begin
-      if ((CNT_W'(m) < num_pilots) && (beat_r.bin == bin_list[m])) begin
+      if ((COUNT_W'(m) < num_pilots) && (beat_r.bin == bin_list[m])) begin
         pilot_hit = 1'b1;
         pilot_m   = PILOT_IDX_W'(m);
       end
@@ -164,7 +164,7 @@ module oui_trk
     end else if (beat_valid_r && beat_r.first) begin
       cap_cnt_r <= '0;
     end else if (beat_valid_r && track_r && pilot_hit) begin
-      cap_cnt_r <= cap_cnt_r + CNT_W'(1);
+      cap_cnt_r <= cap_cnt_r + COUNT_W'(1);
     end
   end
 
@@ -190,7 +190,7 @@ module oui_trk
   // issue one term per cycle, pilot by pilot in arrival order
   assign iss_valid      = (iss_pilot_r < cap_cnt_r);
   assign iss_first      = (iss_pilot_r == '0) && (iss_ant_r == '0);
-  assign iss_last       = (iss_pilot_r == num_pilots - CNT_W'(1)) && iss_term_last;
+  assign iss_last       = (iss_pilot_r == num_pilots - COUNT_W'(1)) && iss_term_last;
   assign iss_term_first = (iss_ant_r == '0);
   assign iss_term_last  = (iss_ant_r == STREAM_W'(NUM_ANT - 1));
 
@@ -207,7 +207,7 @@ module oui_trk
       iss_ant_r   <= '0;
     end else if (iss_valid) begin
       iss_ant_r <= iss_ant_r + STREAM_W'(1);
-      if (iss_ant_r == STREAM_W'(NUM_ANT - 1)) iss_pilot_r <= iss_pilot_r + CNT_W'(1);
+      if (iss_ant_r == STREAM_W'(NUM_ANT - 1)) iss_pilot_r <= iss_pilot_r + COUNT_W'(1);
     end
   end
 
@@ -268,11 +268,11 @@ module oui_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) angle_cnt_r <= '0;
     else if (angle_valid && angle_last) angle_cnt_r <= '0;
-    else if (angle_valid) angle_cnt_r <= angle_cnt_r + CNT_W'(1);
+    else if (angle_valid) angle_cnt_r <= angle_cnt_r + COUNT_W'(1);
   end
 
   assign angle_first = (angle_cnt_r == '0);
-  assign angle_last  = (sym_r.kind == SYM_HDR) || (angle_cnt_r == num_pilots - CNT_W'(1));
+  assign angle_last  = (sym_r.kind == SYM_HDR) || (angle_cnt_r == num_pilots - COUNT_W'(1));
   assign tone_list   = sym_r.bw40 ? PILOT_TONES_40 : PILOT_TONES_20;
   assign angle_tone  = tone_list[cap_m_r[angle_cnt_r[PILOT_IDX_W-1:0]]];
 

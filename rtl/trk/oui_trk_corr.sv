@@ -18,7 +18,7 @@ module oui_trk_corr
 );
 
   localparam int PAIRS = MAX_STREAMS / 2;
-  localparam int EXP_LAT = 3;
+  localparam int EXPECTED_LAT = 3;
   localparam int CMUL_LAT = 3;
   localparam int LOW_W = 16;
   localparam int HIGH_W = X_W - LOW_W;
@@ -29,17 +29,17 @@ module oui_trk_corr
   h_t          [MAX_STREAMS-1:0] sel_h_r;
   logic        [MAX_STREAMS-1:0] sel_neg_r;
 
-  logic signed [     PAIR_W-1:0] pair_re_r   [PAIRS];
-  logic signed [     PAIR_W-1:0] pair_im_r   [PAIRS];
+  logic signed [     PAIR_W-1:0] pair_re_r      [PAIRS];
+  logic signed [     PAIR_W-1:0] pair_im_r      [PAIRS];
 
   logic signed [        X_W-1:0] exp_re_r;
   logic signed [        X_W-1:0] exp_im_r;
 
-  logic signed [        Y_W-1:0] mul_a       [    4];
-  logic signed [        X_W-1:0] mul_b       [    4];
-  logic signed [  LOW_MUL_W-1:0] low_r       [    4];
-  logic signed [ HIGH_MUL_W-1:0] high_r      [    4];
-  logic signed [      MUL_W-1:0] prod_r      [    4];
+  logic signed [        Y_W-1:0] mul_a          [    4];
+  logic signed [        X_W-1:0] mul_b          [    4];
+  logic signed [  LOW_MUL_W-1:0] low_r          [    4];
+  logic signed [ HIGH_MUL_W-1:0] high_r         [    4];
+  logic signed [      MUL_W-1:0] product_r      [    4];
   logic        [   CMUL_LAT-1:0] mul_valid_r;
   logic signed [     PROD_W-1:0] mul_re_r;
   logic signed [     PROD_W-1:0] mul_im_r;
@@ -47,8 +47,8 @@ module oui_trk_corr
   logic                          mul_first;
   logic                          mul_last;
   logic                          mul_neg;
-  logic                          exp_valid;
-  tone_t                         exp_y;
+  logic                          expected_valid;
+  tone_t                         expected_y;
 
   logic                          done_r;
   logic                          open_r;
@@ -60,20 +60,20 @@ module oui_trk_corr
   // carry the received pilot until the expected one is formed
   oui_delay #(
       .WIDTH($bits(tone_t)),
-      .DEPTH(EXP_LAT)
+      .DEPTH(EXPECTED_LAT)
   ) u_y_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data (i_y),
-      .o_valid(exp_valid),
-      .o_data (exp_y)
+      .o_valid(expected_valid),
+      .o_data (expected_y)
   );
 
   // carry the term marks and the sign of stream 0 to the accumulator
   oui_delay #(
       .WIDTH(3),
-      .DEPTH(EXP_LAT + CMUL_LAT)
+      .DEPTH(EXPECTED_LAT + CMUL_LAT)
   ) u_mark_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -89,7 +89,7 @@ module oui_trk_corr
       mul_valid_r <= '0;
       done_r      <= 1'b0;
     end else begin
-      mul_valid_r <= {mul_valid_r[CMUL_LAT-2:0], exp_valid};
+      mul_valid_r <= {mul_valid_r[CMUL_LAT-2:0], expected_valid};
       done_r      <= mul_valid && mul_last;
     end
   end
@@ -135,13 +135,13 @@ module oui_trk_corr
   end
 
   // multiply the received pilot by the conjugate of the expected one, in three stages
-  assign mul_a[0] = exp_y.re;
+  assign mul_a[0] = expected_y.re;
   assign mul_b[0] = exp_re_r;
-  assign mul_a[1] = exp_y.im;
+  assign mul_a[1] = expected_y.im;
   assign mul_b[1] = exp_im_r;
-  assign mul_a[2] = exp_y.re;
+  assign mul_a[2] = expected_y.re;
   assign mul_b[2] = exp_im_r;
-  assign mul_a[3] = exp_y.im;
+  assign mul_a[3] = expected_y.im;
   assign mul_b[3] = exp_re_r;
 
   always_ff @(posedge i_clk) begin
@@ -152,12 +152,12 @@ module oui_trk_corr
   end
 
   always_ff @(posedge i_clk) begin
-    for (int m = 0; m < 4; m++) prod_r[m] <= (MUL_W'(high_r[m]) <<< LOW_W) + MUL_W'(low_r[m]);
+    for (int m = 0; m < 4; m++) product_r[m] <= (MUL_W'(high_r[m]) <<< LOW_W) + MUL_W'(low_r[m]);
   end
 
   always_ff @(posedge i_clk) begin
-    mul_re_r <= PROD_W'(prod_r[0]) + PROD_W'(prod_r[1]);
-    mul_im_r <= PROD_W'(prod_r[3]) - PROD_W'(prod_r[2]);
+    mul_re_r <= PROD_W'(product_r[0]) + PROD_W'(product_r[1]);
+    mul_im_r <= PROD_W'(product_r[3]) - PROD_W'(product_r[2]);
   end
 
   assign mul_valid   = mul_valid_r[CMUL_LAT-1];

@@ -24,18 +24,18 @@ module oui_trk_fit
     output logic signed [ANGLE_W-1:0] o_slope
 );
 
-  localparam int KR_W = ANGLE_W + K_W;
-  localparam int A_PROD_W = SR_W + WEIGHT_W + 1;
-  localparam int B_PROD_W = SK_W + WEIGHT_W + 1;
+  localparam int K_RESIDUAL_W = ANGLE_W + K_W;
+  localparam int A_PRODUCT_W = SR_W + WEIGHT_W + 1;
+  localparam int B_PRODUCT_W = SK_W + WEIGHT_W + 1;
   localparam int A_SHIFT = 16;
   localparam int B_SHIFT = 24;
-  localparam int A_Q_W = A_PROD_W - A_SHIFT;
-  localparam int B_Q_W = B_PROD_W - B_SHIFT;
+  localparam int A_Q_W = A_PRODUCT_W - A_SHIFT;
+  localparam int B_Q_W = B_PRODUCT_W - B_SHIFT;
   localparam int SUM_W = ANGLE_W + 1;
   localparam int WIDE_W = 32;
-  localparam int PRED_AT = 2;
-  localparam int RES_AT = 3;
-  localparam int MOM_AT = 4;
+  localparam int PREDICT_AT = 2;
+  localparam int RESIDUAL_AT = 3;
+  localparam int MOMENT_AT = 4;
   localparam int LOW_W = 16;
   localparam int A_LOW_W = LOW_W + WEIGHT_W + 2;
   localparam int B_LOW_W = LOW_W + WEIGHT_W + 2;
@@ -43,54 +43,54 @@ module oui_trk_fit
   localparam int B_HIGH_W = SK_W - LOW_W + WEIGHT_W + 1;
 
   // predicted tone phase
-  logic signed [ ANGLE_W-1:0] pred_angle;
-  logic signed [ ANGLE_W-1:0] tilt_r;
+  logic signed [     ANGLE_W-1:0] pred_angle;
+  logic signed [     ANGLE_W-1:0] tilt_r;
 
-  logic signed [ ANGLE_W-1:0] pred_r;
+  logic signed [     ANGLE_W-1:0] pred_r;
 
   // residual and its moment
-  logic signed [     K_W-1:0] res_tone;
-  logic                       mom_valid;
-  logic                       mom_first;
-  logic                       mom_last;
-  logic signed [ ANGLE_W-1:0] res_r;
+  logic signed [         K_W-1:0] res_tone;
+  logic                           mom_valid;
+  logic                           mom_first;
+  logic                           mom_last;
+  logic signed [     ANGLE_W-1:0] res_r;
 
-  logic signed [ ANGLE_W-1:0] mom_res_r;
-  logic signed [    KR_W-1:0] mom_kr_r;
+  logic signed [     ANGLE_W-1:0] mom_res_r;
+  logic signed [K_RESIDUAL_W-1:0] mom_kr_r;
 
   // sums over the pilots
-  logic                       sum_done_r;
-  logic signed [    SR_W-1:0] sum_r_r;
-  logic signed [    SK_W-1:0] sum_k_r;
-  logic signed [    SR_W-1:0] sum_r_base;
-  logic signed [    SK_W-1:0] sum_k_base;
+  logic                           sum_done_r;
+  logic signed [        SR_W-1:0] sum_r_r;
+  logic signed [        SK_W-1:0] sum_k_r;
+  logic signed [        SR_W-1:0] sum_r_base;
+  logic signed [        SK_W-1:0] sum_k_base;
 
   // weights, low and high parts of the sums first
-  logic                       part_valid_r;
-  logic signed [ A_LOW_W-1:0] low_a_r;
-  logic signed [ B_LOW_W-1:0] low_b_r;
-  logic signed [A_HIGH_W-1:0] high_a_r;
-  logic signed [B_HIGH_W-1:0] high_b_r;
-  logic                       wgt_valid_r;
-  logic signed [A_PROD_W-1:0] wgt_a_r;
-  logic signed [B_PROD_W-1:0] wgt_b_r;
-  logic        [WEIGHT_W-1:0] weight_a;
-  logic        [WEIGHT_W-1:0] weight_b;
+  logic                           part_valid_r;
+  logic signed [     A_LOW_W-1:0] low_a_r;
+  logic signed [     B_LOW_W-1:0] low_b_r;
+  logic signed [    A_HIGH_W-1:0] high_a_r;
+  logic signed [    B_HIGH_W-1:0] high_b_r;
+  logic                           wgt_valid_r;
+  logic signed [ A_PRODUCT_W-1:0] wgt_a_r;
+  logic signed [ B_PRODUCT_W-1:0] wgt_b_r;
+  logic        [    WEIGHT_W-1:0] weight_a;
+  logic        [    WEIGHT_W-1:0] weight_b;
 
   // rounded fit
-  logic                       rnd_valid_r;
-  logic signed [A_PROD_W-1:0] rnd_a;
-  logic signed [B_PROD_W-1:0] rnd_b;
-  logic signed [   A_Q_W-1:0] quo_a;
-  logic signed [   B_Q_W-1:0] quo_b;
-  logic signed [ ANGLE_W-1:0] fit_a_r;
-  logic signed [ ANGLE_W-1:0] fit_b_r;
+  logic                           rnd_valid_r;
+  logic signed [ A_PRODUCT_W-1:0] rnd_a;
+  logic signed [ B_PRODUCT_W-1:0] rnd_b;
+  logic signed [       A_Q_W-1:0] quo_a;
+  logic signed [       B_Q_W-1:0] quo_b;
+  logic signed [     ANGLE_W-1:0] fit_a_r;
+  logic signed [     ANGLE_W-1:0] fit_b_r;
 
   // correction
-  logic                       out_valid_r;
-  logic signed [ ANGLE_W-1:0] out_phase_r;
-  logic signed [ ANGLE_W-1:0] out_slope_r;
-  logic signed [   SUM_W-1:0] slope_sum;
+  logic                           out_valid_r;
+  logic signed [     ANGLE_W-1:0] out_phase_r;
+  logic signed [     ANGLE_W-1:0] out_slope_r;
+  logic signed [       SUM_W-1:0] slope_sum;
 
   // saturate to the angle width
   function automatic logic signed [ANGLE_W-1:0] sat_angle(input logic signed [WIDE_W-1:0] v);
@@ -119,7 +119,7 @@ module oui_trk_fit
   // carry the pilot marks to the sums, the angle and the tone to their stages
   oui_delay #(
       .WIDTH(2),
-      .DEPTH(MOM_AT)
+      .DEPTH(MOMENT_AT)
   ) u_mark_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -131,7 +131,7 @@ module oui_trk_fit
 
   oui_delay #(
       .WIDTH(ANGLE_W),
-      .DEPTH(PRED_AT)
+      .DEPTH(PREDICT_AT)
   ) u_angle_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -143,7 +143,7 @@ module oui_trk_fit
 
   oui_delay #(
       .WIDTH(K_W),
-      .DEPTH(RES_AT)
+      .DEPTH(RESIDUAL_AT)
   ) u_tone_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -200,16 +200,16 @@ module oui_trk_fit
   // add the partial products
   always_ff @(posedge i_clk) begin
     if (part_valid_r) begin
-      wgt_a_r <= (A_PROD_W'(high_a_r) <<< LOW_W) + A_PROD_W'(low_a_r);
-      wgt_b_r <= (B_PROD_W'(high_b_r) <<< LOW_W) + B_PROD_W'(low_b_r);
+      wgt_a_r <= (A_PRODUCT_W'(high_a_r) <<< LOW_W) + A_PRODUCT_W'(low_a_r);
+      wgt_b_r <= (B_PRODUCT_W'(high_b_r) <<< LOW_W) + B_PRODUCT_W'(low_b_r);
     end
   end
 
   // round and saturate the fit
-  assign rnd_a = wgt_a_r + A_PROD_W'(1 << (A_SHIFT - 1));
-  assign rnd_b = wgt_b_r + B_PROD_W'(1 << (B_SHIFT - 1));
-  assign quo_a = rnd_a[A_PROD_W-1:A_SHIFT];
-  assign quo_b = rnd_b[B_PROD_W-1:B_SHIFT];
+  assign rnd_a = wgt_a_r + A_PRODUCT_W'(1 << (A_SHIFT - 1));
+  assign rnd_b = wgt_b_r + B_PRODUCT_W'(1 << (B_SHIFT - 1));
+  assign quo_a = rnd_a[A_PRODUCT_W-1:A_SHIFT];
+  assign quo_b = rnd_b[B_PRODUCT_W-1:B_SHIFT];
 
   always_ff @(posedge i_clk) begin
     if (wgt_valid_r) begin

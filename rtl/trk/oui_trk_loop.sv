@@ -28,9 +28,9 @@ module oui_trk_loop
 );
 
   localparam int PART_W = FINE_W + 2;
-  localparam int TPROD_W = ANGLE_W + RN_W + 1;
-  localparam int MULT_W = 11;
-  localparam int ADV_W = FINE_W + MULT_W + 1;
+  localparam int TRIM_PRODUCT_W = ANGLE_W + RN_W + 1;
+  localparam int MULTIPLIER_W = 11;
+  localparam int ADVANCE_W = FINE_W + MULTIPLIER_W + 1;
   localparam int HALF_SAMPLE = 2 ** (FINE_SHIFT + 8);
   localparam int SAMPLE_SHIFT = FINE_SHIFT + 9;
   localparam int ROUND_W = FINE_W + 1;
@@ -46,70 +46,70 @@ module oui_trk_loop
   } gain_t;
 
   // loop state
-  logic                        active_r;
-  logic        [    TAG_W-1:0] current_tag_r;
-  logic        [SYM_IDX_W-1:0] current_idx_r;
-  logic                        gi_short_r;
-  gain_t                       gain_r;
-  logic        [   FINE_W-1:0] phase_r;
-  fine_t                       slope_r;
-  fine_t                       drift_r;
-  fine_t                       previous_trim_r;
-  logic signed [          1:0] q_r;
+  logic                             active_r;
+  logic        [         TAG_W-1:0] current_tag_r;
+  logic        [     SYM_IDX_W-1:0] current_idx_r;
+  logic                             gi_short_r;
+  gain_t                            gain_r;
+  logic        [        FINE_W-1:0] phase_r;
+  fine_t                            slope_r;
+  fine_t                            drift_r;
+  fine_t                            previous_trim_r;
+  logic signed [               1:0] q_r;
 
   // fit update
-  logic                        update0_valid_r;
-  logic signed [  ANGLE_W-1:0] residual_phase_r;
-  logic signed [  ANGLE_W-1:0] residual_slope_r;
-  logic                        update1_valid_r;
-  logic        [   FINE_W-1:0] update1_phase_r;
-  logic signed [  TPROD_W-1:0] update1_trim_product_r;
-  fine_t                       update1_drift_r;
-  logic signed [   PART_W-1:0] update1_slope_r;
-  logic                        update2_valid_r;
-  fine_t                       update2_trim_r;
-  fine_t                       update2_slope_r;
-  logic signed [   PART_W-1:0] update2_slip_slope;
-  logic                        update_done_r;
-  logic signed [   PART_W-1:0] slip_slope_r;
-  logic signed [          1:0] slip_direction;
-  logic        [     RN_W-1:0] reciprocal;
-  logic signed [  TPROD_W-1:0] trim_round;
+  logic                             update0_valid_r;
+  logic signed [       ANGLE_W-1:0] residual_phase_r;
+  logic signed [       ANGLE_W-1:0] residual_slope_r;
+  logic                             update1_valid_r;
+  logic        [        FINE_W-1:0] update1_phase_r;
+  logic signed [TRIM_PRODUCT_W-1:0] update1_trim_product_r;
+  fine_t                            update1_drift_r;
+  logic signed [        PART_W-1:0] update1_slope_r;
+  logic                             update2_valid_r;
+  fine_t                            update2_trim_r;
+  fine_t                            update2_slope_r;
+  logic signed [        PART_W-1:0] update2_slip_slope;
+  logic                             update_done_r;
+  logic signed [        PART_W-1:0] slip_slope_r;
+  logic signed [               1:0] slip_direction;
+  logic        [          RN_W-1:0] reciprocal;
+  logic signed [TRIM_PRODUCT_W-1:0] trim_round;
 
   // first beat of the next symbol
-  logic                        event_valid_r;
-  sym_desc_t                   event_desc_r;
-  logic                        event_data;
-  logic                        event_start;
-  logic                        event_continue;
-  logic                        event_send;
-  logic signed [          1:0] event_slip;
+  logic                             event_valid_r;
+  sym_desc_t                        event_desc_r;
+  logic                             event_data;
+  logic                             event_start;
+  logic                             event_continue;
+  logic                             event_send;
+  logic signed [               1:0] event_slip;
 
   // prediction
-  logic                        advance1_valid_r;
-  logic signed [          1:0] advance1_slip_r;
-  fine_t                       advance1_trim_r;
-  logic                        advance2_valid_r;
-  logic signed [    ADV_W-1:0] advance2_current_r;
-  logic signed [    ADV_W-1:0] advance2_previous_r;
-  logic                        advance3_valid_r;
-  logic signed [    ADV_W-1:0] advance3_sum_r;
-  logic                        advance4_valid_r;
-  fine_t                       advance4_half_r;
-  logic                        advance5_valid_r;
-  logic signed [   MULT_W-1:0] span_current;
-  logic signed [   MULT_W-1:0] span_previous;
-  logic        [  ROUND_W-1:0] phase_round;
-  logic signed [  ROUND_W-1:0] slope_round;
-  logic signed [  ANGLE_W-1:0] pred_phase_r;
-  logic signed [  ANGLE_W-1:0] pred_slope_r;
+  logic                             advance1_valid_r;
+  logic signed [               1:0] advance1_slip_r;
+  fine_t                            advance1_trim_r;
+  logic                             advance2_valid_r;
+  logic signed [     ADVANCE_W-1:0] advance2_current_r;
+  logic signed [     ADVANCE_W-1:0] advance2_previous_r;
+  logic                             advance3_valid_r;
+  logic signed [     ADVANCE_W-1:0] advance3_sum_r;
+  logic                             advance4_valid_r;
+  fine_t                            advance4_half_r;
+  logic                             advance5_valid_r;
+  logic signed [  MULTIPLIER_W-1:0] span_current;
+  logic signed [  MULTIPLIER_W-1:0] span_previous;
+  logic        [       ROUND_W-1:0] phase_round;
+  logic signed [       ROUND_W-1:0] slope_round;
+  logic signed [       ANGLE_W-1:0] pred_phase_r;
+  logic signed [       ANGLE_W-1:0] pred_slope_r;
 
   // outputs
-  logic                        trim_valid_r;
-  fine_t                       trim_freq_r;
-  logic        [SMP_IDX_W-1:0] trim_idx_r;
-  logic                        slip_valid_r;
-  logic signed [          1:0] slip_r;
+  logic                             trim_valid_r;
+  fine_t                            trim_freq_r;
+  logic        [     SMP_IDX_W-1:0] trim_idx_r;
+  logic                             slip_valid_r;
+  logic signed [               1:0] slip_r;
 
   // saturate to the fine width
   function automatic fine_t sat_fine(input logic signed [PART_W-1:0] v);
@@ -153,7 +153,7 @@ module oui_trk_loop
   end
 
   // round the trim, add the drift to the slope
-  assign trim_round = update1_trim_product_r + (TPROD_W'(1) <<< (10 + int'(gain_r.ki)));
+  assign trim_round = update1_trim_product_r + (TRIM_PRODUCT_W'(1) <<< (10 + int'(gain_r.ki)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) update2_valid_r <= 1'b0;
@@ -265,10 +265,10 @@ module oui_trk_loop
     end
   end
 
-  assign span_current  = MULT_W'(2 * FFT_N)
-                       + (gi_short_r ? MULT_W'(2 * GI_SHORT) : MULT_W'(2 * GI_LONG))
-                       + MULT_W'(2 * advance1_slip_r);
-  assign span_previous = MULT_W'(TRIM_SPAN_X2) + MULT_W'(2 * advance1_slip_r);
+  assign span_current  = MULTIPLIER_W'(2 * FFT_N)
+                       + (gi_short_r ? MULTIPLIER_W'(2 * GI_SHORT) : MULTIPLIER_W'(2 * GI_LONG))
+                       + MULTIPLIER_W'(2 * advance1_slip_r);
+  assign span_previous = MULTIPLIER_W'(TRIM_SPAN_X2) + MULTIPLIER_W'(2 * advance1_slip_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -296,7 +296,7 @@ module oui_trk_loop
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance3_valid_r) advance4_half_r <= FINE_W'((advance3_sum_r + ADV_W'(1)) >>> 1);
+    if (advance3_valid_r) advance4_half_r <= FINE_W'((advance3_sum_r + ADVANCE_W'(1)) >>> 1);
   end
 
   // update the loop state
