@@ -103,7 +103,7 @@ module oui_fft
       .o_expo      (expo)
   );
 
-  oui_fft_bf_ram u_bf1 (
+  oui_fft_bf_ram u_butterfly1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(push_valid),
@@ -116,7 +116,7 @@ module oui_fft
 
   oui_fft_bf #(
       .STAGE(2)
-  ) u_bf2 (
+  ) u_butterfly2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(lvl1_valid),
@@ -129,7 +129,7 @@ module oui_fft
 
   oui_fft_twiddle #(
       .STAGE(2)
-  ) u_tw2 (
+  ) u_twiddle2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(lvl2_valid),
@@ -142,7 +142,7 @@ module oui_fft
 
   oui_fft_bf #(
       .STAGE(3)
-  ) u_bf3 (
+  ) u_butterfly3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(tw2_valid),
@@ -155,7 +155,7 @@ module oui_fft
 
   oui_fft_bf #(
       .STAGE(4)
-  ) u_bf4 (
+  ) u_butterfly4 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(lvl3_valid),
@@ -168,7 +168,7 @@ module oui_fft
 
   oui_fft_twiddle #(
       .STAGE(4)
-  ) u_tw4 (
+  ) u_twiddle4 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(lvl4_valid),
@@ -181,7 +181,7 @@ module oui_fft
 
   oui_fft_bf #(
       .STAGE(5)
-  ) u_bf5 (
+  ) u_butterfly5 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(tw4_valid),
@@ -194,7 +194,7 @@ module oui_fft
 
   oui_fft_bf #(
       .STAGE(6)
-  ) u_bf6 (
+  ) u_butterfly6 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(lvl5_valid),
@@ -207,7 +207,7 @@ module oui_fft
 
   oui_fft_twiddle #(
       .STAGE(6)
-  ) u_tw6 (
+  ) u_twiddle6 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(lvl6_valid),
@@ -220,7 +220,7 @@ module oui_fft
 
   oui_fft_bf #(
       .STAGE(7)
-  ) u_bf7 (
+  ) u_butterfly7 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(tw6_valid),
@@ -245,7 +245,7 @@ module oui_fft
       .o_tone       (o_tone)
   );
 
-  oui_fft_tbuf u_tbuf (
+  oui_fft_tbuf u_tone_buffer (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_tone_valid(o_tone_valid),

@@ -16,23 +16,23 @@ module oui_fft_expo
     output logic [EXP_W-1:0] o_expo
 );
 
-  localparam int SQ_W = 2 * SMP_W;
-  localparam int PWR_W = SQ_W + 1;
+  localparam int SQUARE_W = 2 * SMP_W;
+  localparam int POWER_W = SQUARE_W + 1;
 
   logic                       sq_valid_r;
   logic                       sq_last_r;
-  logic        [    SQ_W-1:0] sq_re_r;
-  logic        [    SQ_W-1:0] sq_im_r;
+  logic        [SQUARE_W-1:0] sq_re_r;
+  logic        [SQUARE_W-1:0] sq_im_r;
   logic                       pwr_valid_r;
   logic                       pwr_last_r;
-  logic        [   PWR_W-1:0] pwr_r;
+  logic        [ POWER_W-1:0] pwr_r;
   logic                       acc_done_r;
   logic        [ENERGY_W-1:0] acc_r;
   logic                       expo_valid_r;
   logic        [   EXP_W-1:0] expo_r;
   logic        [   EXP_W-1:0] expo_nxt;
-  logic signed [    SQ_W-1:0] prod_re;
-  logic signed [    SQ_W-1:0] prod_im;
+  logic signed [SQUARE_W-1:0] prod_re;
+  logic signed [SQUARE_W-1:0] prod_im;
 
   // square I and Q
   always_ff @(posedge i_clk) begin
@@ -65,7 +65,7 @@ module oui_fft_expo
   end
 
   always_ff @(posedge i_clk) begin
-    pwr_r <= PWR_W'(sq_re_r) + PWR_W'(sq_im_r);
+    pwr_r <= POWER_W'(sq_re_r) + POWER_W'(sq_im_r);
   end
 
   // accumulate the window energy

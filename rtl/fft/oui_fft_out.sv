@@ -21,12 +21,12 @@ module oui_fft_out
 );
 
   localparam int ROUND_W = FINAL_W + 1;
-  localparam int CNT_W = FRAME_W + 1;
-  localparam logic signed [ROUND_W-1:0] TONE_HI = ROUND_W'(TONE_MAX);
-  localparam logic signed [ROUND_W-1:0] TONE_LO = -ROUND_W'(TONE_MAX);
+  localparam int COUNT_W = FRAME_W + 1;
+  localparam logic signed [ROUND_W-1:0] TONE_HIGH = ROUND_W'(TONE_MAX);
+  localparam logic signed [ROUND_W-1:0] TONE_LOW = -ROUND_W'(TONE_MAX);
 
   // output frame count, odd frames are flush frames
-  logic        [  CNT_W-1:0] cnt_r;
+  logic        [COUNT_W-1:0] cnt_r;
   logic                      real_frame;
   logic        [  ANT_W-1:0] ant;
   logic        [  BIN_W-1:0] q;
@@ -61,12 +61,12 @@ module oui_fft_out
 
   // clamp symmetrically to the tone range
   function automatic logic signed [TONE_W-1:0] clamp_tone(logic signed [ROUND_W-1:0] v);
-    if (v > TONE_HI) return TONE_W'(TONE_HI);
-    if (v < TONE_LO) return TONE_W'(TONE_LO);
+    if (v > TONE_HIGH) return TONE_W'(TONE_HIGH);
+    if (v < TONE_LOW) return TONE_W'(TONE_LOW);
     return TONE_W'(v);
   endfunction
 
-  assign real_frame = !cnt_r[CNT_W-1];
+  assign real_frame = !cnt_r[COUNT_W-1];
   assign ant        = cnt_r[ANT_W-1:0];
   assign q          = cnt_r[FRAME_W-1:ANT_W];
   assign half       = (expo_r == '0) ? '0 : ROUND_W'(1) <<< (expo_r - 1'b1);
@@ -74,7 +74,7 @@ module oui_fft_out
   // count outputs, starting inside the flush frame before the first window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cnt_r <= CNT_W'(FRAME_LEN + stage_pos_init(STAGES + 1));
+      cnt_r <= COUNT_W'(FRAME_LEN + stage_pos_init(STAGES + 1));
     end else if (i_valid) begin
       cnt_r <= cnt_r + 1'b1;
     end
