@@ -21,9 +21,9 @@ module oui_cfo
 
   localparam int TRIG_W = 16;
   localparam int ANT_W = $clog2(NUM_ANT);
-  localparam int PROD_W = SMP_W + TRIG_W + 1;
-  localparam int ROT_SHIFT = TRIG_W - 1;
-  localparam int ROUND_W = PROD_W - ROT_SHIFT;
+  localparam int PRODUCT_W = SMP_W + TRIG_W + 1;
+  localparam int ROTATE_SHIFT = TRIG_W - 1;
+  localparam int ROUND_W = PRODUCT_W - ROTATE_SHIFT;
 
   // NCO state
   logic signed [    NCO_W-1:0] freq_r;
@@ -54,8 +54,8 @@ module oui_cfo
   logic        [    ANT_W-1:0] mul_ant;
   logic        [    ANT_W-1:0] prod_ant;
   logic                        prod_valid;
-  logic signed [   PROD_W-1:0] prod_re;
-  logic signed [   PROD_W-1:0] prod_im;
+  logic signed [PRODUCT_W-1:0] prod_re;
+  logic signed [PRODUCT_W-1:0] prod_im;
 
   // output
   smp_set_t                    rot_r;
@@ -63,9 +63,9 @@ module oui_cfo
   logic        [SMP_IDX_W-1:0] rot_idx_r;
 
   // round and saturate a rotated component
-  function automatic logic signed [SMP_W-1:0] round_rot(logic signed [PROD_W-1:0] value);
+  function automatic logic signed [SMP_W-1:0] round_rot(logic signed [PRODUCT_W-1:0] value);
     logic signed [ROUND_W-1:0] rounded;
-    rounded = ROUND_W'((value + PROD_W'(1 << (ROT_SHIFT - 1))) >>> ROT_SHIFT);
+    rounded = ROUND_W'((value + PRODUCT_W'(1 << (ROTATE_SHIFT - 1))) >>> ROTATE_SHIFT);
     if (rounded > ROUND_W'((1 << (SMP_W - 1)) - 1)) return {1'b0, {(SMP_W - 1) {1'b1}}};
     if (rounded < -ROUND_W'(1 << (SMP_W - 1))) return {1'b1, {(SMP_W - 1) {1'b0}}};
     return SMP_W'(rounded);
@@ -173,7 +173,7 @@ module oui_cfo
   oui_delay #(
       .WIDTH(ANT_W),
       .DEPTH(2)
-  ) u_ant_delay (
+  ) u_antenna_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(1'b0),
