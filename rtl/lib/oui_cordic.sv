@@ -17,8 +17,8 @@ module oui_cordic #(
 
   localparam int GUARD = 2;
   localparam int XY_W = IN_W + 2 + GUARD;
-  localparam int ZG = 2;
-  localparam int Z_W = ANGLE_W + ZG;
+  localparam int Z_GUARD = 2;
+  localparam int Z_W = ANGLE_W + Z_GUARD;
   localparam real PI = 3.14159265358979323846;
 
   typedef logic signed [Z_W-1:0] angle_table_t[ITER];
@@ -81,7 +81,7 @@ module oui_cordic #(
 
   // round the angle, drop the guard bits of the magnitude
   always_ff @(posedge i_clk) begin
-    angle_r <= ANGLE_W'((z_r[ITER] + Z_W'(1 << (ZG - 1))) >>> ZG);
+    angle_r <= ANGLE_W'((z_r[ITER] + Z_W'(1 << (Z_GUARD - 1))) >>> Z_GUARD);
     mag_r   <= (IN_W + 1)'(x_r[ITER] >>> GUARD);
   end
 
