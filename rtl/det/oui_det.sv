@@ -33,10 +33,10 @@ module oui_det
     output logic       [MAX_STREAMS-1:0][ERR_OUT_W-1:0] o_err_energy
 );
 
-  localparam int ERR_LAT = 3;
+  localparam int ERROR_LAT = 3;
 
   // taps of the row control and their cycle after the read
-  localparam int TAP_RD = 0;
+  localparam int TAP_READ = 0;
   localparam int TAP_PHASE = 1;
   localparam int TAP_Z = 2;
   localparam int TAP_SC = 3;
@@ -151,9 +151,9 @@ module oui_det
   oui_det_row u_row (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (tap_valid[TAP_RD]),
-      .i_lead  (tap_meta[TAP_RD].lead),
-      .i_row   (tap_meta[TAP_RD].row),
+      .i_valid (tap_valid[TAP_READ]),
+      .i_lead  (tap_meta[TAP_READ].lead),
+      .i_row   (tap_meta[TAP_READ].row),
       .i_nss_m1(sym.nss_m1),
       .i_modu  (sym.modu),
       .i_tone  (i_tb_rd_data),
@@ -335,7 +335,7 @@ module oui_det
 
   oui_delay #(
       .WIDTH(ERR_SQ_W),
-      .DEPTH(WEIGHT_LAT - ERR_LAT)
+      .DEPTH(WEIGHT_LAT - ERROR_LAT)
   ) u_energy_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -38,7 +38,7 @@ module oui_det_ctrl
     ST_RELEASE
   } det_state_e;
 
-  localparam int NSS_CNT_W = NSS_W + 1;
+  localparam int NSS_COUNT_W = NSS_W + 1;
   localparam int TONE_CALC_W = USED_IDX_W + 2;
   localparam int SHIFT_CALC_W = J_W + 2;
   localparam int WEIGHT_SHIFT_BIAS = 8;
@@ -71,7 +71,7 @@ module oui_det_ctrl
   logic        [  USED_IDX_W-1:0] used_last;
   used_mask_t                     pilot_mask;
   logic signed [ TONE_CALC_W-1:0] tone_calc;
-  logic        [   NSS_CNT_W-1:0] nss;
+  logic        [ NSS_COUNT_W-1:0] nss;
   logic        [    STREAM_W-1:0] row_r;
   logic                           enter;
   logic                           last_tone;
@@ -185,7 +185,7 @@ module oui_det_ctrl
   end
 
   // enter a tone when the credit covers its beats
-  assign nss   = NSS_CNT_W'(sym_r.nss_m1) + NSS_CNT_W'(1);
+  assign nss   = NSS_COUNT_W'(sym_r.nss_m1) + NSS_COUNT_W'(1);
   assign enter = (state_r == ST_READ) && (row_r == '0) && (credit_r >= CREDIT_W'(nss));
 
   always_ff @(posedge i_clk) begin

@@ -18,29 +18,29 @@ module oui_det_rotate
 );
 
   // wide enough for z shifted up by 15
-  localparam int UP_W = Z_W + (1 << (DIFF_W - 1));
-  localparam logic signed [UP_W-1:0] ZA_MAX = UP_W'((1 << (ZA_W - 1)) - 1);
-  localparam logic signed [UP_W-1:0] ZA_MIN = -UP_W'(1 << (ZA_W - 1));
+  localparam int SHIFTED_W = Z_W + (1 << (DIFF_W - 1));
+  localparam logic signed [SHIFTED_W-1:0] ZA_MAX = SHIFTED_W'((1 << (ZA_W - 1)) - 1);
+  localparam logic signed [SHIFTED_W-1:0] ZA_MIN = -SHIFTED_W'(1 << (ZA_W - 1));
   localparam int MUL_W = ZA_W + SC_W;
 
-  logic        [ROT_LAT-1:0] valid_r;
+  logic        [  ROT_LAT-1:0] valid_r;
 
-  logic                      up_r;
-  logic signed [   UP_W-1:0] shift_re_r;
-  logic signed [   UP_W-1:0] shift_im_r;
-  logic signed [   ZA_W-1:0] za_re_r;
-  logic signed [   ZA_W-1:0] za_im_r;
-  logic signed [  MUL_W-1:0] re_cos;
-  logic signed [  MUL_W-1:0] im_sin;
-  logic signed [  MUL_W-1:0] re_sin;
-  logic signed [  MUL_W-1:0] im_cos;
-  logic signed [  ROT_W-1:0] rot_re_r;
-  logic signed [  ROT_W-1:0] rot_im_r;
-  logic signed [  ROT_W-1:0] rot_round_re;
-  logic signed [  ROT_W-1:0] rot_round_im;
-  logic signed [    V_W-1:0] v_re_r;
-  logic signed [    V_W-1:0] v_im_r;
-  logic        [ DIFF_W-2:0] down_by;
+  logic                        up_r;
+  logic signed [SHIFTED_W-1:0] shift_re_r;
+  logic signed [SHIFTED_W-1:0] shift_im_r;
+  logic signed [     ZA_W-1:0] za_re_r;
+  logic signed [     ZA_W-1:0] za_im_r;
+  logic signed [    MUL_W-1:0] re_cos;
+  logic signed [    MUL_W-1:0] im_sin;
+  logic signed [    MUL_W-1:0] re_sin;
+  logic signed [    MUL_W-1:0] im_cos;
+  logic signed [    ROT_W-1:0] rot_re_r;
+  logic signed [    ROT_W-1:0] rot_im_r;
+  logic signed [    ROT_W-1:0] rot_round_re;
+  logic signed [    ROT_W-1:0] rot_round_im;
+  logic signed [      V_W-1:0] v_re_r;
+  logic signed [      V_W-1:0] v_im_r;
+  logic        [   DIFF_W-2:0] down_by;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
@@ -53,11 +53,11 @@ module oui_det_rotate
   always_ff @(posedge i_clk) begin
     up_r <= (i_expo_diff >= 0);
     if (i_expo_diff >= 0) begin
-      shift_re_r <= UP_W'(i_z_re) <<< $unsigned(i_expo_diff);
-      shift_im_r <= UP_W'(i_z_im) <<< $unsigned(i_expo_diff);
+      shift_re_r <= SHIFTED_W'(i_z_re) <<< $unsigned(i_expo_diff);
+      shift_im_r <= SHIFTED_W'(i_z_im) <<< $unsigned(i_expo_diff);
     end else begin
-      shift_re_r <= UP_W'(i_z_re) >>> down_by;
-      shift_im_r <= UP_W'(i_z_im) >>> down_by;
+      shift_re_r <= SHIFTED_W'(i_z_re) >>> down_by;
+      shift_im_r <= SHIFTED_W'(i_z_im) >>> down_by;
     end
   end
 
@@ -71,8 +71,8 @@ module oui_det_rotate
       else if (shift_im_r < ZA_MIN) za_im_r <= ZA_W'(ZA_MIN);
       else za_im_r <= ZA_W'(shift_im_r);
     end else begin
-      za_re_r <= ZA_W'((shift_re_r + UP_W'(1)) >>> 1);
-      za_im_r <= ZA_W'((shift_im_r + UP_W'(1)) >>> 1);
+      za_re_r <= ZA_W'((shift_re_r + SHIFTED_W'(1)) >>> 1);
+      za_im_r <= ZA_W'((shift_im_r + SHIFTED_W'(1)) >>> 1);
     end
   end
 

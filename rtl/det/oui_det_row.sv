@@ -22,47 +22,47 @@ module oui_det_row
     output logic        [STREAM_W-1:0] o_stream
 );
 
-  localparam int LEVEL_PROD_W = R_W + AQ_W;
-  localparam int WEIGHT_PROD_W = SNR_W + AQ_W;
-  localparam int LEVEL_MUL_W = LEVEL_PROD_W + 2;
+  localparam int LEVEL_PRODUCT_W = R_W + AQ_W;
+  localparam int WEIGHT_PRODUCT_W = SNR_W + AQ_W;
+  localparam int LEVEL_MUL_W = LEVEL_PRODUCT_W + 2;
   localparam logic signed [SUM_W-1:0] Z_MAX = SUM_W'((1 << (Z_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] Z_MIN = -SUM_W'(1 << (Z_W - 1));
 
-  logic        [              5:0] valid_r;
+  logic        [                 5:0] valid_r;
 
   // registered tone and QR word, held for the rows of a tone
-  tone_word_t                      tone_r;
-  qr_word_t                        qr_r;
-  logic        [     STREAM_W-1:0] row_r;
+  tone_word_t                         tone_r;
+  qr_word_t                           qr_r;
+  logic        [        STREAM_W-1:0] row_r;
 
   // combining
-  logic                            prod_valid     [    NUM_ANT];
-  logic signed [       CMUL_W-1:0] prod_re        [    NUM_ANT];
-  logic signed [       CMUL_W-1:0] prod_im        [    NUM_ANT];
-  logic signed [       PAIR_W-1:0] pair_re_r      [          2];
-  logic signed [       PAIR_W-1:0] pair_im_r      [          2];
-  logic signed [        SUM_W-1:0] sum_re_r;
-  logic signed [        SUM_W-1:0] sum_im_r;
-  logic signed [        SUM_W-1:0] round_re;
-  logic signed [        SUM_W-1:0] round_im;
-  logic signed [          Z_W-1:0] z_re_r;
-  logic signed [          Z_W-1:0] z_im_r;
+  logic                               prod_valid     [    NUM_ANT];
+  logic signed [          CMUL_W-1:0] prod_re        [    NUM_ANT];
+  logic signed [          CMUL_W-1:0] prod_im        [    NUM_ANT];
+  logic signed [          PAIR_W-1:0] pair_re_r      [          2];
+  logic signed [          PAIR_W-1:0] pair_im_r      [          2];
+  logic signed [           SUM_W-1:0] sum_re_r;
+  logic signed [           SUM_W-1:0] sum_im_r;
+  logic signed [           SUM_W-1:0] round_re;
+  logic signed [           SUM_W-1:0] round_im;
+  logic signed [             Z_W-1:0] z_re_r;
+  logic signed [             Z_W-1:0] z_im_r;
 
   // level spacing and weight
-  logic signed [  LEVEL_MUL_W-1:0] level_prod;
-  logic        [WEIGHT_PROD_W-1:0] weight_prod_r;
-  logic        [WEIGHT_PROD_W-1:0] weight_prod_rr;
-  logic        [          D_W-1:0] d_r;
-  logic        [          C_W-1:0] c_r;
-  logic        [          D_W-1:0] d_out;
-  logic        [          C_W-1:0] c_out;
-  logic        [          R_W-1:0] gain;
-  r_t          [  MAX_STREAMS-1:0] coef_src;
-  logic signed [  COEF_PROD_W-1:0] coef_prod_re   [MAX_STREAMS];
-  logic signed [  COEF_PROD_W-1:0] coef_prod_im   [MAX_STREAMS];
-  det_coefs_t                      coefs_r;
-  det_coefs_t                      coefs_out;
-  logic        [     STREAM_W-1:0] stream_out;
+  logic signed [     LEVEL_MUL_W-1:0] level_prod;
+  logic        [WEIGHT_PRODUCT_W-1:0] weight_prod_r;
+  logic        [WEIGHT_PRODUCT_W-1:0] weight_prod_rr;
+  logic        [             D_W-1:0] d_r;
+  logic        [             C_W-1:0] c_r;
+  logic        [             D_W-1:0] d_out;
+  logic        [             C_W-1:0] c_out;
+  logic        [             R_W-1:0] gain;
+  r_t          [     MAX_STREAMS-1:0] coef_src;
+  logic signed [     COEF_PROD_W-1:0] coef_prod_re   [MAX_STREAMS];
+  logic signed [     COEF_PROD_W-1:0] coef_prod_im   [MAX_STREAMS];
+  det_coefs_t                         coefs_r;
+  det_coefs_t                         coefs_out;
+  logic        [        STREAM_W-1:0] stream_out;
 
   // advance the valid pipeline
   always_ff @(posedge i_clk) begin
@@ -179,8 +179,8 @@ module oui_det_row
 
   // round the scaled values
   always_ff @(posedge i_clk) begin
-    d_r <= D_W'((LEVEL_PROD_W'(level_prod) + LEVEL_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
-    c_r <= C_W'((weight_prod_rr + WEIGHT_PROD_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
+    d_r <= D_W'((LEVEL_PRODUCT_W'(level_prod) + LEVEL_PRODUCT_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
+    c_r <= C_W'((weight_prod_rr + WEIGHT_PRODUCT_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
     for (int j = 0; j < MAX_STREAMS; j++) begin
       coefs_r[j].re <= COEF_W'((coef_prod_re[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
       coefs_r[j].im <= COEF_W'((coef_prod_im[j] + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
@@ -189,7 +189,7 @@ module oui_det_row
 
   // the level product is never negative
   logic unused_level_sign;
-  assign unused_level_sign = ^level_prod[LEVEL_MUL_W-1:LEVEL_PROD_W];
+  assign unused_level_sign = ^level_prod[LEVEL_MUL_W-1:LEVEL_PRODUCT_W];
 
   // hold d and c until z is ready
   oui_delay #(

@@ -19,12 +19,12 @@ module oui_det_weight
   localparam logic signed [P_W-1:0] L_MIN = -P_W'(1 << (L_W - 1));
   localparam logic signed [SCALED_W-1:0] OUT_MAX = SCALED_W'(LLR_MAX);
   localparam logic signed [SCALED_W-1:0] OUT_MIN = -SCALED_W'(LLR_MAX);
-  localparam int SH_W = $clog2(P_W + 1);
+  localparam int SHIFT_W = $clog2(P_W + 1);
 
   // the shift only changes at a symbol start, so its decode is registered
   logic                       up_r;
-  logic        [    SH_W-1:0] up_by_r;
-  logic        [    SH_W-1:0] down_by_r;
+  logic        [ SHIFT_W-1:0] up_by_r;
+  logic        [ SHIFT_W-1:0] down_by_r;
   logic        [     P_W-1:0] keep_mask_r;
 
   logic signed [     P_W-1:0] prod;
@@ -44,8 +44,8 @@ module oui_det_weight
   // decode the weight shift
   always_ff @(posedge i_clk) begin
     up_r        <= (i_shift >= 0);
-    up_by_r     <= (i_shift >= 0) ? SH_W'(i_shift) : '0;
-    down_by_r   <= (i_shift < 0) ? SH_W'(-i_shift - J_W'(1)) : '0;
+    up_by_r     <= (i_shift >= 0) ? SHIFT_W'(i_shift) : '0;
+    down_by_r   <= (i_shift < 0) ? SHIFT_W'(-i_shift - J_W'(1)) : '0;
     keep_mask_r <= (i_shift >= 0) ? ({P_W{1'b1}} << (L_W - 1 - int'(i_shift))) : '0;
   end
 
