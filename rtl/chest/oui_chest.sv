@@ -39,7 +39,7 @@ module oui_chest
 );
 
   localparam int ACC_WORD_W = $bits(acc_word_t);
-  localparam int STORE_AW = $clog2(MAX_USED);
+  localparam int STORE_ADDR_W = $clog2(MAX_USED);
 
   // input register
   logic                          in_valid_r;
@@ -300,10 +300,10 @@ module oui_chest
   ) u_store (
       .i_clk    (i_clk),
       .i_wr_en  (upd_wr_en && i_rst_n),
-      .i_wr_addr(STORE_AW'(upd_wr_tone)),
+      .i_wr_addr(STORE_ADDR_W'(upd_wr_tone)),
       .i_wr_data(upd_wr_data),
       .i_rd_en  (ram_rd_en && i_rst_n),
-      .i_rd_addr(STORE_AW'(ram_rd_tone)),
+      .i_rd_addr(STORE_ADDR_W'(ram_rd_tone)),
       .o_rd_data(ram_rd_bits)
   );
 

@@ -15,42 +15,42 @@ module oui_chest_noise
     output logic       [SIGMA2_W-1:0] o_sigma2
 );
 
-  localparam int SQ_W = 2 * DIFF_W;
-  localparam int PAIR_W = SQ_W + 1;
-  localparam int QUAD_W = SQ_W + 2;
-  localparam int BEAT_W = SQ_W + 3;
+  localparam int SQUARE_W = 2 * DIFF_W;
+  localparam int PAIR_W = SQUARE_W + 1;
+  localparam int QUAD_W = SQUARE_W + 2;
+  localparam int BEAT_W = SQUARE_W + 3;
   localparam int PART_W = 16;
-  localparam int PROD_W = PART_W + NORM_W;
-  localparam int MID_W = PROD_W + PART_W + 1;
+  localparam int PRODUCT_W = PART_W + NORM_W;
+  localparam int MIDDLE_W = PRODUCT_W + PART_W + 1;
   localparam int FULL_W = NOISE_W + NORM_W;
   localparam int SUM_STAGES = 5;
   localparam int LOW_W = 16;
   localparam int HIGH_W = DIFF_W - LOW_W;
-  localparam int LSQ_W = 2 * LOW_W;
+  localparam int LOW_SQUARE_W = 2 * LOW_W;
   localparam int CROSS_W = HIGH_W + LOW_W + 1;
-  localparam int HSQ_W = SQ_W - LSQ_W;
+  localparam int HIGH_SQUARE_W = SQUARE_W - LOW_SQUARE_W;
 
-  logic [          NUM_ANT-1:0][       1:0][  LOW_W-1:0] low;
-  logic [          NUM_ANT-1:0][       1:0][ HIGH_W-1:0] high;
-  logic [          NUM_ANT-1:0][       1:0][  LSQ_W-1:0] low_sq_r;
-  logic [          NUM_ANT-1:0][       1:0][  HSQ_W-1:0] high_sq_r;
-  logic [          NUM_ANT-1:0][       1:0][CROSS_W-1:0] cross_r;
-  logic [          NUM_ANT-1:0][       1:0][   SQ_W-1:0] sq_r;
-  logic [          NUM_ANT-1:0][PAIR_W-1:0]              ant_r;
-  logic [                  1:0][QUAD_W-1:0]              half_r;
-  logic [           BEAT_W-1:0]                          beat_r;
-  logic [       SUM_STAGES-1:0]                          valid_r;
-  logic [          NOISE_W-1:0]                          sum_r;
-  logic [         SUM_STAGES:0]                          final_r;
-  logic [                  2:0][PROD_W-1:0]              part_r;
-  logic [            MID_W-1:0]                          mid_r;
-  logic [           PROD_W-1:0]                          top_r;
-  logic [FULL_W-NORM_SHIFT-1:0]                          full_r;
-  logic [                  2:0]                          norm_valid_r;
-  logic                                                  valid_out_r;
-  logic [         SIGMA2_W-1:0]                          sigma2_r;
-  logic [           NORM_W-1:0]                          norm;
-  logic [FULL_W-NORM_SHIFT-1:0]                          scaled;
+  logic [          NUM_ANT-1:0][          1:0][        LOW_W-1:0] low;
+  logic [          NUM_ANT-1:0][          1:0][       HIGH_W-1:0] high;
+  logic [          NUM_ANT-1:0][          1:0][ LOW_SQUARE_W-1:0] low_sq_r;
+  logic [          NUM_ANT-1:0][          1:0][HIGH_SQUARE_W-1:0] high_sq_r;
+  logic [          NUM_ANT-1:0][          1:0][      CROSS_W-1:0] cross_r;
+  logic [          NUM_ANT-1:0][          1:0][     SQUARE_W-1:0] sq_r;
+  logic [          NUM_ANT-1:0][   PAIR_W-1:0]                    ant_r;
+  logic [                  1:0][   QUAD_W-1:0]                    half_r;
+  logic [           BEAT_W-1:0]                                   beat_r;
+  logic [       SUM_STAGES-1:0]                                   valid_r;
+  logic [          NOISE_W-1:0]                                   sum_r;
+  logic [         SUM_STAGES:0]                                   final_r;
+  logic [                  2:0][PRODUCT_W-1:0]                    part_r;
+  logic [         MIDDLE_W-1:0]                                   mid_r;
+  logic [        PRODUCT_W-1:0]                                   top_r;
+  logic [FULL_W-NORM_SHIFT-1:0]                                   full_r;
+  logic [                  2:0]                                   norm_valid_r;
+  logic                                                           valid_out_r;
+  logic [         SIGMA2_W-1:0]                                   sigma2_r;
+  logic [           NORM_W-1:0]                                   norm;
+  logic [FULL_W-NORM_SHIFT-1:0]                                   scaled;
 
   // split every component into its unsigned low and signed high part
   always_comb begin
@@ -67,7 +67,7 @@ module oui_chest_noise
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int c = 0; c < 2; c++) begin
         low_sq_r[a][c]  <= low[a][c] * low[a][c];
-        high_sq_r[a][c] <= HSQ_W'($signed(high[a][c]) * $signed(high[a][c]));
+        high_sq_r[a][c] <= HIGH_SQUARE_W'($signed(high[a][c]) * $signed(high[a][c]));
         cross_r[a][c]   <= CROSS_W'($signed(high[a][c]) * $signed({1'b0, low[a][c]}));
       end
     end
@@ -78,7 +78,7 @@ module oui_chest_noise
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int c = 0; c < 2; c++) begin
         sq_r[a][c] <= {high_sq_r[a][c], low_sq_r[a][c]} +
-            (SQ_W'($signed(cross_r[a][c])) << (LOW_W + 1));
+            (SQUARE_W'($signed(cross_r[a][c])) << (LOW_W + 1));
       end
     end
   end
@@ -110,10 +110,10 @@ module oui_chest_noise
   always_ff @(posedge i_clk) begin
     if (final_r[SUM_STAGES]) begin
       for (int p = 0; p < 3; p++) begin
-        part_r[p] <= PROD_W'(PART_W'(sum_r >> (PART_W * p))) * PROD_W'(norm);
+        part_r[p] <= PRODUCT_W'(PART_W'(sum_r >> (PART_W * p))) * PRODUCT_W'(norm);
       end
     end
-    mid_r <= MID_W'(part_r[0]) + (MID_W'(part_r[1]) << PART_W);
+    mid_r <= MIDDLE_W'(part_r[0]) + (MIDDLE_W'(part_r[1]) << PART_W);
     top_r <= part_r[2];
     full_r <= (FULL_W - NORM_SHIFT)'((FULL_W'(mid_r) + ((FULL_W'(top_r) << (2 * PART_W)) |
                                                        FULL_W'(1 << (NORM_SHIFT - 1)))) >> NORM_SHIFT);

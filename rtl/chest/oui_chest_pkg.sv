@@ -13,7 +13,7 @@ package oui_chest_pkg;
   localparam int SHIFT_W = EXP_W;
   localparam int POS_W = BIN_W;
   localparam int QUEUE_DEPTH = 128;
-  localparam int QUEUE_AW = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
 
   // read port latency seen by oui_sqrd
   localparam int H_RD_LAT = 8;

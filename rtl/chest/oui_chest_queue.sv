@@ -16,29 +16,29 @@ module oui_chest_queue
 
   localparam int BEAT_W = $bits(beat_t);
   localparam int SKID_DEPTH = 3;
-  localparam int SKID_CNT_W = 2;
-  localparam int PTR_W = QUEUE_AW + 1;
+  localparam int SKID_COUNT_W = 2;
+  localparam int PTR_W = QUEUE_ADDR_W + 1;
 
-  logic  [     PTR_W-1:0] wr_ptr_r;
-  logic  [     PTR_W-1:0] rd_ptr_r;
-  logic                   rd_valid_r;
-  logic  [SKID_CNT_W-1:0] skid_cnt_r;
-  beat_t                  skid_r       [SKID_DEPTH];
-  logic                   ram_empty;
-  logic                   ram_rd_en;
-  logic  [    BEAT_W-1:0] ram_rd_data;
-  logic                   pop;
-  logic  [  QUEUE_AW-1:0] wr_addr;
-  logic  [SKID_CNT_W-1:0] skid_cnt_nxt;
+  logic  [       PTR_W-1:0] wr_ptr_r;
+  logic  [       PTR_W-1:0] rd_ptr_r;
+  logic                     rd_valid_r;
+  logic  [SKID_COUNT_W-1:0] skid_cnt_r;
+  beat_t                    skid_r       [SKID_DEPTH];
+  logic                     ram_empty;
+  logic                     ram_rd_en;
+  logic  [      BEAT_W-1:0] ram_rd_data;
+  logic                     pop;
+  logic  [QUEUE_ADDR_W-1:0] wr_addr;
+  logic  [SKID_COUNT_W-1:0] skid_cnt_nxt;
 
   assign ram_empty = (wr_ptr_r == rd_ptr_r);
   assign pop = o_valid && i_ready && !i_flush;
 
   // fetch while the skid buffer has room for every read in flight
   assign ram_rd_en = !i_flush && !ram_empty &&
-                     ((SKID_CNT_W + 1)'(skid_cnt_r) + (SKID_CNT_W + 1)'(rd_valid_r) <= 1);
+                     ((SKID_COUNT_W + 1)'(skid_cnt_r) + (SKID_COUNT_W + 1)'(rd_valid_r) <= 1);
 
-  assign wr_addr = i_flush ? '0 : wr_ptr_r[QUEUE_AW-1:0];
+  assign wr_addr = i_flush ? '0 : wr_ptr_r[QUEUE_ADDR_W-1:0];
 
   // Gate the RAM enables with the reset, so that state left over from before reset never
   // reaches the RAM.
@@ -51,7 +51,7 @@ module oui_chest_queue
       .i_wr_addr(wr_addr),
       .i_wr_data(i_push_beat),
       .i_rd_en  (ram_rd_en && i_rst_n),
-      .i_rd_addr(rd_ptr_r[QUEUE_AW-1:0]),
+      .i_rd_addr(rd_ptr_r[QUEUE_ADDR_W-1:0]),
       .o_rd_data(ram_rd_data)
   );
 

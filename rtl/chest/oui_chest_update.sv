@@ -30,7 +30,7 @@ module oui_chest_update
     output diff_word_t                   o_diff
 );
 
-  localparam int CM_W = TONE_W + CS_W + 1;
+  localparam int CMUL_PRODUCT_W = TONE_W + CS_W + 1;
   localparam int WIDE_W = ACC_W + 1;
   localparam int STAGES = 6;
 
@@ -48,30 +48,30 @@ module oui_chest_update
   typedef wide_t [NUM_ANT-1:0][1:0] wide_ant_t;
   typedef wide_t [H_COLS-1:0][NUM_ANT-1:0][1:0] wide_col_t;
 
-  logic                                accept;
-  logic                                is_ltf2;
-  ctrl_t                               ctrl_in;
-  logic        [  EXP_W-1:0]           ltf_e1_r;
-  logic        [  EXP_W-1:0]           est_e_r;
-  logic        [  EXP_W-1:0]           new_e;
-  logic                                valid_r      [1:STAGES];
-  ctrl_t                               ctrl_r       [1:STAGES];
-  tone_word_t                          y1_r;
-  tone_word_t                          y2_r;
-  acc_word_t                           acc_r;
-  wide_ant_t                           z3_r;
-  wide_col_t                           old3_r;
-  wide_ant_t                           b4_r;
-  wide_col_t                           old4_r;
-  wide_col_t                           add5_r;
-  wide_col_t                           old5_r;
-  wide_ant_t                           b5_r;
-  acc_word_t                           sum6_r;
-  diff_word_t                          diff6_r;
-  logic                                cm_valid;
-  logic        [NUM_ANT-1:0]           cm_valid_ant;
-  logic signed [NUM_ANT-1:0][CM_W-1:0] cm_re;
-  logic signed [NUM_ANT-1:0][CM_W-1:0] cm_im;
+  logic                                          accept;
+  logic                                          is_ltf2;
+  ctrl_t                                         ctrl_in;
+  logic        [  EXP_W-1:0]                     ltf_e1_r;
+  logic        [  EXP_W-1:0]                     est_e_r;
+  logic        [  EXP_W-1:0]                     new_e;
+  logic                                          valid_r      [1:STAGES];
+  ctrl_t                                         ctrl_r       [1:STAGES];
+  tone_word_t                                    y1_r;
+  tone_word_t                                    y2_r;
+  acc_word_t                                     acc_r;
+  wide_ant_t                                     z3_r;
+  wide_col_t                                     old3_r;
+  wide_ant_t                                     b4_r;
+  wide_col_t                                     old4_r;
+  wide_col_t                                     add5_r;
+  wide_col_t                                     old5_r;
+  wide_ant_t                                     b5_r;
+  acc_word_t                                     sum6_r;
+  diff_word_t                                    diff6_r;
+  logic                                          cm_valid;
+  logic        [NUM_ANT-1:0]                     cm_valid_ant;
+  logic signed [NUM_ANT-1:0][CMUL_PRODUCT_W-1:0] cm_re;
+  logic signed [NUM_ANT-1:0][CMUL_PRODUCT_W-1:0] cm_im;
 
   // accept a beat when the port is free and a rotation, if needed, is ready
   assign is_ltf2      = !i_beat.info.mtf && (i_beat.info.idx == 2'd1);
@@ -169,8 +169,8 @@ module oui_chest_update
     if (valid_r[2]) begin
       for (int a = 0; a < NUM_ANT; a++) begin
         if (ctrl_r[2].ltf2) begin
-          z3_r[a][0] <= WIDE_W'((cm_re[a] + CM_W'(1 <<< 13)) >>> 14);
-          z3_r[a][1] <= WIDE_W'((cm_im[a] + CM_W'(1 <<< 13)) >>> 14);
+          z3_r[a][0] <= WIDE_W'((cm_re[a] + CMUL_PRODUCT_W'(1 <<< 13)) >>> 14);
+          z3_r[a][1] <= WIDE_W'((cm_im[a] + CMUL_PRODUCT_W'(1 <<< 13)) >>> 14);
         end else begin
           z3_r[a][0] <= WIDE_W'(y2_r[a].re);
           z3_r[a][1] <= WIDE_W'(y2_r[a].im);
