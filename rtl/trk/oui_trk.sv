@@ -37,9 +37,9 @@ module oui_trk
   logic                                                track_r;
   trk_sym_t                                            sym_r;
   trk_sym_t                                            sym_nxt;
-  logic         [SYMBOL_NUMBER_W-1:0]                  pol_n;
-  logic         [         PN_IDX_W:0]                  pol_fold;
-  logic         [       PN_IDX_W-1:0]                  pol_idx;
+  logic         [SYMBOL_NUMBER_W-1:0]                  polarity_number;
+  logic         [         PN_IDX_W:0]                  polarity_fold;
+  logic         [       PN_IDX_W-1:0]                  polarity_idx;
   logic         [        COUNT_W-1:0]                  num_pilots;
 
   // pilot match
@@ -48,9 +48,9 @@ module oui_trk
   logic         [    PILOT_IDX_W-1:0]                  pilot_m;
 
   // captured pilots in arrival order
-  tone_word_t   [     MAX_PILOTS-1:0]                  cap_y_r;
-  logic         [     MAX_PILOTS-1:0][PILOT_IDX_W-1:0] cap_m_r;
-  logic         [        COUNT_W-1:0]                  cap_cnt_r;
+  tone_word_t   [     MAX_PILOTS-1:0]                  capture_y_r;
+  logic         [     MAX_PILOTS-1:0][PILOT_IDX_W-1:0] capture_m_r;
+  logic         [        COUNT_W-1:0]                  capture_count_r;
 
   // pilot channel copies
   h_t           [     MAX_PILOTS-1:0][    NUM_ANT-1:0] ltf_h_r;
@@ -59,19 +59,19 @@ module oui_trk
   logic         [          TAG_W-1:0]                  mtf_tag_r;
 
   // term issue
-  logic         [        COUNT_W-1:0]                  iss_pilot_r;
-  logic         [       STREAM_W-1:0]                  iss_ant_r;
-  logic                                                iss_valid;
-  logic                                                iss_first;
-  logic                                                iss_last;
-  logic                                                iss_term_first;
-  logic                                                iss_term_last;
-  logic                                                iss_sum_first;
-  logic                                                iss_sum_last;
-  logic         [    PILOT_IDX_W-1:0]                  iss_m;
-  tone_t                                               iss_y;
-  h_t           [    MAX_STREAMS-1:0]                  iss_h;
-  logic         [    MAX_STREAMS-1:0]                  iss_neg;
+  logic         [        COUNT_W-1:0]                  issue_pilot_r;
+  logic         [       STREAM_W-1:0]                  issue_antenna_r;
+  logic                                                issue_valid;
+  logic                                                issue_first;
+  logic                                                issue_last;
+  logic                                                issue_term_first;
+  logic                                                issue_term_last;
+  logic                                                issue_sum_first;
+  logic                                                issue_sum_last;
+  logic         [    PILOT_IDX_W-1:0]                  issue_m;
+  tone_t                                               issue_y;
+  h_t           [    MAX_STREAMS-1:0]                  issue_h;
+  logic         [    MAX_STREAMS-1:0]                  issue_neg;
 
   // pilot angles and fit
   logic         [          TAG_W-1:0]                  pass_tag_r;
@@ -82,7 +82,7 @@ module oui_trk
   logic signed  [          ACC_W-1:0]                  acc_im;
   logic                                                angle_valid;
   logic signed  [        ANGLE_W-1:0]                  angle;
-  logic         [        COUNT_W-1:0]                  angle_cnt_r;
+  logic         [        COUNT_W-1:0]                  angle_count_r;
   logic                                                angle_first;
   logic                                                angle_last;
   logic signed  [            K_W-1:0]                  angle_tone;
@@ -112,11 +112,11 @@ module oui_trk
   end
 
   // fold the polarity index mod 127, since 128 = 1 mod 127
-  assign pol_n = (beat_r.desc.kind == SYM_DATA) ? SYMBOL_NUMBER_W'(beat_r.desc.idx) + SYMBOL_NUMBER_W'(2)
+  assign polarity_number = (beat_r.desc.kind == SYM_DATA) ? SYMBOL_NUMBER_W'(beat_r.desc.idx) + SYMBOL_NUMBER_W'(2)
                                                 : SYMBOL_NUMBER_W'(beat_r.desc.idx);
-  assign pol_fold = (PN_IDX_W + 1)'(pol_n[SYMBOL_NUMBER_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(pol_n[PN_IDX_W-1:0]);
-  assign pol_idx = (pol_fold >= (PN_IDX_W + 1)'(PN_LEN)) ? PN_IDX_W'(pol_fold - (PN_IDX_W + 1)'(PN_LEN))
-                                                       : PN_IDX_W'(pol_fold);
+  assign polarity_fold = (PN_IDX_W + 1)'(polarity_number[SYMBOL_NUMBER_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(polarity_number[PN_IDX_W-1:0]);
+  assign polarity_idx = (polarity_fold >= (PN_IDX_W + 1)'(PN_LEN)) ? PN_IDX_W'(polarity_fold - (PN_IDX_W + 1)'(PN_LEN))
+                                                       : PN_IDX_W'(polarity_fold);
 
   always_comb begin
     sym_nxt.tag     = beat_r.desc.ctx.tag;
@@ -124,7 +124,7 @@ module oui_trk
     sym_nxt.idx     = beat_r.desc.idx;
     sym_nxt.nss_m1  = beat_r.desc.nss_m1;
     sym_nxt.bw40    = BW40_EN && beat_r.desc.ctx.bw40;
-    sym_nxt.pol_neg = PN[pol_idx];
+    sym_nxt.pol_neg = PN[polarity_idx];
   end
 
   // open a symbol at its first beat
@@ -160,18 +160,18 @@ module oui_trk
   // capture the pilots
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_cnt_r <= '0;
+      capture_count_r <= '0;
     end else if (beat_valid_r && beat_r.first) begin
-      cap_cnt_r <= '0;
+      capture_count_r <= '0;
     end else if (beat_valid_r && track_r && pilot_hit) begin
-      cap_cnt_r <= cap_cnt_r + COUNT_W'(1);
+      capture_count_r <= capture_count_r + COUNT_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (beat_valid_r && track_r && pilot_hit && !beat_r.first) begin
-      cap_y_r[cap_cnt_r[PILOT_IDX_W-1:0]] <= beat_r.data;
-      cap_m_r[cap_cnt_r[PILOT_IDX_W-1:0]] <= pilot_m;
+      capture_y_r[capture_count_r[PILOT_IDX_W-1:0]] <= beat_r.data;
+      capture_m_r[capture_count_r[PILOT_IDX_W-1:0]] <= pilot_m;
     end
   end
 
@@ -188,40 +188,40 @@ module oui_trk
   end
 
   // issue one term per cycle, pilot by pilot in arrival order
-  assign iss_valid      = (iss_pilot_r < cap_cnt_r);
-  assign iss_first      = (iss_pilot_r == '0) && (iss_ant_r == '0);
-  assign iss_last       = (iss_pilot_r == num_pilots - COUNT_W'(1)) && iss_term_last;
-  assign iss_term_first = (iss_ant_r == '0);
-  assign iss_term_last  = (iss_ant_r == STREAM_W'(NUM_ANT - 1));
+  assign issue_valid      = (issue_pilot_r < capture_count_r);
+  assign issue_first      = (issue_pilot_r == '0) && (issue_antenna_r == '0);
+  assign issue_last       = (issue_pilot_r == num_pilots - COUNT_W'(1)) && issue_term_last;
+  assign issue_term_first = (issue_antenna_r == '0);
+  assign issue_term_last  = (issue_antenna_r == STREAM_W'(NUM_ANT - 1));
 
   // sum a header over all its pilots, a data symbol pilot by pilot
-  assign iss_sum_first  = (sym_r.kind == SYM_HDR) ? iss_first : iss_term_first;
-  assign iss_sum_last   = (sym_r.kind == SYM_HDR) ? iss_last : iss_term_last;
+  assign issue_sum_first  = (sym_r.kind == SYM_HDR) ? issue_first : issue_term_first;
+  assign issue_sum_last   = (sym_r.kind == SYM_HDR) ? issue_last : issue_term_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      iss_pilot_r <= '0;
-      iss_ant_r   <= '0;
+      issue_pilot_r   <= '0;
+      issue_antenna_r <= '0;
     end else if (beat_valid_r && beat_r.first) begin
-      iss_pilot_r <= '0;
-      iss_ant_r   <= '0;
-    end else if (iss_valid) begin
-      iss_ant_r <= iss_ant_r + STREAM_W'(1);
-      if (iss_ant_r == STREAM_W'(NUM_ANT - 1)) iss_pilot_r <= iss_pilot_r + COUNT_W'(1);
+      issue_pilot_r   <= '0;
+      issue_antenna_r <= '0;
+    end else if (issue_valid) begin
+      issue_antenna_r <= issue_antenna_r + STREAM_W'(1);
+      if (issue_antenna_r == STREAM_W'(NUM_ANT - 1)) issue_pilot_r <= issue_pilot_r + COUNT_W'(1);
     end
   end
 
   // select the tone, the channel and the signs of the term
-  assign iss_m = cap_m_r[iss_pilot_r[PILOT_IDX_W-1:0]];
-  assign iss_y = cap_y_r[iss_pilot_r[PILOT_IDX_W-1:0]][iss_ant_r];
+  assign issue_m = capture_m_r[issue_pilot_r[PILOT_IDX_W-1:0]];
+  assign issue_y = capture_y_r[issue_pilot_r[PILOT_IDX_W-1:0]][issue_antenna_r];
 
   always_comb begin
     for (int s = 0; s < MAX_STREAMS; s++) begin
-      iss_neg[s] = PSI_NEG[iss_m][s] ^ sym_r.pol_neg;
+      issue_neg[s] = PSI_NEG[issue_m][s] ^ sym_r.pol_neg;
       if (sym_r.kind == SYM_HDR) begin
-        iss_h[s] = (s == 0) ? ltf_h_r[iss_m][iss_ant_r] : '0;
+        issue_h[s] = (s == 0) ? ltf_h_r[issue_m][issue_antenna_r] : '0;
       end else begin
-        iss_h[s] = (s <= int'(sym_r.nss_m1)) ? mtf_h_r[iss_m][s][iss_ant_r] : '0;
+        issue_h[s] = (s <= int'(sym_r.nss_m1)) ? mtf_h_r[issue_m][s][issue_antenna_r] : '0;
       end
     end
   end
@@ -229,12 +229,12 @@ module oui_trk
   oui_trk_corr u_corr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(iss_valid),
-      .i_first(iss_sum_first),
-      .i_last (iss_sum_last),
-      .i_y    (iss_y),
-      .i_h    (iss_h),
-      .i_neg  (iss_neg),
+      .i_valid(issue_valid),
+      .i_first(issue_sum_first),
+      .i_last (issue_sum_last),
+      .i_y    (issue_y),
+      .i_h    (issue_h),
+      .i_neg  (issue_neg),
       .o_valid(acc_valid),
       .o_re   (acc_re),
       .o_im   (acc_im)
@@ -242,7 +242,7 @@ module oui_trk
 
   // hold the symbol fields for the result
   always_ff @(posedge i_clk) begin
-    if (iss_valid && iss_last) begin
+    if (issue_valid && issue_last) begin
       pass_tag_r  <= sym_r.tag;
       pass_kind_r <= sym_r.kind;
       pass_idx_r  <= sym_r.idx;
@@ -266,15 +266,15 @@ module oui_trk
 
   // count the pilot angles of a symbol in arrival order
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) angle_cnt_r <= '0;
-    else if (angle_valid && angle_last) angle_cnt_r <= '0;
-    else if (angle_valid) angle_cnt_r <= angle_cnt_r + COUNT_W'(1);
+    if (!i_rst_n) angle_count_r <= '0;
+    else if (angle_valid && angle_last) angle_count_r <= '0;
+    else if (angle_valid) angle_count_r <= angle_count_r + COUNT_W'(1);
   end
 
-  assign angle_first = (angle_cnt_r == '0);
-  assign angle_last  = (sym_r.kind == SYM_HDR) || (angle_cnt_r == num_pilots - COUNT_W'(1));
+  assign angle_first = (angle_count_r == '0);
+  assign angle_last  = (sym_r.kind == SYM_HDR) || (angle_count_r == num_pilots - COUNT_W'(1));
   assign tone_list   = sym_r.bw40 ? PILOT_TONES_40 : PILOT_TONES_20;
-  assign angle_tone  = tone_list[cap_m_r[angle_cnt_r[PILOT_IDX_W-1:0]]];
+  assign angle_tone  = tone_list[capture_m_r[angle_count_r[PILOT_IDX_W-1:0]]];
 
   oui_trk_fit u_fit (
       .i_clk       (i_clk),
@@ -340,17 +340,17 @@ module oui_trk
   // pilot count of a tracked symbol
   a_pilot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_valid_r && beat_r.last && track_r |-> (cap_cnt_r == num_pilots));
+      beat_valid_r && beat_r.last && track_r |-> (capture_count_r == num_pilots));
 
   // the previous pass is complete before a new symbol opens
   a_pass_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_valid_r && beat_r.first |-> !iss_valid);
+      beat_valid_r && beat_r.first |-> !issue_valid);
 
   // the channel copy belongs to the symbol
   a_copy_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iss_valid && iss_first |->
+      issue_valid && issue_first |->
       (sym_r.tag == ((sym_r.kind == SYM_HDR) ? ltf_tag_r : mtf_tag_r)));
 
   // the prediction is in place before the pilots of its symbol
