@@ -43,20 +43,20 @@ module oui_trk_fit
   localparam int B_HIGH_W = SK_W - LOW_W + WEIGHT_W + 1;
 
   // predicted tone phase
-  logic signed [     ANGLE_W-1:0] pred_angle;
+  logic signed [     ANGLE_W-1:0] predicted_angle;
   logic signed [     ANGLE_W-1:0] tilt_r;
 
-  logic signed [     ANGLE_W-1:0] pred_r;
+  logic signed [     ANGLE_W-1:0] predicted_r;
 
   // residual and its moment
-  logic signed [         K_W-1:0] res_tone;
-  logic                           mom_valid;
-  logic                           mom_first;
-  logic                           mom_last;
-  logic signed [     ANGLE_W-1:0] res_r;
+  logic signed [         K_W-1:0] residual_tone;
+  logic                           moment_valid;
+  logic                           moment_first;
+  logic                           moment_last;
+  logic signed [     ANGLE_W-1:0] residual_r;
 
-  logic signed [     ANGLE_W-1:0] mom_res_r;
-  logic signed [K_RESIDUAL_W-1:0] mom_kr_r;
+  logic signed [     ANGLE_W-1:0] moment_residual_r;
+  logic signed [K_RESIDUAL_W-1:0] moment_k_residual_r;
 
   // sums over the pilots
   logic                           sum_done_r;
@@ -71,18 +71,18 @@ module oui_trk_fit
   logic signed [     B_LOW_W-1:0] low_b_r;
   logic signed [    A_HIGH_W-1:0] high_a_r;
   logic signed [    B_HIGH_W-1:0] high_b_r;
-  logic                           wgt_valid_r;
-  logic signed [ A_PRODUCT_W-1:0] wgt_a_r;
-  logic signed [ B_PRODUCT_W-1:0] wgt_b_r;
+  logic                           weighted_valid_r;
+  logic signed [ A_PRODUCT_W-1:0] weighted_a_r;
+  logic signed [ B_PRODUCT_W-1:0] weighted_b_r;
   logic        [    WEIGHT_W-1:0] weight_a;
   logic        [    WEIGHT_W-1:0] weight_b;
 
   // rounded fit
-  logic                           rnd_valid_r;
-  logic signed [ A_PRODUCT_W-1:0] rnd_a;
-  logic signed [ B_PRODUCT_W-1:0] rnd_b;
-  logic signed [       A_Q_W-1:0] quo_a;
-  logic signed [       B_Q_W-1:0] quo_b;
+  logic                           rounded_valid_r;
+  logic signed [ A_PRODUCT_W-1:0] rounded_a;
+  logic signed [ B_PRODUCT_W-1:0] rounded_b;
+  logic signed [       A_Q_W-1:0] quotient_a;
+  logic signed [       B_Q_W-1:0] quotient_b;
   logic signed [     ANGLE_W-1:0] fit_a_r;
   logic signed [     ANGLE_W-1:0] fit_b_r;
 
@@ -102,17 +102,17 @@ module oui_trk_fit
   // advance the valid pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_done_r   <= 1'b0;
+      sum_done_r <= 1'b0;
       part_valid_r <= 1'b0;
-      wgt_valid_r  <= 1'b0;
-      rnd_valid_r  <= 1'b0;
-      out_valid_r  <= 1'b0;
+      weighted_valid_r <= 1'b0;
+      rounded_valid_r <= 1'b0;
+      out_valid_r <= 1'b0;
     end else begin
-      sum_done_r   <= mom_valid && mom_last;
+      sum_done_r <= moment_valid && moment_last;
       part_valid_r <= sum_done_r;
-      wgt_valid_r  <= part_valid_r;
-      rnd_valid_r  <= wgt_valid_r;
-      out_valid_r  <= rnd_valid_r;
+      weighted_valid_r <= part_valid_r;
+      rounded_valid_r <= weighted_valid_r;
+      out_valid_r <= rounded_valid_r;
     end
   end
 
@@ -125,8 +125,8 @@ module oui_trk_fit
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data ({i_first, i_last}),
-      .o_valid(mom_valid),
-      .o_data ({mom_first, mom_last})
+      .o_valid(moment_valid),
+      .o_data ({moment_first, moment_last})
   );
 
   oui_delay #(
@@ -138,7 +138,7 @@ module oui_trk_fit
       .i_valid(1'b0),
       .i_data (i_angle),
       .o_valid(),
-      .o_data (pred_angle)
+      .o_data (predicted_angle)
   );
 
   oui_delay #(
@@ -150,7 +150,7 @@ module oui_trk_fit
       .i_valid(1'b0),
       .i_data (i_tone),
       .o_valid(),
-      .o_data (res_tone)
+      .o_data (residual_tone)
   );
 
   // tilt the predicted phase to the pilot tone
@@ -159,28 +159,28 @@ module oui_trk_fit
   end
 
   always_ff @(posedge i_clk) begin
-    pred_r <= i_pred_phase + tilt_r;
+    predicted_r <= i_pred_phase + tilt_r;
   end
 
   // remove the prediction, wrapping to a half turn
   always_ff @(posedge i_clk) begin
-    res_r <= pred_angle - pred_r;
+    residual_r <= predicted_angle - predicted_r;
   end
 
   // weight the residual by its tone number
   always_ff @(posedge i_clk) begin
-    mom_res_r <= res_r;
-    mom_kr_r  <= res_r * res_tone;
+    moment_residual_r   <= residual_r;
+    moment_k_residual_r <= residual_r * residual_tone;
   end
 
   // sum over the pilots of the symbol
-  assign sum_r_base = mom_first ? '0 : sum_r_r;
-  assign sum_k_base = mom_first ? '0 : sum_k_r;
+  assign sum_r_base = moment_first ? '0 : sum_r_r;
+  assign sum_k_base = moment_first ? '0 : sum_k_r;
 
   always_ff @(posedge i_clk) begin
-    if (mom_valid) begin
-      sum_r_r <= sum_r_base + SR_W'(mom_res_r);
-      sum_k_r <= sum_k_base + SK_W'(mom_kr_r);
+    if (moment_valid) begin
+      sum_r_r <= sum_r_base + SR_W'(moment_residual_r);
+      sum_k_r <= sum_k_base + SK_W'(moment_k_residual_r);
     end
   end
 
@@ -200,21 +200,21 @@ module oui_trk_fit
   // add the partial products
   always_ff @(posedge i_clk) begin
     if (part_valid_r) begin
-      wgt_a_r <= (A_PRODUCT_W'(high_a_r) <<< LOW_W) + A_PRODUCT_W'(low_a_r);
-      wgt_b_r <= (B_PRODUCT_W'(high_b_r) <<< LOW_W) + B_PRODUCT_W'(low_b_r);
+      weighted_a_r <= (A_PRODUCT_W'(high_a_r) <<< LOW_W) + A_PRODUCT_W'(low_a_r);
+      weighted_b_r <= (B_PRODUCT_W'(high_b_r) <<< LOW_W) + B_PRODUCT_W'(low_b_r);
     end
   end
 
   // round and saturate the fit
-  assign rnd_a = wgt_a_r + A_PRODUCT_W'(1 << (A_SHIFT - 1));
-  assign rnd_b = wgt_b_r + B_PRODUCT_W'(1 << (B_SHIFT - 1));
-  assign quo_a = rnd_a[A_PRODUCT_W-1:A_SHIFT];
-  assign quo_b = rnd_b[B_PRODUCT_W-1:B_SHIFT];
+  assign rounded_a  = weighted_a_r + A_PRODUCT_W'(1 << (A_SHIFT - 1));
+  assign rounded_b  = weighted_b_r + B_PRODUCT_W'(1 << (B_SHIFT - 1));
+  assign quotient_a = rounded_a[A_PRODUCT_W-1:A_SHIFT];
+  assign quotient_b = rounded_b[B_PRODUCT_W-1:B_SHIFT];
 
   always_ff @(posedge i_clk) begin
-    if (wgt_valid_r) begin
-      fit_a_r <= sat_angle(WIDE_W'(quo_a));
-      fit_b_r <= sat_angle(WIDE_W'(quo_b));
+    if (weighted_valid_r) begin
+      fit_a_r <= sat_angle(WIDE_W'(quotient_a));
+      fit_b_r <= sat_angle(WIDE_W'(quotient_b));
     end
   end
 
@@ -222,7 +222,7 @@ module oui_trk_fit
   assign slope_sum = SUM_W'(i_pred_slope) + SUM_W'(fit_b_r);
 
   always_ff @(posedge i_clk) begin
-    if (rnd_valid_r) begin
+    if (rounded_valid_r) begin
       out_phase_r <= i_pred_phase + fit_a_r;
       out_slope_r <= sat_angle(WIDE_W'(slope_sum));
     end
@@ -230,7 +230,7 @@ module oui_trk_fit
 
   // rounding bits below the quotients
   logic unused_round;
-  assign unused_round = ^{rnd_a[A_SHIFT-1:0], rnd_b[B_SHIFT-1:0]};
+  assign unused_round = ^{rounded_a[A_SHIFT-1:0], rounded_b[B_SHIFT-1:0]};
 
   assign o_valid      = out_valid_r;
   assign o_res_phase  = fit_a_r;
@@ -244,11 +244,11 @@ module oui_trk_fit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) open_r <= 1'b0;
-    else if (mom_valid) open_r <= !mom_last;
+    else if (moment_valid) open_r <= !moment_last;
   end
 
   a_pilot_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mom_valid |-> (mom_first == !open_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) moment_valid |-> (moment_first == !open_r));
 `endif
 
 endmodule
