@@ -19,13 +19,13 @@ module oui_fft_expo
   localparam int SQUARE_W = 2 * SMP_W;
   localparam int POWER_W = SQUARE_W + 1;
 
-  logic                       sq_valid_r;
-  logic                       sq_last_r;
-  logic        [SQUARE_W-1:0] sq_re_r;
-  logic        [SQUARE_W-1:0] sq_im_r;
-  logic                       pwr_valid_r;
-  logic                       pwr_last_r;
-  logic        [ POWER_W-1:0] pwr_r;
+  logic                       square_valid_r;
+  logic                       square_last_r;
+  logic        [SQUARE_W-1:0] square_re_r;
+  logic        [SQUARE_W-1:0] square_im_r;
+  logic                       power_valid_r;
+  logic                       power_last_r;
+  logic        [ POWER_W-1:0] power_r;
   logic                       acc_done_r;
   logic        [ENERGY_W-1:0] acc_r;
   logic                       expo_valid_r;
@@ -37,11 +37,11 @@ module oui_fft_expo
   // square I and Q
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sq_valid_r <= 1'b0;
-      sq_last_r  <= 1'b0;
+      square_valid_r <= 1'b0;
+      square_last_r  <= 1'b0;
     end else begin
-      sq_valid_r <= i_push_valid && i_push_real;
-      sq_last_r  <= i_push_valid && i_push_real && i_push_last;
+      square_valid_r <= i_push_valid && i_push_real;
+      square_last_r  <= i_push_valid && i_push_real && i_push_last;
     end
   end
 
@@ -49,23 +49,23 @@ module oui_fft_expo
   assign prod_im = i_push_data.im * i_push_data.im;
 
   always_ff @(posedge i_clk) begin
-    sq_re_r <= prod_re;
-    sq_im_r <= prod_im;
+    square_re_r <= prod_re;
+    square_im_r <= prod_im;
   end
 
   // add the two squares
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pwr_valid_r <= 1'b0;
-      pwr_last_r  <= 1'b0;
+      power_valid_r <= 1'b0;
+      power_last_r  <= 1'b0;
     end else begin
-      pwr_valid_r <= sq_valid_r;
-      pwr_last_r  <= sq_last_r;
+      power_valid_r <= square_valid_r;
+      power_last_r  <= square_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pwr_r <= POWER_W'(sq_re_r) + POWER_W'(sq_im_r);
+    power_r <= POWER_W'(square_re_r) + POWER_W'(square_im_r);
   end
 
   // accumulate the window energy
@@ -75,8 +75,8 @@ module oui_fft_expo
       acc_done_r <= 1'b0;
     end else begin
       if (acc_done_r) acc_r <= '0;
-      else if (pwr_valid_r) acc_r <= acc_r + ENERGY_W'(pwr_r);
-      acc_done_r <= pwr_valid_r && pwr_last_r;
+      else if (power_valid_r) acc_r <= acc_r + ENERGY_W'(power_r);
+      acc_done_r <= power_valid_r && power_last_r;
     end
   end
 
@@ -104,7 +104,7 @@ module oui_fft_expo
 `ifndef SYNTHESIS
   // windows are separated by a flush
   a_acc_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_done_r |-> !pwr_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_done_r |-> !power_valid_r);
 `endif
 
 endmodule

@@ -38,18 +38,18 @@ module oui_fft_in
   logic      [     SET_W-1:0] ram_rd_data;
 
   // descriptor queue
-  sym_desc_t                  desc_q_r      [DESC_DEPTH];
+  sym_desc_t                  desc_q_r       [DESC_DEPTH];
   logic      [DESC_PTR_W-1:0] desc_wr_ptr_r;
   logic      [DESC_PTR_W-1:0] desc_rd_ptr_r;
   sym_desc_t                  head_desc;
-  logic      [DESC_CNT_W-1:0] desc_cnt_r;
-  logic      [DESC_CNT_W-1:0] desc_cnt_nxt;
+  logic      [DESC_CNT_W-1:0] desc_count_r;
+  logic      [DESC_CNT_W-1:0] desc_count_nxt;
   logic                       desc_ready_r;
   logic                       desc_take;
   logic                       desc_pop;
 
   // window reads
-  logic      [     BIN_W-1:0] set_cnt_r;
+  logic      [     BIN_W-1:0] set_count_r;
   logic      [     GAP_W-1:0] gap_r;
   logic                       flush_due_r;
   logic      [ SMP_IDX_W-1:0] lead;
@@ -70,7 +70,7 @@ module oui_fft_in
 
   // flush
   logic                       flush_act_r;
-  logic      [   FRAME_W-1:0] flush_cnt_r;
+  logic      [   FRAME_W-1:0] flush_count_r;
 
   // push and flush outputs
   logic                       push_valid_r;
@@ -90,16 +90,16 @@ module oui_fft_in
   assign older = lead[SMP_IDX_W-1];
 
   // choose the head action
-  assign discard = (desc_cnt_r != '0) && !fifo_empty && older;
-  assign issue = (desc_cnt_r != '0) && !fifo_empty && !older && (gap_r == '0) && !flush_due_r;
-  assign issue_last = issue && (set_cnt_r == BIN_W'(FFT_N - 1));
+  assign discard = (desc_count_r != '0) && !fifo_empty && older;
+  assign issue = (desc_count_r != '0) && !fifo_empty && !older && (gap_r == '0) && !flush_due_r;
+  assign issue_last = issue && (set_count_r == BIN_W'(FFT_N - 1));
   assign pop = discard || issue;
   assign overwrite = i_rot_valid && fifo_full && !pop;
 
   // handshake the descriptor queue
   assign desc_take = i_desc_valid && desc_ready_r;
   assign desc_pop = issue_last;
-  assign desc_cnt_nxt = desc_cnt_r + DESC_CNT_W'(desc_take) - DESC_CNT_W'(desc_pop);
+  assign desc_count_nxt = desc_count_r + DESC_CNT_W'(desc_take) - DESC_CNT_W'(desc_pop);
 
   // Gate the RAM enables with reset, because a random pre-reset state would otherwise reach
   // the RAM on the first edge.
@@ -136,13 +136,13 @@ module oui_fft_in
   // queue descriptors in a ring of two
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      desc_cnt_r    <= '0;
+      desc_count_r  <= '0;
       desc_ready_r  <= 1'b0;
       desc_wr_ptr_r <= '0;
       desc_rd_ptr_r <= '0;
     end else begin
-      desc_cnt_r   <= desc_cnt_nxt;
-      desc_ready_r <= (desc_cnt_nxt < DESC_CNT_W'(DESC_DEPTH));
+      desc_count_r <= desc_count_nxt;
+      desc_ready_r <= (desc_count_nxt < DESC_CNT_W'(DESC_DEPTH));
       if (desc_take) desc_wr_ptr_r <= desc_wr_ptr_r + 1'b1;
       if (desc_pop) desc_rd_ptr_r <= desc_rd_ptr_r + 1'b1;
     end
@@ -156,18 +156,18 @@ module oui_fft_in
   // issue window reads, one set every four cycles
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      set_cnt_r   <= '0;
+      set_count_r <= '0;
       gap_r       <= '0;
       flush_due_r <= 1'b0;
       ram_valid_r <= 1'b0;
       ram_last_r  <= 1'b0;
     end else begin
-      if (issue_last) set_cnt_r <= '0;
-      else if (issue) set_cnt_r <= set_cnt_r + 1'b1;
+      if (issue_last) set_count_r <= '0;
+      else if (issue) set_count_r <= set_count_r + 1'b1;
       if (issue) gap_r <= GAP_W'(NUM_ANT - 1);
       else if (gap_r != '0) gap_r <= gap_r - 1'b1;
       if (issue_last) flush_due_r <= 1'b1;
-      else if (flush_act_r && (flush_cnt_r == FRAME_W'(FRAME_LEN - 1))) flush_due_r <= 1'b0;
+      else if (flush_act_r && (flush_count_r == FRAME_W'(FRAME_LEN - 1))) flush_due_r <= 1'b0;
       ram_valid_r <= issue;
       ram_last_r  <= issue_last;
     end
@@ -200,15 +200,15 @@ module oui_fft_in
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_act_r <= 1'b0;
-      flush_cnt_r <= '0;
+      flush_act_r   <= 1'b0;
+      flush_count_r <= '0;
     end else begin
       if (window_end) begin
-        flush_act_r <= 1'b1;
-        flush_cnt_r <= '0;
+        flush_act_r   <= 1'b1;
+        flush_count_r <= '0;
       end else if (flush_act_r) begin
-        flush_cnt_r <= flush_cnt_r + 1'b1;
-        if (flush_cnt_r == FRAME_W'(FRAME_LEN - 1)) flush_act_r <= 1'b0;
+        flush_count_r <= flush_count_r + 1'b1;
+        if (flush_count_r == FRAME_W'(FRAME_LEN - 1)) flush_act_r <= 1'b0;
       end
     end
   end
@@ -224,13 +224,13 @@ module oui_fft_in
       push_valid_r  <= set_full_r || flush_act_r;
       push_real_r   <= set_full_r;
       push_last_r   <= window_end;
-      flush_valid_r <= flush_act_r && (flush_cnt_r == '0);
+      flush_valid_r <= flush_act_r && (flush_count_r == '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     push_data_r <= set_full_r ? set_r[ant_r] : '0;
-    if (flush_act_r && (flush_cnt_r == '0)) flush_desc_r <= done_desc_r;
+    if (flush_act_r && (flush_count_r == '0)) flush_desc_r <= done_desc_r;
   end
 
   assign o_desc_ready  = desc_ready_r;
@@ -245,12 +245,12 @@ module oui_fft_in
   // FIFO never drops a set that the current window needs
   a_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rot_valid && fifo_full && (desc_cnt_r != '0)) |-> pop);
+    (i_rot_valid && fifo_full && (desc_count_r != '0)) |-> pop);
 
   // every window starts on its own first sample
   a_window_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue && (set_cnt_r == '0)) |-> (head_idx_r == head_desc.win));
+    (issue && (set_count_r == '0)) |-> (head_idx_r == head_desc.win));
 
   // sample indices are consecutive
   a_idx_step :
@@ -260,7 +260,7 @@ module oui_fft_in
   // flush runs at one value per cycle
   a_flush_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (flush_act_r && (flush_cnt_r != FRAME_W'(FRAME_LEN - 1))) |=> flush_act_r);
+    (flush_act_r && (flush_count_r != FRAME_W'(FRAME_LEN - 1))) |=> flush_act_r);
 
   // no window value is pushed during a flush
   a_flush_alone :

@@ -26,7 +26,7 @@ module oui_fft_out
   localparam logic signed [ROUND_W-1:0] TONE_LOW = -ROUND_W'(TONE_MAX);
 
   // output frame count, odd frames are flush frames
-  logic        [COUNT_W-1:0] cnt_r;
+  logic        [COUNT_W-1:0] count_r;
   logic                      real_frame;
   logic        [  ANT_W-1:0] ant;
   logic        [  BIN_W-1:0] q;
@@ -38,11 +38,11 @@ module oui_fft_out
   logic                      desc_fresh_r;
 
   // rounding stage
-  logic                      rnd_valid_r;
-  logic        [  ANT_W-1:0] rnd_ant_r;
-  logic        [  BIN_W-1:0] rnd_q_r;
-  logic signed [ROUND_W-1:0] rnd_re_r;
-  logic signed [ROUND_W-1:0] rnd_im_r;
+  logic                      rounded_valid_r;
+  logic        [  ANT_W-1:0] rounded_antenna_r;
+  logic        [  BIN_W-1:0] rounded_q_r;
+  logic signed [ROUND_W-1:0] rounded_re_r;
+  logic signed [ROUND_W-1:0] rounded_im_r;
   logic signed [ROUND_W-1:0] half;
 
   // shift and clamp stage
@@ -66,17 +66,17 @@ module oui_fft_out
     return TONE_W'(v);
   endfunction
 
-  assign real_frame = !cnt_r[COUNT_W-1];
-  assign ant        = cnt_r[ANT_W-1:0];
-  assign q          = cnt_r[FRAME_W-1:ANT_W];
+  assign real_frame = !count_r[COUNT_W-1];
+  assign ant        = count_r[ANT_W-1:0];
+  assign q          = count_r[FRAME_W-1:ANT_W];
   assign half       = (expo_r == '0) ? '0 : ROUND_W'(1) <<< (expo_r - 1'b1);
 
   // count outputs, starting inside the flush frame before the first window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cnt_r <= COUNT_W'(FRAME_LEN + stage_pos_init(STAGES + 1));
+      count_r <= COUNT_W'(FRAME_LEN + stage_pos_init(STAGES + 1));
     end else if (i_valid) begin
-      cnt_r <= cnt_r + 1'b1;
+      count_r <= count_r + 1'b1;
     end
   end
 
@@ -111,22 +111,22 @@ module oui_fft_out
   // add the rounding half
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rnd_valid_r <= 1'b0;
+      rounded_valid_r <= 1'b0;
     end else begin
-      rnd_valid_r <= i_valid && real_frame;
+      rounded_valid_r <= i_valid && real_frame;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rnd_ant_r <= ant;
-    rnd_q_r   <= q;
-    rnd_re_r  <= ROUND_W'(i_re) + half;
-    rnd_im_r  <= ROUND_W'(i_im) + half;
+    rounded_antenna_r <= ant;
+    rounded_q_r <= q;
+    rounded_re_r <= ROUND_W'(i_re) + half;
+    rounded_im_r <= ROUND_W'(i_im) + half;
   end
 
   // shift by the exponent and clamp
-  assign shift_re = rnd_re_r >>> expo_r;
-  assign shift_im = rnd_im_r >>> expo_r;
+  assign shift_re = rounded_re_r >>> expo_r;
+  assign shift_im = rounded_im_r >>> expo_r;
   assign sym_end  = sat_valid_r && (sat_q_r == BIN_W'(FFT_N - 1))
       && (sat_ant_r == ANT_W'(NUM_ANT - 1));
 
@@ -134,13 +134,13 @@ module oui_fft_out
     if (!i_rst_n) begin
       sat_valid_r <= 1'b0;
     end else begin
-      sat_valid_r <= rnd_valid_r;
+      sat_valid_r <= rounded_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sat_ant_r <= rnd_ant_r;
-    sat_q_r   <= rnd_q_r;
+    sat_ant_r <= rounded_antenna_r;
+    sat_q_r   <= rounded_q_r;
     sat_r.re  <= clamp_tone(shift_re);
     sat_r.im  <= clamp_tone(shift_im);
   end
@@ -182,7 +182,7 @@ module oui_fft_out
   // the exponent holds while a symbol is scaled
   a_expo_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rnd_valid_r || sat_valid_r) |-> !i_expo_valid);
+    (rounded_valid_r || sat_valid_r) |-> !i_expo_valid);
 `endif
 
 endmodule
