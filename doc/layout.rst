@@ -33,8 +33,8 @@ is missing, and marks a unit ``FAIL`` when it misses any of the goals below.
    * - ``PNR_CORES``
      - Threads given to OpenROAD, 4 by default
 
-A run of 12,000 cells needs about 4.5 GB. The flow stops with an error when a net is left
-unrouted.
+A run of 11,000 cells needs about 4 GB and one of 40,000 cells about 12 GB. The flow stops
+with an error when a net is left unrouted.
 
 Goals
 -----
@@ -72,11 +72,12 @@ Results
 -------
 
 The figures below were measured by ``make pnr-<unit>`` and summarized by ``make pnr-report``.
-Slack is in ps.
+Slack is in ps. The cell counts include the buffers added by the flow, but not the tap and
+filler cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 9 8 10 10 10 10 10 6 9
+   :widths: 12 10 9 8 10 10 10 10 10 6 9 8 8
 
    * - Unit
      - Build
@@ -89,67 +90,72 @@ Slack is in ps.
      - BC hold
      - DRC
      - Unrouted
-   * - ``oui_ctl``
-     - default
-     - 7,934
-     - 7
-     - 7,110
-     - 1,302.6
-     - 37.2
-     - 1,672.5
-     - 9.6
-     - 0
-     - 0
+     - Minutes
+     - Peak GB
+@@CTL@@
    * - ``oui_cfo``
      - default
-     - 12,044
+     - 11,308
      - 0
-     - 3,541
-     - 622.6
-     - 39.6
-     - 1,503.3
-     - 32.3
+     - 3,442
+     - 616.8
+     - 36.8
+     - 1,396.1
+     - 10.2
      - 0
      - 0
+     - 72
+     - 3.7
+   * - ``oui_trk``
+     - min
+     - 39,676
+     - 0
+     - 13,007
+     - 781.1
+     - 61.9
+     - 1,605.0
+     - 28.1
+     - 0
+     - 0
+     - 101
+     - 11.8
 
-Both units meet every goal. The cell counts include the buffers added by the flow, but not
-the tap and filler cells. Each run needed about 4.5 GB. ``oui_cfo`` was laid out before the
-ports were moved to ``core_io_clk``, so its row was timed with an ideal port clock. Timed
-against the present SDC, the same layout has 622.6 and 72.9 ps of setup and hold slack at WC
-and 1,433.3 and 9.1 ps at BC.
+Every unit in the table meets every goal. The runs shared the machine with testbench builds
+and synthesis, with four OpenROAD threads for ``oui_trk`` and two or three for the others.
+``oui_cfo`` and ``oui_trk`` were laid out from the RTL as it stood before the whole-word
+renaming of parameters, instances and signals in those units. The renamed RTL gives the same
+netlist. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
+streams instead of four.
 
 Units not laid out
 ------------------
 
-The other units were synthesized with ``make pnr-synth-<unit>`` and not laid out, because
-the runs above took 40 to 80 minutes each on a loaded machine and these units are three to
-ten times larger.
+``oui_fft``, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not been laid out.
+The table gives their size after ``make synth`` in both builds. The layout of ``oui_trk``
+took 101 minutes and 11.8 GB for 39,676 cells, so the smallest of them, ``oui_fft``, would
+need about three hours and close to 18 GB, which leaves no room for other work on the machine.
+None of them has a reduced size yet. The minimum build keeps the four antennas and the
+128-point FFT, so it hardly shrinks ``oui_fft`` and ``oui_sync``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 25 25 25
 
    * - Unit
-     - Cells after synthesis
-     - Build that fits
-   * - ``oui_trk``
-     - 52,606 (37,834 in the minimum build)
-     - Minimum build
+     - Cells, default build
+     - Cells, minimum build
    * - ``oui_fft``
-     - 60,530
-     - Not tried. The minimum build keeps the 128-point FFT
+     - 62,830
+     - 62,830
    * - ``oui_sync``
-     - 100,956
-     - Not tried. The minimum build keeps the four antennas, so little reduction is expected
+     - 108,587
+     - 108,457
    * - ``oui_chest``
-     - 116,150
-     - Not tried
-   * - ``oui_sqrd``, ``oui_det``
-     - Not measured
-     - Not tried
-
-The synthesis of ``oui_sqrd`` was stopped after 69 minutes in ABC, and ``oui_det`` was not
-started. The layout of ``oui_trk`` in the minimum build was stopped halfway through the first pass
-of the detailed router, when it held 9.8 GB. Up to global routing it had no setup or hold
-violation (592.6 ps of setup and 25.6 ps of hold slack after 2,925 hold buffers), but these
-figures are not results.
+     - 127,651
+     - 96,686
+   * - ``oui_det``
+     - 138,950
+     - 115,706
+   * - ``oui_sqrd``
+     - 1,719,120
+     - 574,780

@@ -361,4 +361,12 @@ module oui_rx
       .o_irq          (o_irq)
   );
 
+`ifndef SYNTHESIS
+  // The FFT queue must take long symbol 0 at once. A header outcome in the same cycle would
+  // otherwise withdraw it after the model has given its QR pass a bank.
+  a_ltf0_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (desc_valid && (desc.kind == SYM_LTF) && (desc.idx == '0)) |-> desc_ready);
+`endif
+
 endmodule
