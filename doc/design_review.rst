@@ -154,3 +154,25 @@ Cases of the second reading
      - ``bank_window_edge`` (release 1 cycle before the accept) and ``bank_window`` (2 to 8
        cycles), and ``hunt_stall_bank_hang`` and ``hunt_stall_bank_edge`` after a stall over
        three packets, every LLR bit-exact, both builds
+   * - 16
+     - A stale header return marked invalid, whose tag has wrapped to the running packet's tag,
+       arrives in the first cycle of the header wait. Long symbol 0 was presented one cycle
+       after that, so the abort withdrew it, while the model had already given its header pass
+       a QR bank at the fine-timing sample.
+     - Low
+     - Long symbol 0 is presented in the cycle after the fine-timing event, which is the first
+       cycle of the wait, and the FFT queue takes it at once. The assertion ``a_ltf0_taken``
+       in ``oui_rx`` checks that the queue is ready in that cycle.
+     - ``hunt_hdr_window_bad`` on both builds, and the first-cycle header cases of
+       ``test-unit-ctl``
+   * - 17
+     - A late detection whose fine-timing check fails at ``n_d + 66`` or ``n_d + 67`` still got
+       the coarse CFO load at ``n_d + 68``, because the false alarm is reported 30 cycles after
+       its sample, after the next three strobes at the minimum spacing. The load changed
+       ``COARSE_FREQ`` and derotated the samples up to the NCO clear.
+     - Low
+     - A first hit at or before ``n_d + 60`` makes the false alarm certain, so it cancels the
+       load. Only a restart decided on ``n_d + 65`` or earlier restores it (``doc/sync.rst``,
+       "Re-arm and false alarm"), and the models follow the same rule.
+     - ``random_fa_coarse``, ``random_fa_coarse_66`` and the ``fa_load_*`` and
+       ``fa_restart_*`` cases of ``test-unit-sync`` at three strobe spacings

@@ -115,13 +115,14 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | 202 of 205 runs pass, and the 3 failures are the known issues `random_fa_coarse` and `hunt_hdr_window_bad` below | `make test` |
-| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 399 of 400 runs pass; the failure is the known false-alarm case below | `make regress` |
-| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.4% of branches (default build), 205 of 205 cover-point bins and cover properties hit, none waived | `make coverage` |
+| Top-level list, both builds | every run passes | @@TOP@@ | `make test` |
+| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | @@REGRESS@@ | `make regress` |
+| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 580 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
-| Gate-level checks | netlist passes a top-level test; control outputs known after reset from X | `smoke` passes with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as netlists in the RTL top, measured before this release's pipelining; the whole netlist and the reset check did not fit in 4 GB (known issues) | `make gate-sim`, `make gate-reset` |
+| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
+@@GATE@@
 | `.ci/run` on this machine (8 cores) | about half an hour | 35 minutes (2,102 s: lint, test and elab 954 s, accuracy 104 s, formal 70 s, coverage 388 s, mutants 580 s), measured from a clean clone with an empty HOME while synthesis and other runs shared the machine | `bash .ci/run` |
 
 ### Synthesis per unit
@@ -144,7 +145,12 @@ because the speed script did not finish it in 91 minutes. Slack is in ps at 2,50
 | `oui_rx` | 2,234,020 | 302,617.9 | 143 | 583.7 | |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
-inside `oui_rx` covers its internal and unit-to-unit paths.
+inside `oui_rx` covers its internal and unit-to-unit paths. The default build was synthesized
+before the last changes to `oui_ctl` (long symbol 0 one cycle earlier, the LLR output beat
+reset), `oui_sync` (the held coarse load) and `oui_sqrd` (the SNR product in one module), and
+before the whole-word renaming. The minimum build was synthesized after the first three, and
+`make synth SYNTH_BUILD=min` gives `oui_ctl` 5,700 cells and +980.1 ps, `oui_sync` 108,457 cells
+and +972.5 ps, and `oui_sqrd` 574,780 cells and +984.3 ps.
 
 ### Layout per unit
 
@@ -153,52 +159,31 @@ inside `oui_rx` covers its internal and unit-to-unit paths.
 (`doc/layout.rst`). The full design is far past 40,000 cells, so it is not laid out whole.
 Slack is in ps at 2,500 ps.
 
-| Unit | Build | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `oui_ctl` | default | 7,934 | 7 | 1,302.6 | 37.2 | 1,672.5 | 9.6 | 0 | 0 | `make pnr-oui_ctl` |
-| `oui_cfo` | default | 12,044 | 0 | 622.6 | 39.6 | 1,503.3 | 32.3 | 0 | 0 | `make pnr-oui_cfo` |
-| `oui_trk`, `oui_fft`, `oui_sync`, `oui_chest`, `oui_det`, `oui_sqrd` | | 52,606 to over 300,000 | | not laid out | | | | | | |
+| Unit | Build | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+@@CTLROW@@
+| `oui_cfo` | default | 11,308 | 0 | 616.8 | 36.8 | 1,396.1 | 10.2 | 0 | 0 | 72, 3.7 | `make pnr-oui_cfo` |
+| `oui_trk` | min | 39,676 | 0 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
+| `oui_fft`, `oui_sync`, `oui_chest`, `oui_det`, `oui_sqrd` | | 62,830 to 1,719,120 after synthesis | | not laid out | | | | | | | |
 
-Both layouts ran on the RTL before this release's pipelining of `oui_sqrd`, `oui_det`,
-`oui_trk`, `oui_chest` and `oui_fft`, which leaves `oui_ctl` unchanged but for comments and
-`oui_cfo` unchanged but for its antenna-index delay line. `oui_cfo` was laid out before the
-ports moved to the virtual clock `core_io_clk` and was timed against the present SDC by a
-one-off script, not by its make target (622.6 and 72.9 ps of setup and hold slack at WC, and
-1,433.3 and 9.1 ps at BC).
+`oui_cfo` and `oui_trk` were laid out from the RTL before the whole-word renaming, which leaves
+their netlists unchanged. @@CTLNOTE@@
 
 ## Known issues
 
 Each line is a miss, a limit found by a test or by reasoning, or a question the specification
-leaves open. This tree is not release 1.0, because six units have not been laid out and the
-gate-level reset check has not run (the first two lines).
+leaves open. This tree is not release 1.0, because five units have not been laid out (the
+first line).
 
-- The whole netlist needs more than the 4 GB that the gate-level targets allow in Verilator
-  and Icarus. `make gate-sim` passed `smoke` with `oui_fft`, `oui_trk`, `oui_cfo` and
-  `oui_ctl` as netlists (`GATE_UNITS="fft trk cfo ctl"`), and `oui_sync`, `oui_chest`,
-  `oui_det` and `oui_sqrd` have not run as netlists. `make gate-reset` stops with an
-  allocation error in Icarus, so the check that every control output is known after reset
-  from X has not been run.
-- `make pnr` has laid out `oui_ctl` and `oui_cfo` only. `oui_trk` in the minimum build was
-  stopped in detailed routing at 9.8 GB, with +592.6 ps of setup and +25.6 ps of hold slack
-  after global routing (not a result). `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and
-  `oui_sqrd` (60,000 to 1.7 million cells after synthesis) have not been laid out, and no
-  reduced size exists yet for `oui_sync`, `oui_chest` and `oui_fft`, whose minimum build keeps
-  four antennas and the 128-point FFT. The layouts so far took 40 to 80 minutes at about
-  4.7 GB each on a loaded machine.
+- `make pnr` has laid out `oui_ctl`, `oui_cfo` and `oui_trk` (minimum build), and each meets
+  every goal. `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` (62,830 to 1,719,120
+  cells after synthesis) have not had an attempt. By the `oui_trk` run (101 minutes and 11.8 GB
+  for 39,676 cells) the smallest of them needs about three hours and close to 18 GB, and none
+  has a reduced size yet, because the minimum build keeps the four antennas and the 128-point
+  FFT.
+@@GATEISSUE@@
 - The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
   their fast-corner timing is their slow-corner timing.
-- `random_fa_coarse` (minimum build) fails. A false detection whose too-late check fails at
-  `n_d + 67`, one sample before the coarse load at `n_d + 68`, still gets that load in the RTL
-  (which also updates `COARSE_FREQ` and derotates three samples with it until the NCO clear),
-  and not in the model. No LLR differs. `doc/sync.rst` does not say whether a false alarm
-  before the load cancels it. The RTL takes the fine-timing decision of a sample after the next
-  strobe, so its answer may also depend on the strobe spacing (reasoned, not tested). Seen in 4 of 800
-  `make regress` runs, all in the minimum build.
-- `hunt_hdr_window_bad` fails. An invalid header returned in the first cycle of the header
-  wait makes the RTL withdraw long symbol 0, while the model has issued it at the fine-timing
-  sample and taken its QR bank. `doc/ctl.rst` does not fix the cycle in which long symbol 0 is
-  presented, and the per-sample model cannot follow a one-cycle window. Only a stale return
-  whose tag has wrapped to the new packet's tag can do this.
 - Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
   over flat Rayleigh fading, deep fades lower it to 479 of 500 packets (95.8%), printed by
   `make test-unit-sync-stats`.
@@ -228,13 +213,13 @@ gate-level reset check has not run (the first two lines).
 - The 18x9 and 18x4 products in `oui_det` and the 24x11 product in `oui_trk_loop` stay in one
   stage each. They are shallower than a 16x16 product, and the unit synthesis runs show more
   than 500 ps of slack.
-- The random test does not overlap packets, so pre-emption is covered by the `restart` and
-  `hunt_restart` tests only, and it does not compare decoded headers with the transmitted ones.
-  The header agent takes header plans in decode order, so a packet whose header is never
-  decoded shifts the plans of the later ones.
-- `restart` with an overlap that reaches the first packet's header symbols (750) fails the
-  testbench's decoded-header check although the RTL and the model agree, so `restart_header`
-  uses 650.
+- The random test checks every accepted header against the packet sent. A header decoded with
+  bit errors whose CRC-8 still passes would fail that check although the design and the model
+  agree (reasoned, about 1 in 256 failed headers, none in 80 runs of 12 packets). The header
+  agent ties a tag to the planned packet nearest the model's long symbol 0, so a false
+  detection near a planned packet takes that packet's plan.
+- A stale header return whose 4-bit tag has wrapped to the running packet's tag is taken as
+  that packet's header, also in the first cycle of the wait (reasoned, not tested).
 - The channel cover points count the planned packets of passing runs, and the delay-spread
   bins are 0 and 50 ns. `make coverage-min` (the minimum build's 148 bins) is not run by CI.
 - The four antennas share one NCO phase, because they share one local oscillator, where the
