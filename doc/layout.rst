@@ -92,7 +92,19 @@ filler cells.
      - Unrouted
      - Minutes
      - Peak GB
-@@CTL@@
+   * - ``oui_ctl``
+     - default
+     - 8,296
+     - 7
+     - 7,115
+     - 1,336.4
+     - 48.2
+     - 1,680.3
+     - 24.8
+     - 0
+     - 0
+     - 23
+     - 4.1
    * - ``oui_cfo``
      - default
      - 11,308
@@ -122,10 +134,10 @@ filler cells.
 
 Every unit in the table meets every goal. The runs shared the machine with testbench builds
 and synthesis, with four OpenROAD threads for ``oui_trk`` and two or three for the others.
-``oui_cfo`` and ``oui_trk`` were laid out from the RTL as it stood before the whole-word
-renaming of parameters, instances and signals in those units. The renamed RTL gives the same
-netlist. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
-streams instead of four.
+``oui_ctl`` was laid out from the present RTL. ``oui_cfo`` and ``oui_trk`` were laid out from
+the RTL as it stood before the whole-word renaming of parameters, instances and signals in
+those units, which changes names only. ``oui_trk`` is laid out in the minimum build, where
+the tracking loops serve two streams instead of four.
 
 Units not laid out
 ------------------

@@ -161,13 +161,13 @@ Slack is in ps at 2,500 ps.
 
 | Unit | Build | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-@@CTLROW@@
+| `oui_ctl` | default | 8,296 | 7 | 1,336.4 | 48.2 | 1,680.3 | 24.8 | 0 | 0 | 23, 4.1 | `make pnr-oui_ctl` |
 | `oui_cfo` | default | 11,308 | 0 | 616.8 | 36.8 | 1,396.1 | 10.2 | 0 | 0 | 72, 3.7 | `make pnr-oui_cfo` |
 | `oui_trk` | min | 39,676 | 0 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
 | `oui_fft`, `oui_sync`, `oui_chest`, `oui_det`, `oui_sqrd` | | 62,830 to 1,719,120 after synthesis | | not laid out | | | | | | | |
 
-`oui_cfo` and `oui_trk` were laid out from the RTL before the whole-word renaming, which leaves
-their netlists unchanged. @@CTLNOTE@@
+`oui_ctl` was laid out from the present RTL. `oui_cfo` and `oui_trk` were laid out from the RTL
+before the whole-word renaming, which changes names only.
 
 ## Known issues
 
