@@ -97,19 +97,41 @@ defined. A netlist has no internal nets, so ``OUI_GATE`` holds the checkpoint st
 registers are still checked against the model. Tone-buffer drops cannot be seen, so a test
 that drops symbols fails on the netlist. Set ``GATE_TEST`` to run another test.
 
-``make gate-reset`` builds ``dv/gate/oui_gate_reset_tb.sv`` with the netlist and the
-platform's own ``*RVT*.v`` cell models in Icarus Verilog. Every flop and macro word starts
-unknown. The bench holds ``i_rst_n`` low for 16 cycles with every input driven and the stream
-and APB idle, then checks for 64 cycles after the release that ``o_gain_lock``,
-``o_llr_tvalid``, ``o_llr_tlast``, ``o_hdr_ready``, ``o_apb_pready``, ``o_apb_pslverr`` and
-``o_irq`` carry no X or Z.
+``make gate-reset`` first cuts the netlist to the logic that the control outputs read. Yosys
+flattens it, takes the port status from every other output and removes each cell that no
+control output reads. Nothing removed can change a control output, and the cut keeps 856,035
+of the 1,020,224 cells of the minimum build. Icarus Verilog then simulates the cut netlist
+with ``dv/gate/oui_gate_reset_tb.sv`` and the platform's own ``*RVT*.v`` cell models. Every
+flop and macro word starts unknown. The bench holds ``i_rst_n`` low for 16 cycles with every
+input driven and the stream and APB idle, and checks in the last reset cycle and for 64 cycles
+after the release that ``o_gain_lock``, ``o_llr_tvalid``, ``o_llr_tlast``, ``o_hdr_ready``,
+``o_apb_pready``, ``o_apb_pslverr`` and ``o_irq`` carry no X or Z.
 
 ``GATE_BUILD`` selects the netlist (``default`` or ``min``) and ``GATE_MEM_KB`` limits the
-memory of the builds and runs (4,000,000 KB by default). No netlist is committed.
+memory of every step (12,000,000 KB by default). No netlist is committed.
 
-Both tools need about 10 KB per cell to read a netlist, so the whole receiver (777,616 cells
-in the minimum build) does not fit in 4 GB. Icarus stops with an allocation error in
-``make gate-reset``, and ``make gate-sim`` on the whole netlist must be given a larger
-``GATE_MEM_KB``. A ``GATE_UNITS`` list keeps the build small. With ``oui_ctl`` alone the
-build peaked at 0.8 GB, and with ``oui_fft``, ``oui_trk``, ``oui_cfo`` and ``oui_ctl``
-(144,000 cells) at 3.3 GB.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Check
+     - Build
+     - Result
+   * - ``make gate-reset``
+     - min
+     - Pass. The cut took 4 minutes and 10.9 GB, the Icarus build 85 s and 9.0 GB. The first
+       run found ``o_llr_tlast`` unknown, because the LLR output beat had no reset, which it
+       now has
+   * - ``make gate-sim GATE_UNITS="fft trk cfo ctl"``
+     - default
+     - Pass, before the pipelining of ``oui_fft`` and ``oui_trk`` and the last changes to
+       ``oui_ctl``. The build peaked at 3.3 GB
+   * - ``make gate-sim``, whole netlist
+     - min
+     - Not finished. Verilator was stopped after 32 minutes at 10.2 GB without having written its
+       C++, and at a 9 GB limit it ran out of memory
+
+The reset check ran on the netlist of the RTL before the whole-word renaming, which changes
+names only. ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run as netlists
+against the model. A run of the first three together was still in Verilator after 20 minutes,
+and ``oui_sqrd`` alone has 574,780 cells in the minimum build.

@@ -115,14 +115,14 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | @@TOP@@ | `make test` |
-| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | @@REGRESS@@ | `make regress` |
+| Top-level list, both builds | every run passes | 216 of 217 runs pass, and the failure is the known issue `random_restart_data` below | `make test` |
+| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 399 of 400 runs pass (25% of the packets overlap the one before); the failure, seed 5123 in the minimum build, is kept as `random_restart_data` (known issues) | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 580 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
-@@GATE@@
+| Gate-level checks | netlist passes a top-level test; control outputs known after reset from X | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read. `smoke` passes with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as netlists (before this release's pipelining); the whole netlist does not fit (known issues) | `make gate-reset SYNTH_BUILD=min`, `make gate-sim` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 35 minutes (2,102 s: lint, test and elab 954 s, accuracy 104 s, formal 70 s, coverage 388 s, mutants 580 s), measured from a clean clone with an empty HOME while synthesis and other runs shared the machine | `bash .ci/run` |
 
 ### Synthesis per unit
@@ -172,8 +172,9 @@ before the whole-word renaming, which changes names only.
 ## Known issues
 
 Each line is a miss, a limit found by a test or by reasoning, or a question the specification
-leaves open. This tree is not release 1.0, because five units have not been laid out (the
-first line).
+leaves open. This tree is not release 1.0, because five units have not been laid out, the whole
+netlist has not run against the model, and `random_restart_data` shows a data difference
+between the design and the model that is not explained (the first three lines).
 
 - `make pnr` has laid out `oui_ctl`, `oui_cfo` and `oui_trk` (minimum build), and each meets
   every goal. `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` (62,830 to 1,719,120
@@ -181,7 +182,16 @@ first line).
   for 39,676 cells) the smallest of them needs about three hours and close to 18 GB, and none
   has a reduced size yet, because the minimum build keeps the four antennas and the 128-point
   FFT.
-@@GATEISSUE@@
+- `make gate-sim` has not run the whole netlist. Verilator was stopped after 32 minutes at
+  10.2 GB without having written its C++, and at 9 GB it ran out of memory. With
+  `GATE_UNITS` lists, `smoke` passed with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as
+  netlists before this release's pipelining, and `oui_sync`, `oui_chest`, `oui_det` and
+  `oui_sqrd` have not run as netlists (`doc/synthesis.rst`).
+- `random_restart_data` (minimum build, seed 5123 of `make regress`) fails. After a restart in
+  the data of one packet and a CTRL write shortly before it, the next packet's derotation
+  differs from the model by one LSB from two samples after its coarse load on, the difference
+  grows, and LLR beats of that packet differ. The cause has not been found, and it is not yet
+  known whether the design or the model is wrong. This is the one known data difference.
 - The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
   their fast-corner timing is their slow-corner timing.
 - Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
