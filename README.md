@@ -174,7 +174,7 @@ before the whole-word renaming, which changes names only.
 Each line is a miss, a limit found by a test or by reasoning, or a question the specification
 leaves open. This tree is not release 1.0, because five units have not been laid out, the whole
 netlist has not run against the model, and `random_restart_data` shows a data difference
-between the design and the model that is not explained (the first three lines).
+between the design and the model after a restart (the first three lines).
 
 - `make pnr` has laid out `oui_ctl`, `oui_cfo` and `oui_trk` (minimum build), and each meets
   every goal. `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` (62,830 to 1,719,120
@@ -187,11 +187,16 @@ between the design and the model that is not explained (the first three lines).
   `GATE_UNITS` lists, `smoke` passed with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as
   netlists before this release's pipelining, and `oui_sync`, `oui_chest`, `oui_det` and
   `oui_sqrd` have not run as netlists (`doc/synthesis.rst`).
-- `random_restart_data` (minimum build, seed 5123 of `make regress`) fails. After a restart in
-  the data of one packet and a CTRL write shortly before it, the next packet's derotation
-  differs from the model by one LSB from two samples after its coarse load on, the difference
-  grows, and LLR beats of that packet differ. The cause has not been found, and it is not yet
-  known whether the design or the model is wrong. This is the one known data difference.
+- `random_restart_data` (minimum build, seed 5123 of `make regress`) fails. A tracking trim
+  of a packet pre-empted in its data is sent for that packet's last window, 46 cycles after
+  the window's last sample, and reaches the NCO after the second NCO clear of the restart. The
+  design then applies it at its landing sample, as `doc/cfo.rst` and `doc/trk.rst` state, while
+  the model takes every trim as pending from the next sample and drops this one at the clear.
+  The next packet's phase stays 176 units of 2^-24 turn ahead from its coarse load on, and its
+  LLR beats differ. The model is wrong by the documents, but the documents also disagree,
+  because `doc/cfo.rst` says that no trim is sent for an ended packet. A trim that lands before
+  any load since the last clear should probably be dropped in the design and the model alike,
+  which needs a change to both documents. This is the one known data difference.
 - The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
   their fast-corner timing is their slow-corner timing.
 - Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
