@@ -117,13 +117,13 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
 | Top-level list, both builds | every run passes | 216 of 217 runs pass, and the failure is the known issue `random_restart_data` below | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 399 of 400 runs pass (25% of the packets overlap the one before); the failure, seed 5123 in the minimum build, is kept as `random_restart_data` (known issues) | `make regress` |
-| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
+| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.1% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 580 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
 | Gate-level checks | netlist passes a top-level test; control outputs known after reset from X | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read. `smoke` passes with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as netlists (before this release's pipelining); the whole netlist does not fit (known issues) | `make gate-reset SYNTH_BUILD=min`, `make gate-sim` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 35 minutes (2,102 s: lint, test and elab 954 s, accuracy 104 s, formal 70 s, coverage 388 s, mutants 580 s), measured from a clean clone with an empty HOME while synthesis and other runs shared the machine | `bash .ci/run` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 37 minutes (2,236 s: lint, test and elab 940 s, accuracy 103 s, formal 75 s, coverage 426 s, mutants 689 s), measured from a clean clone with an empty HOME while a gate-level build shared the machine | `bash .ci/run` |
 
 ### Synthesis per unit
 
