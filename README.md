@@ -118,7 +118,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Top-level list, both builds | every run passes | 216 of 217 runs pass, and the failure is the known issue `random_restart_data` below | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 399 of 400 runs pass (25% of the packets overlap the one before); the failure, seed 5123 in the minimum build, is kept as `random_restart_data` (known issues) | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.1% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 580 s at 8 jobs | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 689 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
