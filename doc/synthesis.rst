@@ -133,5 +133,5 @@ memory of every step (12,000,000 KB by default). No netlist is committed.
 
 The reset check ran on the netlist of the RTL before the whole-word renaming, which changes
 names only. ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run as netlists
-against the model. A run of the first three together was still in Verilator after 20 minutes,
+against the model. A run of the first three together was stopped after 55 minutes in Verilator,
 and ``oui_sqrd`` alone has 574,780 cells in the minimum build.
