@@ -4,9 +4,9 @@ Ouidah-RX interface
 Ouidah-RX runs on one 400 MHz clock with one synchronous active-low reset. You give it four
 antennas of 12-bit I/Q samples at 40 Msps and it gives you six 6-bit LLRs per tone and stream
 on an AXI4-Stream port. For every packet you must also return the decoded header on the
-header-return port. The ports, the packet format and the registers are given here, and the
-arithmetic of each unit is given in the unit documents (``doc/sync.rst`` to ``doc/ctl.rst``).
-These documents together define the reference model.
+header-return port. The arithmetic of each unit is given in its own document
+(``doc/sync.rst`` to ``doc/ctl.rst``), and these documents together with this one define the
+reference model.
 
 Ports
 -----
@@ -99,9 +99,9 @@ Samples
 -------
 
 A sample set is taken in every cycle in which ``i_smp_valid`` is high, provided at least ten
-cycles have passed since the last accepted strobe. A strobe closer than that is dropped and
-sets a sticky error. Accepted sample sets are numbered by a 16-bit counter that wraps. A set is
-counted as clipped when any of its eight components is -2048 or +2047.
+cycles have passed since the last accepted strobe. Accepted sample sets are numbered by a
+16-bit counter that wraps. A set is counted as clipped when any of its eight components is
+-2048 or +2047.
 
 Packet format
 -------------
@@ -195,14 +195,31 @@ sent from transmit antenna ``s``, each stream at ``1/Nss`` of the total power.
 Header
 ~~~~~~
 
-The header carries 32 information bits: bits 1:0 hold ``Nss-1``, bits 3:2 the modulation,
-bits 15:4 the length, bits 23:16 are zero and bits 31:24 hold a CRC-8 with polynomial
-``x^8 + x^2 + x + 1``. The CRC register starts at zero and takes ``info[0]`` to ``info[23]`` in
-that order, each step ``crc = (crc << 1) xor (crc[7] xor bit ? 0x07 : 0)`` on eight bits, with
-no reflection and no final inversion. Bit ``i`` of the result is ``info[24+i]``. For example,
-four streams of 64-QAM and a length of 100 give ``info = 0x4F00064F``. Coded bit
-``j`` of the header, counting the data tones of the first symbol and then the second, is
-``info[j mod 32] xor c[j]``. The header is BPSK and always uses the bandwidth of the packet.
+The header carries 32 information bits ``info``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 1:0
+     - ``Nss-1``
+   * - 3:2
+     - Modulation
+   * - 15:4
+     - Length in data symbols
+   * - 23:16
+     - Zero
+   * - 31:24
+     - CRC-8
+
+The CRC-8 has the polynomial ``x^8 + x^2 + x + 1``. Its register starts at zero and takes
+``info[0]`` to ``info[23]`` in that order, each step
+``crc = (crc << 1) xor (crc[7] xor bit ? 0x07 : 0)`` on eight bits, with no reflection and no
+final inversion. Bit ``i`` of the result is ``info[24+i]``. For example, four streams of 64-QAM
+and a length of 100 give ``info = 0x4F00064F``. Coded bit ``j`` of the header, counting the
+data tones of the first symbol and then the second, is ``info[j mod 32] xor c[j]``. The header
+is BPSK and always uses the bandwidth of the packet.
 
 Constellations
 ~~~~~~~~~~~~~~
@@ -259,10 +276,8 @@ slip of the window is carried by the descriptor of the first symbol whose window
 started, and at most one slip is outstanding.
 
 The gain lock is released at the last data sample, at an abort, or when the search fails, and
-the search re-arms at the same sample. A packet that is stronger than the current one by the
-restart ratio ends the current one as pre-empted. The gain lock is then held low for the AGC
-settle time with the search off, so the AGC can set the gain for the new packet, and the search
-resumes on the rest of its STF.
+the search re-arms at the same sample. A stronger packet can pre-empt the current one, as
+described under Errors and collisions.
 
 Packet context
 ~~~~~~~~~~~~~~
@@ -280,7 +295,8 @@ Header return
 with ``i_hdr_valid`` and ``o_hdr_ready`` both high. The receiver awaits your header from the
 fine-timing event of a packet until a header is accepted or the deadline passes. The deadline
 is the 160th cycle after the strobe of packet sample 735, the last sample of the first MTF
-symbol. A transfer on that cycle is on time.
+symbol. A transfer on that cycle is on time, and a transfer one cycle later finds no header
+awaited.
 
 .. list-table::
    :header-rows: 1
@@ -374,17 +390,12 @@ Errors and collisions
    * - No fine-timing peak in its window, or detection too late for the coarse CFO
      - False alarm, gain lock released, search re-armed
    * - A packet stronger than the current one by more than ``2^RESTART_RATIO`` in power
-     - Current packet aborted as pre-empted, gain lock low for ``AGC_SETTLE`` samples with the
-       search off, then the search resumes (``doc/sync.rst``)
+     - The current packet is aborted as pre-empted. The gain lock is held low for
+       ``AGC_SETTLE`` samples with the search off, so the AGC can set the gain for the new
+       packet, and the search then resumes on the rest of its STF (``doc/sync.rst``)
    * - A symbol reaches the tone buffer while the previous one is still being read
      - The new symbol is dropped whole and the overflow flag is set. Its LLR block is missing,
        which the symbol numbers in TUSER show, and the packet goes on.
-   * - Credit returned and taken in the same cycle
-     - Both take effect
-   * - Register write during a packet
-     - Applies from the next detection
-   * - Header return on the deadline cycle, and one cycle later
-     - Accepted, and discarded as not awaited
    * - A QR pass would overwrite the bank that a waiting or unread symbol still uses
      - The pass waits for that symbol to be read, so no symbol is detected with another
        packet's channel
@@ -402,29 +413,28 @@ edge at which ``i_rst_n`` is low, every register of control state takes its rese
 ``o_hdr_ready``, ``o_llr_tvalid``, ``o_apb_pready``, ``o_gain_lock`` and ``o_irq`` are low from
 the first such edge until reset ends. The output beat register is reset as well, so
 ``o_llr_tlast``, ``o_llr_tdata`` and ``o_llr_tuser`` are zero from that edge until the first beat
-is presented. Reset ends at the first edge at which ``i_rst_n`` is high.
-That edge already takes a sample strobe, because the input stage has no ready, and it raises
-``o_hdr_ready`` and ``o_apb_pready``. A header return, an APB transfer and ``i_llr_tready`` are
-therefore taken from the next edge on, which closes the first cycle after reset. The receiver
-leaves reset searching with the reset configuration.
+is presented.
+
+Reset ends at the first edge at which ``i_rst_n`` is high. That edge already takes a sample
+strobe, because the input stage has no ready, and it raises ``o_hdr_ready`` and
+``o_apb_pready``. A header return, an APB transfer and ``i_llr_tready`` are therefore taken
+from the next edge on, which closes the first cycle after reset. The receiver leaves reset
+searching with the reset configuration.
 
 Registers
 ---------
 
-You reach the registers through the APB4 port. Addresses are byte offsets, registers are
-32 bits wide, and an access to an unmapped address completes with ``pslverr``.
+You reach the registers through the APB4 port. Addresses are byte offsets and registers are
+32 bits wide. The slave completes every transfer in its access phase, because
+``o_apb_pready`` is high in every cycle outside reset. Address bits 1:0 and ``pprot`` are
+ignored. ``pstrb`` selects the bytes that a write changes, and a write with ``pstrb`` zero
+changes nothing. A read of an unmapped address returns zero with ``pslverr``, and a write to
+it changes nothing. A write to a read-only register is ignored and completes without error.
+Bits not listed read as zero. The timing of reads and writes is given under Register races.
 
-The slave completes every transfer in its access phase, because ``o_apb_pready`` is high in
-every cycle outside reset. Address bits 1:0 and ``pprot`` are ignored. ``pstrb`` selects the
-bytes that a write changes, and a write with ``pstrb`` zero changes nothing. A read of an
-unmapped address returns zero with ``pslverr``, and a write to it changes nothing. A write to a
-read-only register is ignored and completes without error. Bits not listed read as zero.
-
-A read returns the register contents of its setup cycle and a write takes effect at the end of
-its access cycle, as set out under register races below. Configuration fields marked "copied"
-are taken into the packet context at detection, so a write applies from the next detection.
-The others are read live by their units. Access types are RO (read only), RW (read and write),
-W1C (write one to clear) and WO (write only, reads zero).
+Configuration fields marked "copied" belong to the packet context, and the others are read
+live by their units. Access types are RO (read only), RW (read and write), W1C (write one to
+clear) and WO (write only, reads zero).
 
 .. list-table::
    :header-rows: 1
