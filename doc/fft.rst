@@ -327,8 +327,9 @@ beat. An unread tone is never overwritten.
 ``o_tb_sym_valid`` is high in the Full state, from the cycle after the last beat of the
 accepted symbol until the cycle after ``i_tb_release``, and ``o_tb_sym_desc`` and
 ``o_tb_sym_expo`` hold that symbol's descriptor and exponent. ``i_tb_release`` must come only
-in the Full state. Elsewhere it is ignored and flagged by an assertion. ``o_tb_hold`` is valid in the Filling and Full states and then
-carries the held descriptor's ``qr_bank`` and packet tag.
+in the Full state. Elsewhere it is ignored and flagged by an assertion. ``o_tb_hold`` is valid
+in the Filling and Full states and then carries the held descriptor's ``qr_bank`` and packet
+tag.
 
 A read with ``i_tb_rd_en`` high in cycle ``t`` returns bin ``i_tb_rd_bin`` on
 ``o_tb_rd_data`` in cycle ``t + 2``, and the data stay until the next read returns. The RAM
@@ -361,7 +362,7 @@ timing. The figures below are in cycles and hold for the RTL as built.
 
 ``LAT`` is 23. When sets are still waiting in the FIFO as the last set of a window arrives,
 that set is read later, at one set every four cycles behind the backlog, and the flush follows
-it by the same margin. Tone-buffer reads return in ``t + 2`` for a request in cycle ``t``.
+it by the same margin.
 
 Implementation
 --------------
@@ -467,7 +468,11 @@ model written from this document, and measures the SQNR of ``tone * 2^expo`` aga
 double-precision DFT of the same 12-bit window samples. The input is a 64-QAM OFDM symbol per
 antenna (114 used tones, and 56 for 20 MHz symbols), scaled so that the rms magnitude of the
 complex samples is ``2048 * 10^(L/20)`` at level ``L`` dBFS, then rounded and clipped to 12
-bits. The requirement is at least 44 dB.
+bits.
+
+The table gives the results of ``make test-unit-fft``, scenario ``levels``, with six symbols
+per level, of which four are 40 MHz and two are 20 MHz symbols. The target fails if any level
+falls below the required 44 dB.
 
 .. list-table::
    :header-rows: 1
@@ -497,11 +502,26 @@ bits. The requirement is at least 44 dB.
      - 0
      - 50.5
 
-These are the results of ``make test-unit-fft`` (scenario ``levels``, six symbols per level, of
-which four 40 MHz and two 20 MHz). A report-only scenario (``tb_fft sweep``) gives 47.5, 44.6,
-41.5 and 38.6 dB at -33, -36, -39 and -42 dBFS. The 44 dB figure is therefore claimed for
-windows whose complex samples have an rms magnitude of at least 33 (about -36 dBFS on this
-scale), and it falls by about 1 dB per dB below that.
-Below that the rounding after the twiddle products, which keeps integer precision, weighs more
-against the signal. At -36 dBFS the 12-bit input itself carries only about 38 dB of
-quantization SNR.
+The lower levels come from the scenario ``sweep`` of the same testbench, which reports the
+SQNR without a pass mark. ``make test-unit-fft`` does not run it. You run it by hand with
+``build/unit-fft/Vtb_fft_top sweep <seed>`` once that target has built the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input rms (dBFS)
+     - SQNR (dB), scenario ``sweep``
+   * - -33
+     - 47.5
+   * - -36
+     - 44.6
+   * - -39
+     - 41.5
+   * - -42
+     - 38.6
+
+The 44 dB figure is therefore claimed for windows whose complex samples have an rms magnitude
+of at least 33 (about -36 dBFS on this scale), and the SQNR falls by about 1 dB per dB below
+that. At such levels the rounding after the twiddle products, which keeps integer precision,
+weighs more against the signal. At -36 dBFS the 12-bit input itself carries only about 38 dB
+of quantization SNR.
