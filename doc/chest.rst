@@ -1,7 +1,7 @@
 oui_chest
 =========
 
-oui_chest forms the least-squares channel estimate from the training symbols on the FFT tone
+``oui_chest`` forms the least-squares channel estimate from the training symbols on the FFT tone
 stream and keeps it in the H store, one word per used tone. The two long symbols give the
 one-stream estimate for the header and the noise variance. The MTF symbols give the estimate
 of every stream for the data. ``oui_sqrd`` reads the store in the ready order while the last
@@ -99,9 +99,8 @@ tone and antenna. The 46-bit unsigned sum
 is exact. Each square of an 18-bit component is formed from its low 16 bits and its two high
 bits, the square of the low part and the cross term in one stage and their sum in the next, so
 no stage holds a multiplier wider than 16 x 16 bits. Because ``D`` holds the noise of two
-symbols, ``N`` is about ``8 U sigma^2``, with
-``U`` the number of used tones (114 or 56). The normalization is a multiplication by a
-constant
+symbols, ``N`` is about ``8 U sigma^2``, with ``U`` the number of used tones (114 or 56). The
+normalization is a multiplication by a constant
 
 .. code-block:: text
 
@@ -288,6 +287,9 @@ Ports
    * - ``o_pil_valid``, ``o_pil``
      - out
      - Pilot channel entries for ``oui_trk``
+
+Reset
+-----
 
 Reset returns the pass state, the queue, the ready count and every valid output to zero. The
 contents of the H store are not reset, and a read of a tone that is not final returns an
