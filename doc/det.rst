@@ -426,10 +426,9 @@ Error energy
 ------------
 
 For every data tone, header symbols included, the detector measures the error of ``v`` (or
-``v~[l]``) against the nearest constellation point. With ``a``, ``d`` as above, the level of an axis is
-``n = 1`` for BPSK and QPSK, ``n = 1`` if ``a <= 2d`` else 3 for 16-QAM, and ``n = 1, 3, 5,
-7`` for 64-QAM as ``a <= 2d``, ``<= 4d``, ``<= 6d`` or above. For BPSK the Q axis has
-``n = 0``. Then, per axis,
+``v~[l]``) against the nearest constellation point. With ``a`` and ``d`` as above and ``n`` the
+level magnitude of the decision of Interference cancellation, which is 0 on the Q axis of
+BPSK, the error of each axis is
 
 .. code-block:: text
 
@@ -465,6 +464,9 @@ The figures below are for the RTL as built and are not part of the bit-exact beh
    * - Last beat of a symbol with ``D`` data tones and ``Nss`` streams, credit available
      - about ``t + Nss (D + 1) + 43``, which is ``t + 152`` for one stream and ``t + 479`` for
        four streams at 40 MHz
+
+Pipeline
+~~~~~~~~
 
 The datapath runs at one row per cycle in the stages below. Every stage holds at most one
 multiplier of 16 x 16 bits or one adder wider than 16 bits. A product larger than that is split
@@ -504,7 +506,7 @@ cancellation are smaller than a 16 x 16 product and are not split.
 
 The credit of a tone is taken when it enters the pipeline and comes back only when its beat
 leaves the elastic buffer, so every beat in flight is counted whatever the depth of the
-pipeline, and a change of depth needs no change to the credit.
+pipeline. If you change the depth, the credit needs no change.
 
 Reset
 -----
