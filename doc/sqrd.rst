@@ -1,7 +1,7 @@
 oui_sqrd
 ========
 
-oui_sqrd turns the channel estimate in the H store of ``oui_chest`` into the QR store that
+``oui_sqrd`` turns the channel estimate in the H store of ``oui_chest`` into the QR store that
 ``oui_det`` reads. For one stream it forms ``q = h/||h||`` and ``r = ||h||`` with no
 regularization, so maximum-ratio combining is the one-stream case of the same detector. For
 two to four streams it computes the MMSE sorted QR decomposition of the augmented matrix
@@ -68,7 +68,8 @@ units by the channel. Layers from ``Nss`` up to ``MAX_STREAMS-1`` are written as
 The LLR weight is ``r/sigma^2`` rather than ``r^2/sigma^2`` because ``oui_det`` forms its
 distances from ``z`` against constellation points scaled by ``r_diag``. Its max-log LLR of a
 bit is then ``(snr[l] * 2^(-snr_shift)) * (d0 - d1)`` with ``d0 - d1`` the difference of the
-nearest distances, in the units of ``z``. How ``oui_det`` applies the weight and the LLR scale is stated in ``doc/det.rst``.
+nearest distances, in the units of ``z``. How ``oui_det`` applies the weight and the LLR scale
+is stated in ``doc/det.rst``.
 
 .. list-table:: Fields of ``qr_info_t`` (one per bank)
    :header-rows: 1
@@ -112,9 +113,9 @@ field of the LTF descriptors, and the data pass writes the bank in the training-
 event. The tone buffer and ``oui_det`` each report the symbol they hold on ``i_tb_hold`` and
 ``i_det_hold`` (a valid bit, the symbol's QR bank and its packet tag). A pass into bank ``b``
 begins once no symbol of another packet holds bank ``b``. A symbol of the pass's own packet
-never holds the pass off, because that symbol waits for the pass. The header pass also waits until ``1/sigma^2`` of its packet is
-ready, because ``sigma^2`` needs every LTF tone. While a pass
-waits, the bank keeps its old contents and its ``o_qr_ready`` bit.
+never holds the pass off, because that symbol waits for the pass. The header pass also waits
+until ``1/sigma^2`` of its packet is ready, because ``sigma^2`` needs every LTF tone. While a
+pass waits, the bank keeps its old contents and its ``o_qr_ready`` bit.
 
 .. list-table::
    :header-rows: 1
@@ -138,11 +139,9 @@ A symbol may be detected from bank ``b`` once ``o_qr_ready[b]`` is high and
 read of the bank. Only one pass runs at a time, and passes run in the order ``oui_chest``
 starts them.
 
-The pass compares the tag of each held symbol with its own. A symbol of the requesting packet
-waits for this very pass, so only a symbol with another tag holds it off. The tag is four bits
-wide, and no symbol of a packet sixteen packets older can still be held. An older symbol
-released under backpressure in the cycle before a new symbol is accepted therefore lets the
-pass begin two cycles later.
+The hold is decided by comparing packet tags. The tag is four bits wide, and no symbol of a
+packet sixteen packets older can still be held. An older symbol released under backpressure in
+the cycle before a new symbol is accepted lets the pass begin two cycles later.
 
 Ready order
 -----------
@@ -215,9 +214,11 @@ counts whole H-word units squared, so ``16 * floor`` is the floor in the units o
 ``i_sigma2``. The floor keeps ``1/sigma^2`` finite for a noise-free input and bounds the LLR
 weight of the strongest tones. For the sorted QR it also bounds every ``r_kk`` from below, so
 a rank-deficient channel still gives finite LLRs. The reset value of 16 (a noise amplitude of
-4 LSB, about 72 dB below a full-scale H entry) leaves every realistic noise level untouched. The terms are ready 22 cycles after ``i_sigma2_valid``, and they stay in use
-for every pass until the next ``i_sigma2_valid``. A header pass request marks them stale until
-the noise variance of its packet has been converted, so the header pass waits for them.
+4 LSB, about 72 dB below a full-scale H entry) leaves every realistic noise level untouched.
+
+The terms are ready 22 cycles after ``i_sigma2_valid``, and they stay in use for every pass
+until the next ``i_sigma2_valid``. A header pass request marks them stale until the noise
+variance of its packet has been converted, so the header pass waits for them.
 
 Single-stream pass
 ------------------
@@ -250,12 +251,10 @@ Passes and banks
 ----------------
 
 ``oui_sqrd`` takes one pass request at a time from ``i_pass_valid`` and holds it until it can
-begin. A pass begins once no symbol of another packet holds its bank and the noise terms of its
-packet are ready. For a data pass they always are, because they come from the long symbols.
-In the cycle after it begins, ``o_qr_ready`` of the bank falls and ``o_qr_info`` of the bank
-is loaded with the tag, ``mtf``, ``nss_m1``, ``h_expo = i_pass_expo`` and ``snr_shift``. The
-pass then reads the tones in the ready order, writes each result to the bank at address
-``u``, and raises ``o_qr_ready`` and ``o_qr_done`` in the cycle after its last write. A
+begin, as described under Ready flags and banks. For a data pass the noise terms are always
+ready, because they come from the long symbols. The ``o_qr_info`` of the bank is loaded with
+the tag, ``mtf``, ``nss_m1``, ``h_expo = i_pass_expo`` and ``snr_shift``. The pass then reads
+the tones in the ready order and writes each result to the bank at address ``u``. A
 one-stream result is written 35 cycles after its read is issued, so the one-stream pass at
 40 MHz takes at least 4 x 113 + 36 = 488 cycles from its first read. A new pass request must
 not arrive before the previous pass has completed.
@@ -374,69 +373,96 @@ In a column step, with row 0 entering in cycle 0, the paths are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 48
+   :widths: 24 12 40 24
 
    * - Path
      - Stages
      - Stages in order
+     - Result in cycle
    * - ``conj(a[r][p]) a[r][s]`` and ``P``
      - 4
-     - partial products, products, sums, accumulation; ``P`` is complete in cycle 12
-   * - request of the shared unit
+     - Partial products, products, sums, accumulation
+     - ``P`` complete in 12
+   * - Request of the shared unit
      - 1
-     - clamp of the pivot norm by ``floor_v``; asked in cycle 13, answer ``R`` in cycle 30
+     - Clamp of the pivot norm by ``floor_v``
+     - Asked in 13, answer ``R`` in 30
    * - ``c = rs(P, j)``, ``rs(floor_v, j)``
      - 3
-     - ``j`` from the leading one (as in the shared unit), bias, shift; done in cycle 16,
-       while the shared unit runs, and held in a two-entry buffer until ``R``
+     - ``j`` from the leading one (as in the shared unit), bias, shift
+     - 16, while the shared unit runs, then held in a two-entry buffer until ``R``
    * - ``rv``
      - 3
-     - partial products and product ``c y`` (44 by 16), rounding and saturation; ``R + 3``
+     - Partial products and product ``c y`` (44 by 16), rounding and saturation
+     - ``R + 3``
    * - ``r_diag``
      - 3
-     - ``m y``, bias, shift and clamp; ``R + 3``
+     - ``m y``, bias, shift and clamp
+     - ``R + 3``
    * - ``r_gain``
      - 4
-     - partial products and product ``rs(floor_v, j) y`` (24 by 16), rounding, difference
+     - Partial products and product ``rs(floor_v, j) y`` (24 by 16), rounding, difference
+     -
    * - ``snr``
      - 3 after ``r_diag``
-     - partial products and product ``r_diag inv_m`` (18 by 16), rounding and clamp; ``R + 6``
-   * - downdate and next pivot
+     - Partial products and product ``r_diag inv_m`` (18 by 16), rounding and clamp
+     - ``R + 6``
+   * - Downdate and next pivot
      - 3 after ``rv``, then 2
-     - partial products and squares of ``rv`` (23 by 23), sum, then the downdate in ``R + 6``
-       and the next pivot, all pairs of slots compared at once, in ``R + 7``
+     - Partial products and squares of ``rv`` (23 by 23), sum, then the downdate and the next
+       pivot, with all pairs of slots compared at once
+     - Downdate in ``R + 6``, next pivot in ``R + 7``
    * - ``g``
      - 3
-     - ``a[r][p] y`` (20 by 16), bias, shift and saturation; ``R + 1`` to ``R + 3`` for row 0
-   * - row update
+     - ``a[r][p] y`` (20 by 16), bias, shift and saturation
+     - ``R + 1`` to ``R + 3`` for row 0
+   * - Row update
      - 5
-     - partial products, products, sums (23 by 18), rounding, subtraction and saturation;
-       row 0 leaves in cycle ``R + 8 = 38``
+     - Partial products, products, sums (23 by 18), rounding, subtraction and saturation
+     - Row 0 leaves in ``R + 8 = 38``
 
 The rounding of ``P`` by ``j`` runs while the shared unit computes ``y`` rather than after its
-answer, so the added stages leave the step latency at 38 cycles. The norm stage squares every
-entry and adds the squares in separate stages, forms ``sigma_v^2`` (20 by 20) over two stages,
-and picks the first pivot with all pairs compared at once, in 6 cycles as before. The
-one-stream path takes 6 cycles after the answer of the shared unit: ``h y`` and ``m y``, the
-rounding biases, the shifts and clamps of ``q`` and ``r_diag``, and the product ``r_diag
-inv_m`` over two stages and its rounding and clamp. The noise terms take 3 cycles after the
-answer: ``y^2`` and ``m y``, the biases, the shifts and clamps. ``sigma_v`` and ``floor_v``
-take 3 cycles from a change of the noise terms or the pass exponent: the exponent difference,
-the shifts up and the biases, the shifts down and the clamps. The shared unit keeps its 17
-cycles, each of its stages already holding one multiplier or one adder.
+answer, which holds the step latency at 38 cycles. The other paths of the unit are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Path
+     - Cycles
+     - Stages in order
+   * - Norm stage
+     - 6
+     - Squares of every entry, and their sum in separate stages, ``sigma_v^2`` (20 by 20) over
+       two stages, and the first pivot with all pairs compared at once
+   * - One-stream path
+     - 6 after the answer of the shared unit
+     - ``h y`` and ``m y``, the rounding biases, the shifts and clamps of ``q`` and ``r_diag``,
+       and the product ``r_diag inv_m`` over two stages with its rounding and clamp
+   * - Noise terms
+     - 3 after the answer of the shared unit
+     - ``y^2`` and ``m y``, the biases, the shifts and clamps
+   * - ``sigma_v`` and ``floor_v``
+     - 3 from a change of the noise terms or the pass exponent
+     - The exponent difference, the shifts up and the biases, the shifts down and the clamps
+   * - Shared reciprocal square root
+     - 17
+     - One multiplier or one adder in each stage
 
 Accuracy
 --------
 
-The unit testbench compares the one-stream pass and the reciprocal square root with a
-double-precision computation on the same inputs. It checks ``|y 2^(-15-j) sqrt(x) - 1| <=
-2^-13``, ``| |q|^2 - 1 | <= 2^-11`` for ``n2 >= 2^16``, ``|r_diag - sqrt(n2)| <= 1 +
-2^-13 sqrt(n2)``, ``r_diag >= 1`` and a relative ``snr`` error within ``2^-10`` plus one LSB.
+The unit testbench (``make test-unit-sqrd``) compares the one-stream pass and the reciprocal
+square root with a double-precision computation on the same inputs. It checks
+``|y 2^(-15-j) sqrt(x) - 1| <= 2^-13``, ``| |q|^2 - 1 | <= 2^-11`` for ``n2 >= 2^16``,
+``|r_diag - sqrt(n2)| <= 1 + 2^-13 sqrt(n2)``, ``r_diag >= 1`` and a relative ``snr`` error
+within ``2^-10`` plus one LSB.
 
 The sorted pass is checked bit for bit against an integer model of Sorted QR, and that model
 against a double-precision decomposition of the same augmented matrix in the same column
 order, on 8 cases of 114 tones per build. Let ``s`` be the largest column norm of the matrix
-and ``c = s / min r_kk`` the spread of the layers. The checks and the worst values seen are:
+and ``c = s / min r_kk`` the spread of the layers. The checks and the worst values seen by
+``make test-unit-sqrd`` are:
 
 .. list-table::
    :header-rows: 1
@@ -461,8 +487,7 @@ and ``c = s / min r_kk`` the spread of the layers. The checks and the worst valu
 The reciprocal square root, good to about ``2^-13.7``, dominates these errors, so a layer
 much weaker than the strongest column (a nearly rank deficient channel, ``c > 64``, which
 the test draws on purpose for about 15% of its tones) has ``r_kk`` and ``q`` dominated by
-rounding. Its ``r_kk`` never
-falls below the ``sigma^2`` floor, so its LLRs stay finite.
+rounding. Its ``r_kk`` never falls below the ``sigma^2`` floor, so its LLRs stay finite.
 
 Ports
 -----
