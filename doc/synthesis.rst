@@ -84,18 +84,21 @@ Both checks read the joined netlist of ``oui_rx``, so run ``make synth`` first. 
 in CI.
 
 ``make gate-sim`` builds the top-level testbench against the netlist with Verilator and runs
-``smoke`` against the C model. With ``GATE_UNITS`` set to a list of units (for example
-``GATE_UNITS="ctl fft"``), it keeps ``rtl/oui_rx.sv`` and the other units in RTL and takes
-only those units' netlists, which needs far less memory than the whole netlist and leaves
-every checkpoint on. Verilator does not take the UDP tables of the platform's cell
+``smoke`` against the C model. Verilator does not take the UDP tables of the platform's cell
 models, so Yosys writes a model of every cell from its Liberty function. The register-file
 macros use the behavioural models in ``dv/gate/oui_gate_regfile.v``, which read one cycle
 after the address, hold the word between reads and return the old word when a read and a
-write meet at one address. For the whole netlist, the testbench is built with ``OUI_GATE``
-defined. A netlist has no internal nets, so ``OUI_GATE`` holds the checkpoint strobes of
-``oui_probe_if`` low, and the test runs with every checkpoint off. The LLR beats, the header returns and the status
+write meet at one address.
+
+With ``GATE_UNITS`` set to a list of units (for example ``GATE_UNITS="ctl fft"``), the target
+keeps ``rtl/oui_rx.sv`` and the other units in RTL and takes only those units' netlists. This
+needs far less memory than the whole netlist and leaves every checkpoint on.
+
+For the whole netlist, the testbench is built with ``OUI_GATE`` defined. A netlist has no
+internal nets, so ``OUI_GATE`` holds the checkpoint strobes of ``oui_probe_if`` low, and the
+test runs with every checkpoint off. The LLR beats, the header returns and the status
 registers are still checked against the model. Tone-buffer drops cannot be seen, so a test
-that drops symbols fails on the netlist. Set ``GATE_TEST`` to run another test.
+that drops symbols fails on the netlist.
 
 ``make gate-reset`` first cuts the netlist to the logic that the control outputs read. Yosys
 flattens it, takes the port status from every other output and removes each cell that no
@@ -107,8 +110,24 @@ input driven and the stream and APB idle, and checks in the last reset cycle and
 after the release that ``o_gain_lock``, ``o_llr_tvalid``, ``o_llr_tlast``, ``o_hdr_ready``,
 ``o_apb_pready``, ``o_apb_pslverr`` and ``o_irq`` carry no X or Z.
 
-``GATE_BUILD`` selects the netlist (``default`` or ``min``) and ``GATE_MEM_KB`` limits the
-memory of every step (12,000,000 KB by default). No netlist is committed.
+No netlist is committed. These variables control both targets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Variable
+     - Use
+   * - ``GATE_BUILD``
+     - ``default`` or ``min``, the netlist to read, ``SYNTH_BUILD`` by default
+   * - ``GATE_UNITS``
+     - Units of ``make gate-sim`` taken as netlists, empty for the whole netlist
+   * - ``GATE_TEST``
+     - Test plusargs of ``make gate-sim``, ``+test=smoke +seed=1`` by default
+   * - ``GATE_MEM_KB``
+     - Virtual memory limit of every step, 12,000,000 KB by default
+
+The last runs gave these results:
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +136,7 @@ memory of every step (12,000,000 KB by default). No netlist is committed.
    * - Check
      - Build
      - Result
-   * - ``make gate-reset``
+   * - ``make gate-reset SYNTH_BUILD=min``
      - min
      - Pass. The cut took 4 minutes and 10.9 GB, the Icarus build 85 s and 9.0 GB. The first
        run found ``o_llr_tlast`` unknown, because the LLR output beat had no reset, which it
@@ -128,8 +147,8 @@ memory of every step (12,000,000 KB by default). No netlist is committed.
        ``oui_ctl``. The build peaked at 3.3 GB
    * - ``make gate-sim``, whole netlist
      - min
-     - Not finished. Verilator was stopped after 32 minutes at 10.2 GB without having written its
-       C++, and at a 9 GB limit it ran out of memory
+     - Not finished. Verilator was stopped after 32 minutes at 10.2 GB without having written
+       its C++, and at a 9 GB limit it ran out of memory
 
 The reset check ran on the netlist of the RTL before the whole-word renaming, which changes
 names only. ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run as netlists
