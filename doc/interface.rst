@@ -285,8 +285,8 @@ Packet context
 Bandwidth, data GI, smoothing, the sigma² floor and the LLR scale are copied from the registers
 at detection and travel with every symbol of the packet. If you write one of them during a
 packet, the new value takes effect from the next detection. The detection threshold and
-plateau length are read live while searching, so a new threshold takes effect at once, even on
-a receiver that has found nothing since reset.
+plateau length are read live while searching. A new threshold therefore takes effect at once,
+even on a receiver that has found nothing since reset.
 
 Header return
 -------------
@@ -699,7 +699,7 @@ A read returns what the register holds in its setup cycle *S*, and a write, incl
 through ``IRQ_STATUS`` or ``CNT_CLEAR``, takes effect at the edge that ends its access cycle
 *A*. A read takes every field of the register from the same cycle *S*, and the fields of
 ``LAST_PKT`` and of ``LAST_HDR`` change together at one edge, so a read of either never mixes
-two packets. Separate registers are not captured together, so ``ERR_ENERGY0`` to ``ERR_ENERGY3``
+two packets. Separate registers are not captured together, and ``ERR_ENERGY0`` to ``ERR_ENERGY3``
 read one after another can come from two different symbols. The outcomes are:
 
 .. list-table::
