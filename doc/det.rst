@@ -148,7 +148,7 @@ After the start the detector reads the data tones ``d = 0, 1, ...`` in ascending
 ``BW40_EN = 0``), skipping the pilots. For data tone ``d``
 with signed tone number ``k`` and used tone index ``u`` (``doc/interface.rst``) it reads bin
 ``k mod 128`` of the tone buffer and word ``u`` of QR bank ``desc.qr_bank``, both in the same
-cycle. A tone takes ``Nss`` cycles, one per row of ``Q1^H y``, so one tone enters every
+cycle. A tone takes ``Nss`` cycles, one per row of ``Q1^H y``. One tone enters in every
 cycle for one stream and every ``Nss`` cycles otherwise. The rows of a tone are formed in
 layer order from ``l = Nss-1`` down to 0, which is the detection order.
 
@@ -209,8 +209,8 @@ Phase rotation
 ~~~~~~~~~~~~~~
 
 The tracked phase of tone ``k`` is ``theta = (phase + slope * k) mod 2^16`` in ``2^-16``
-turn, with ``phase`` and ``slope`` from the symbol's correction. The rotation is common to the
-antennas of a tone, so it is applied to ``zA``. ``oui_sincos`` (``PHASE_W = 16``,
+turn, with ``phase`` and ``slope`` from the symbol's correction. Because the rotation is common to
+the antennas of a tone, it is applied to ``zA``. ``oui_sincos`` (``PHASE_W = 16``,
 ``OUT_W = 16``, arithmetic in ``doc/sync.rst``, "Shared arithmetic") gives ``cs`` and ``sn``
 for ``theta``, and
 
@@ -349,8 +349,8 @@ fractional bits:
    j <  0:  L = sat_18((p + 2^(-j-1)) >> -j)
    m = sat(-31, +31, (L llr_scale + 2^10) >> 11)
 
-with ``llr_scale`` the 8-bit unsigned field of the packet context, so an LLR LSB is
-``32 / llr_scale`` nats and the value 32 gives one LSB per nat. ``snr_shift`` is the signed
+with ``llr_scale`` the 8-bit unsigned field of the packet context. An LLR LSB is then
+``32 / llr_scale`` nats, and the value 32 gives one LSB per nat. ``snr_shift`` is the signed
 field of ``qr_info_t`` taken as it is, and the formula holds for every value of ``j``. The
 saturation of ``L`` never changes ``m``. For a sign bit the LLR is
 ``-m`` when ``neg`` is set and ``m`` otherwise, so it is odd in ``x``. For the other bits it is
