@@ -94,7 +94,7 @@ is stated in ``doc/det.rst``.
    * - ``snr_shift``
      - signed 7-bit
      - Exponent of the ``snr`` field. The formula under Single-stream pass keeps it within
-       -35 to +56, so it is never clamped or wrapped.
+       -35 to +56, which the field holds without clamping or wrapping.
 
 Read port
 ~~~~~~~~~
@@ -162,9 +162,9 @@ tables), which is committed with the script. At 40 MHz the last tone becomes fin
 125, and at 20 MHz with beat 127.
 
 A pass issues the read of entry ``n`` of its order once ``i_ready_cnt > n``. A one-stream pass
-reads at least four cycles after its previous read, so it takes at least 456 cycles at
-40 MHz. A sorted pass reads only in the first cycle of each eight-cycle slot of a free-running
-grid, so it takes at least 912 cycles.
+reads at least four cycles after its previous read and takes at least 456 cycles at 40 MHz.
+A sorted pass reads only in the first cycle of each eight-cycle slot of a free-running grid and
+takes at least 912 cycles.
 
 Reciprocal square root
 ----------------------
@@ -210,7 +210,7 @@ floored and turned into ``sigma`` and ``1/sigma^2``:
 
 so that ``1/sigma^2 = inv_m 2^(-inv_e)`` in the H-word units of the LTF exponent
 ``i_sigma2_expo``, and ``sigma`` gives the augmented rows of the sorted QR. The floor field
-counts whole H-word units squared, so ``16 * floor`` is the floor in the units of
+counts whole H-word units squared, and ``16 * floor`` is the floor in the units of
 ``i_sigma2``. The floor keeps ``1/sigma^2`` finite for a noise-free input and bounds the LLR
 weight of the strongest tones. For the sorted QR it also bounds every ``r_kk`` from below, so
 a rank-deficient channel still gives finite LLRs. The reset value of 16 (a noise amplitude of
@@ -361,8 +361,8 @@ products of the low and high half of one operand in the first and their shifted 
 second (``oui_sqrd_mul``), and a complex product takes three stages, the partial products,
 the four real products and the two sums (``oui_sqrd_cmul``). A variable shift, rounding or
 clamp that follows a product has its own stage, and a rounding ``rs(x, d)`` with a variable
-``d`` is split into the bias ``x + 2^(d-1)`` and the shift. Every result is exact before its
-rounding, as stated above, so the pipeline changes no bit of any result. Valid and payload
+``d`` is split into the bias ``x + 2^(d-1)`` and the shift. Because every result is exact
+before its rounding, the pipeline changes no bit of any result. Valid and payload
 delay lines are built from ``oui_delay``. A column step is ``oui_sqrd_step``, which carries
 the rows, accumulates ``P`` and updates the rows, and ``oui_sqrd_coef``, which asks the shared
 unit and forms the per-tone terms ``rv``, ``r_diag``, ``r_gain``, ``snr`` and the squared
