@@ -138,9 +138,9 @@ The last runs gave these results:
      - Result
    * - ``make gate-reset SYNTH_BUILD=min``
      - min
-     - Pass. The cut took 4 minutes and 10.9 GB, the Icarus build 85 s and 9.0 GB. The first
-       run found ``o_llr_tlast`` unknown, because the LLR output beat had no reset, which it
-       now has
+     - Pass. The cut took 4 minutes and 10.9 GB, the Icarus build 85 s and 9.0 GB. An
+       earlier run found ``o_llr_tlast`` unknown because the LLR output beat had no reset. The
+       beat register is reset in the present RTL
    * - ``make gate-sim GATE_UNITS="fft trk cfo ctl"``
      - default
      - Pass, before the pipelining of ``oui_fft`` and ``oui_trk`` and the last changes to
