@@ -120,10 +120,10 @@ Descriptors
 
 Descriptors are taken on ``i_desc_valid`` and ``o_desc_ready`` into a queue of two. The
 descriptor at the head of the queue is the current window, and ``o_desc_ready`` is high while
-the queue holds fewer than two. It is low in reset and in the first cycle after reset. A
-descriptor that waits for ``o_desc_ready`` may be withdrawn (for example at a packet abort),
-but it must not change while ``i_desc_valid`` stays high. The window of a descriptor is the
-128 sets with indices ``win`` to ``win + 127`` (modulo 2^16).
+the queue holds fewer than two. It is low in reset and in the first cycle after reset. You may
+withdraw a descriptor that waits for ``o_desc_ready`` (for example at a packet abort), but you
+must not change it while ``i_desc_valid`` stays high. The window of a descriptor is the 128
+sets with indices ``win`` to ``win + 127`` (modulo 2^16).
 
 Sets are compared with ``win`` by the 16-bit wrapping difference ``d = (idx - win) mod 2^16``
 read as a signed number. While a window is current, a set at the head of the FIFO with
