@@ -82,7 +82,7 @@ CORDIC in integer arithmetic. With ``theta`` a signed 16-bit value:
 20, 10, 5, 3, 1.
 
 The beats of long symbol 1 wait in the beat queue until ``(c, s)`` is ready. The queue holds a
-whole symbol, and the CORDIC takes 16 cycles after ``i_fine_valid``, so the angle may arrive
+whole symbol, and the CORDIC takes 16 cycles after ``i_fine_valid``, so you can send the angle
 at any time before the last beat of long symbol 1. The first ``i_fine_valid`` after the first
 beat of long symbol 0 is the one used.
 
