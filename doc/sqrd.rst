@@ -256,8 +256,8 @@ ready, because they come from the long symbols. The ``o_qr_info`` of the bank is
 the tag, ``mtf``, ``nss_m1``, ``h_expo = i_pass_expo`` and ``snr_shift``. The pass then reads
 the tones in the ready order and writes each result to the bank at address ``u``. A
 one-stream result is written 35 cycles after its read is issued, so the one-stream pass at
-40 MHz takes at least 4 x 113 + 36 = 488 cycles from its first read. A new pass request must
-not arrive before the previous pass has completed.
+40 MHz takes at least 4 x 113 + 36 = 488 cycles from its first read. You must not send a new
+pass request before the previous pass has completed.
 
 Sorted QR
 ---------
