@@ -148,7 +148,7 @@ After the start the detector reads the data tones ``d = 0, 1, ...`` in ascending
 ``BW40_EN = 0``), skipping the pilots. For data tone ``d``
 with signed tone number ``k`` and used tone index ``u`` (``doc/interface.rst``) it reads bin
 ``k mod 128`` of the tone buffer and word ``u`` of QR bank ``desc.qr_bank``, both in the same
-cycle. A tone takes ``Nss`` cycles, one per row of ``Q1^H y``, so one tone enters every
+cycle. A tone takes ``Nss`` cycles, one per row of ``Q1^H y``. One tone enters in every
 cycle for one stream and every ``Nss`` cycles otherwise. The rows of a tone are formed in
 layer order from ``l = Nss-1`` down to 0, which is the detection order.
 
@@ -209,8 +209,8 @@ Phase rotation
 ~~~~~~~~~~~~~~
 
 The tracked phase of tone ``k`` is ``theta = (phase + slope * k) mod 2^16`` in ``2^-16``
-turn, with ``phase`` and ``slope`` from the symbol's correction. The rotation is common to the
-antennas of a tone, so it is applied to ``zA``. ``oui_sincos`` (``PHASE_W = 16``,
+turn, with ``phase`` and ``slope`` from the symbol's correction. Because the rotation is common to
+the antennas of a tone, it is applied to ``zA``. ``oui_sincos`` (``PHASE_W = 16``,
 ``OUT_W = 16``, arithmetic in ``doc/sync.rst``, "Shared arithmetic") gives ``cs`` and ``sn``
 for ``theta``, and
 
@@ -349,8 +349,8 @@ fractional bits:
    j <  0:  L = sat_18((p + 2^(-j-1)) >> -j)
    m = sat(-31, +31, (L llr_scale + 2^10) >> 11)
 
-with ``llr_scale`` the 8-bit unsigned field of the packet context, so an LLR LSB is
-``32 / llr_scale`` nats and the value 32 gives one LSB per nat. ``snr_shift`` is the signed
+with ``llr_scale`` the 8-bit unsigned field of the packet context. An LLR LSB is then
+``32 / llr_scale`` nats, and the value 32 gives one LSB per nat. ``snr_shift`` is the signed
 field of ``qr_info_t`` taken as it is, and the formula holds for every value of ``j``. The
 saturation of ``L`` never changes ``m``. For a sign bit the LLR is
 ``-m`` when ``neg`` is set and ``m`` otherwise, so it is odd in ``x``. For the other bits it is
@@ -426,10 +426,9 @@ Error energy
 ------------
 
 For every data tone, header symbols included, the detector measures the error of ``v`` (or
-``v~[l]``) against the nearest constellation point. With ``a``, ``d`` as above, the level of an axis is
-``n = 1`` for BPSK and QPSK, ``n = 1`` if ``a <= 2d`` else 3 for 16-QAM, and ``n = 1, 3, 5,
-7`` for 64-QAM as ``a <= 2d``, ``<= 4d``, ``<= 6d`` or above. For BPSK the Q axis has
-``n = 0``. Then, per axis,
+``v~[l]``) against the nearest constellation point. With ``a`` and ``d`` as above and ``n`` the
+level magnitude of the decision of Interference cancellation, which is 0 on the Q axis of
+BPSK, the error of each axis is
 
 .. code-block:: text
 
@@ -465,6 +464,9 @@ The figures below are for the RTL as built and are not part of the bit-exact beh
    * - Last beat of a symbol with ``D`` data tones and ``Nss`` streams, credit available
      - about ``t + Nss (D + 1) + 43``, which is ``t + 152`` for one stream and ``t + 479`` for
        four streams at 40 MHz
+
+Pipeline
+~~~~~~~~
 
 The datapath runs at one row per cycle in the stages below. Every stage holds at most one
 multiplier of 16 x 16 bits or one adder wider than 16 bits. A product larger than that is split
@@ -504,7 +506,7 @@ cancellation are smaller than a 16 x 16 product and are not split.
 
 The credit of a tone is taken when it enters the pipeline and comes back only when its beat
 leaves the elastic buffer, so every beat in flight is counted whatever the depth of the
-pipeline, and a change of depth needs no change to the credit.
+pipeline. If you change the depth, the credit needs no change.
 
 Reset
 -----
