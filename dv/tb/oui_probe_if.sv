@@ -183,35 +183,91 @@ interface oui_probe_if
     end
   end
 
-  // check the data-pass QR against the first data tone of its packet
-  longint cycle;
-  longint qr_done_cycle;
-  longint qr_margin_min;
-  int     qr_checks;
-  logic   first_data_tone;
+  // pair each packet's data-pass QR with its first data tone
+  typedef struct packed {
+    int     tag;
+    int     bank;
+    int     done_bank;
+    longint tone_cycle;
+    longint done_cycle;
+  } qr_pair_t;
+
+  longint                  qr_data_done    [int];
+  int                      qr_data_bank    [int];
+  int                      qr_open         [int];
+  qr_pair_t                qr_pair_q       [$];
+  longint                  cycle;
+  logic     [QR_BANKS-1:0] qr_ready_prev;
+  int                      qr_done_lost;
+  int                      qr_checks;
+  logic                    first_data_tone;
 
   assign first_data_tone = tone_valid && tone.first && tone.desc.kind == SYM_DATA
       && tone.desc.idx == '0;
 
-  // measure the QR margin
+  // Take the pass of a qr_done from the bank whose ready bit rises with it, because qr_done
+  // itself carries no bank.
   always @(posedge clk) begin
+    qr_ready_prev <= qr_ready;
     if (!rst_n) begin
       cycle <= 0;
+      qr_data_done.delete();
+      qr_data_bank.delete();
+      qr_open.delete();
     end else begin
       cycle <= cycle + 1;
-      if (qr_done) qr_done_cycle <= cycle;
+
+      // record completed passes
+      if (qr_done) begin
+        bit rose;
+        rose = 0;
+        for (int b = 0; b < QR_BANKS; b++) begin
+          if (qr_ready[b] && !qr_ready_prev[b]) begin
+            int tag;
+            rose = 1;
+            tag  = int'(qr_info[b].tag);
+            if (!qr_info[b].mtf) begin
+              qr_data_done.delete(tag);
+              qr_open.delete(tag);
+            end else if (qr_open.exists(tag)) begin
+              qr_pair_q[qr_open[tag]].done_cycle = cycle;
+              qr_pair_q[qr_open[tag]].done_bank  = b;
+              qr_open.delete(tag);
+            end else begin
+              qr_data_done[tag] = cycle;
+              qr_data_bank[tag] = b;
+            end
+          end
+        end
+        if (!rose) qr_done_lost++;
+      end
+
+      // pair the first data tone with its data pass
       if (first_data_tone) begin
-        qr_checks <= qr_checks + 1;
-        if (qr_margin_min < 0 || cycle - qr_done_cycle < qr_margin_min)
-          qr_margin_min <= cycle - qr_done_cycle;
+        qr_pair_t pair;
+        int tag;
+        tag = int'(tone.desc.ctx.tag);
+        pair.tag = tag;
+        pair.bank = int'(tone.desc.qr_bank);
+        pair.tone_cycle = cycle;
+        pair.done_cycle = -1;
+        pair.done_bank = -1;
+        if (qr_data_done.exists(tag)) begin
+          pair.done_cycle = qr_data_done[tag];
+          pair.done_bank  = qr_data_bank[tag];
+          qr_data_done.delete(tag);
+        end else begin
+          qr_open[tag] = qr_pair_q.size();
+        end
+        qr_pair_q.push_back(pair);
+        qr_checks++;
       end
     end
   end
 
   initial begin
-    qr_margin_min = -1;
     qr_checks = 0;
-    qr_done_cycle = 0;
+    qr_done_lost = 0;
   end
 
   a_qr_before_data :

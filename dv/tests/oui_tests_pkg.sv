@@ -481,6 +481,9 @@ package oui_tests_pkg;
 
   // check the data-pass QR is done before the first data tone
   class oui_test_qr_deadline extends oui_test;
+    // require the QR done before the first data tone
+    localparam longint QR_MARGIN_MIN = 1;
+
     function new();
       super.new("qr_deadline");
     endfunction
@@ -502,14 +505,65 @@ package oui_tests_pkg;
     endtask
 
     virtual task check(oui_env env);
+      longint margin_min;
+      bit     measured;
+      measured = 0;
       if (env.probe.qr_checks != 2)
         oui_log::error(
             $sformatf(
             "%0d first data tones checked against the QR store, expected 2", env.probe.qr_checks));
-      oui_log::info($sformatf(
-                    "QR deadline: data-pass QR done %0d cycles before the first data tone",
-                    env.probe.qr_margin_min
-                    ));
+      if (env.probe.qr_done_lost != 0)
+        oui_log::error($sformatf(
+                       "%0d qr_done pulses without a QR bank becoming ready", env.probe.qr_done_lost
+                       ));
+
+      // check each packet's data-pass QR against its first data tone
+      foreach (env.probe.qr_pair_q[i]) begin
+        int     tag;
+        longint tone_cycle;
+        longint done_cycle;
+        longint margin;
+        tag = env.probe.qr_pair_q[i].tag;
+        tone_cycle = env.probe.qr_pair_q[i].tone_cycle;
+        done_cycle = env.probe.qr_pair_q[i].done_cycle;
+        if (done_cycle < 0) begin
+          oui_log::error(
+              $sformatf(
+              "tag %0d: first data tone at cycle %0d and no data-pass QR done", tag, tone_cycle));
+          continue;
+        end
+
+        if (env.probe.qr_pair_q[i].done_bank != env.probe.qr_pair_q[i].bank)
+          oui_log::error($sformatf(
+                         "tag %0d: data-pass QR done in bank %0d, first data tone reads bank %0d",
+                         tag,
+                         env.probe.qr_pair_q[i].done_bank,
+                         env.probe.qr_pair_q[i].bank
+                         ));
+
+        margin = tone_cycle - done_cycle;
+        if (margin < QR_MARGIN_MIN)
+          oui_log::error($sformatf(
+                         "tag %0d: data-pass QR done at cycle %0d, first data tone at cycle %0d",
+                         tag,
+                         done_cycle,
+                         tone_cycle
+                         ));
+        oui_log::info($sformatf(
+                      "QR deadline: tag %0d data-pass QR done %0d cycles before its first data tone",
+                      tag,
+                      margin
+                      ));
+        if (!measured || margin < margin_min) margin_min = margin;
+        measured = 1;
+      end
+
+      if (measured)
+        oui_log::info($sformatf(
+                      "QR deadline: smallest margin %0d cycles over %0d packets",
+                      margin_min,
+                      env.probe.qr_pair_q.size()
+                      ));
     endtask
   endclass
 
