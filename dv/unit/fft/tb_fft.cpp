@@ -166,7 +166,7 @@ struct Config {
   long max_cycles = 0;
   bool expect_drops = false;
   bool measure_sqnr = false;
-  bool sqnr_report_only = false;
+  double sqnr_bar_from_dbfs = -1000.0;
   bool reader_edge = false;
   bool expect_clamp = false;
   bool release_early = false;
@@ -734,9 +734,9 @@ int main(int argc, char **argv) {
       for (int i = 0; i < 6; i++) specs.push_back(qam(kKindData, 16, i < 4, lv));
     }
   } else if (scenario == "sweep") {
-    // Report the SQNR only, because the levels scenario holds the bar.
+    // Hold the bar from -36 dBFS up and only report the levels below, where it is not met.
     cfg.measure_sqnr = true;
-    cfg.sqnr_report_only = true;
+    cfg.sqnr_bar_from_dbfs = -36.0;
     for (double lv : {-30.0, -33.0, -36.0, -39.0, -42.0}) {
       for (int i = 0; i < 6; i++) specs.push_back(qam(kKindData, 16, true, lv));
     }
@@ -842,11 +842,27 @@ int main(int argc, char **argv) {
       errors++;
     }
     if (cfg.measure_sqnr) {
+      // count the symbols sent at each level
+      std::map<int, int> sent;
+      for (const SymSpec &sp : specs) {
+        if (sp.content == kQam && sp.dbfs <= -3.0) sent[int(std::lround(sp.dbfs))]++;
+      }
+      for (const auto &kv : sent) {
+        int got = bench.sqnr_by_level.count(kv.first) ? bench.sqnr_by_level[kv.first].symbols : 0;
+        if (got != kv.second) {
+          std::printf("ERROR: %d of %d 64-QAM symbols measured at %d dBFS\n", got, kv.second, kv.first);
+          errors++;
+        }
+      }
+
+      // compare each level with the bar
       for (const auto &kv : bench.sqnr_by_level) {
         double db = 10.0 * std::log10(kv.second.sig / kv.second.err);
-        std::printf("  %s: SQNR %.1f dB over %d 64-QAM symbols at %d dBFS, exponent %d to %d\n", scenario.c_str(), db,
-                    kv.second.symbols, kv.first, kv.second.expo_min, kv.second.expo_max);
-        if (!cfg.sqnr_report_only && !(db >= kSqnrBarDb)) {
+        bool held = kv.first >= cfg.sqnr_bar_from_dbfs;
+        std::printf("  %s: SQNR %.1f dB over %d 64-QAM symbols at %d dBFS, exponent %d to %d%s\n", scenario.c_str(), db,
+                    kv.second.symbols, kv.first, kv.second.expo_min, kv.second.expo_max,
+                    held ? "" : ", below the required range, not checked");
+        if (held && !(db >= kSqnrBarDb)) {
           std::printf("ERROR: SQNR %.1f dB below %d dB at %d dBFS\n", db, kSqnrBarDb, kv.first);
           errors++;
         }

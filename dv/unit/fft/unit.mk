@@ -4,7 +4,7 @@ FFT_UNIT_DIR   := $(BUILD)/unit-fft
 FFT_UNIT_SRCS  := rtl/oui_pkg.sv $(shell cat rtl/lib/lib.f) $(filter-out rtl/oui_pkg.sv,$(shell cat rtl/fft/fft.f)) \
                   dv/unit/fft/tb_fft_top.sv
 FFT_UNIT_BIN   := $(FFT_UNIT_DIR)/Vtb_fft_top
-FFT_UNIT_RUNS  := qam:1 qam:7 reset:3 levels:2 late:4 late:11 edge:8 lookback:5 full:6
+FFT_UNIT_RUNS  := qam:1 qam:7 reset:3 levels:2 sweep:2 late:4 late:11 edge:8 lookback:5 full:6
 
 .PHONY: test-unit-fft
 
