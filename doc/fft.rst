@@ -459,7 +459,7 @@ The assertions are compiled in simulation only (outside ``SYNTHESIS``).
 The cover property ``c_tone_while_read`` records a first beat of a header or data symbol that
 arrives in the Full state after the reader has started reading the held symbol, which drops
 the new symbol. It is counted only in a testbench built with Verilator's
-``--coverage-user``, which ``make coverage`` does not set yet.
+``--coverage-user``.
 
 Measured results
 ----------------
@@ -503,9 +503,12 @@ falls below the required 44 dB.
      - 0
      - 50.5
 
-The lower levels come from the scenario ``sweep`` of the same testbench, which reports the
-SQNR without a pass mark. ``make test-unit-fft`` does not run it. You run it by hand with
-``build/unit-fft/Vtb_fft_top sweep <seed>`` once that target has built the testbench.
+The lower levels come from the scenario ``sweep`` of the same target, run with seed 2, with six
+40 MHz symbols per level from -30 to -42 dBFS. The target fails if a level from -36 dBFS up
+falls below 44 dB. The levels below -36 dBFS are printed without a pass mark, because the FFT
+does not reach 44 dB there. Run by hand over seeds 1 to 60
+(``build/unit-fft/Vtb_fft_top sweep <seed>``), the SQNR at -36 dBFS lies between 44.3 and
+44.7 dB, so the margin at the low end of the range is under 1 dB.
 
 .. list-table::
    :header-rows: 1
