@@ -493,4 +493,4 @@ Assertions
 
 The cover property ``c_slip_with_trim`` records a data symbol that carries a slip and sends a
 trim at its first beat. It is counted only in a testbench built with Verilator's
-``--coverage-user``, which ``make coverage`` does not set yet.
+``--coverage-user``, which ``make coverage`` sets.
