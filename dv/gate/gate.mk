@@ -1,5 +1,7 @@
 # Gate-level simulation of the synthesized netlist
 
+include syn/macros.mk
+
 GATE_BUILD   ?= $(SYNTH_BUILD)
 GATE_DIR     := $(BUILD)/gate-$(GATE_BUILD)
 GATE_NETLIST := $(BUILD)/synth/results/asap7/oui_rx/$(GATE_BUILD)/1_2_yosys.v
@@ -82,7 +84,7 @@ gate-sim: $(GATE_TB)
 # does not fit in Icarus.
 GATE_CONTROLS := o_gain_lock o_llr_tvalid o_llr_tlast o_hdr_ready o_apb_pready o_apb_pslverr o_irq
 GATE_CONE     := $(GATE_DIR)/reset_cone.v
-GATE_MACROS   := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
+GATE_MACROS   := $(foreach macro,$(OUI_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 
 $(GATE_CONE): $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)

@@ -23,7 +23,7 @@ export ADDER_MAP_FILE    :=
 export SYNTH_MEMORY_MAX_BITS = 32768
 
 # Register-file macros behind the RAM wrapper
-OUI_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+include $(OUI_ROOT)/syn/macros.mk
 export ADDITIONAL_LEFS  = $(foreach m,$(OUI_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(OUI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
