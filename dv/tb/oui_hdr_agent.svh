@@ -133,6 +133,11 @@ class oui_hdr_agent;
     return best;
   endfunction
 
+  // look up the packet a tag was timed on, -1 if none
+  function int packet_of_tag(int tag);
+    return tag_pkt.exists(tag) ? tag_pkt[tag] : -1;
+  endfunction
+
   // long symbol 0 of a tag names the packet it was timed on
   function void add_desc(int tag, int kind, int idx, int win);
     longint p0;
@@ -258,7 +263,7 @@ class oui_hdr_agent;
     ret.len  = int'(info[15:4]);
     n_decoded++;
     if (!ret.ok) n_crc_fail++;
-    pkt = tag_pkt.exists(cur_tag) ? tag_pkt[cur_tag] : -1;
+    pkt = packet_of_tag(cur_tag);
     if (pkt >= 0) decoded_info[pkt] = info;
     oui_log::info($sformatf(
                   "header tag %0d (packet %0d) decoded from %0d+%0d LLRs: info %08h ok %0d nss %0d mod %0d len %0d",
@@ -362,13 +367,7 @@ class oui_hdr_agent;
       if (on_time && !answered.exists(ret.tag) && !ended.exists(ret.tag)) begin
         answered[ret.tag] = 1;
         n_on_time++;
-        posted[n_posted] = '{
-            ret.tag,
-            tag_pkt.exists(ret.tag) ? tag_pkt[ret.tag] : -1,
-            ret.nss,
-            ret.modu,
-            ret.len
-        };
+        posted[n_posted] = '{ret.tag, packet_of_tag(ret.tag), ret.nss, ret.modu, ret.len};
         model.post_hdr(next, ret.tag, ret.ok, ret.nss, ret.modu, ret.len, with_strobe, n_posted);
         n_posted++;
         if (!ret.ok) gain_deadline.push_back(next);
