@@ -1,4 +1,4 @@
-// Header-return agent acting as the external decoder
+// Header return agent
 
 typedef class oui_model;
 
@@ -8,8 +8,9 @@ class oui_hdr_agent;
 
   // Match a timed packet to the nearest planned packet within one header symbol of sample 0,
   // because timing under interference can land tens of sets early and still decode the header.
-  localparam int P0_TOL = HDR_LEN;
+  localparam int P0_TOLERANCE = HDR_LEN;
 
+  // return plan of a scenario packet
   typedef struct {
     hdr_timing_e timing;
     int          delay;
@@ -18,7 +19,7 @@ class oui_hdr_agent;
     longint      p0;
   } plan_s;
 
-  // a return reported to the model, until its outcome comes back
+  // return reported to the model, until its outcome comes back
   typedef struct {
     int tag;
     int pkt;
@@ -27,6 +28,7 @@ class oui_hdr_agent;
     int len;
   } posted_s;
 
+  // return waiting to be driven
   typedef struct {
     int     tag;
     int     ok;
@@ -46,15 +48,17 @@ class oui_hdr_agent;
   oui_model                   model;
   oui_timeline                timeline;
 
-  // return plans by scenario packet, the packet each tag was timed on, then the defaults
-  plan_s                      plan              [int];
-  int                         tag_pkt           [int];
+  // return plans by packet, and the packet each tag was timed on
+  plan_s                      plan[int];
+  int                         tag_pkt[int];
+
+  // defaults for a tag of no planned packet
   hdr_timing_e                default_timing          = HDR_AFTER;
   int                         default_delay           = 40;
 
-  // soft combining of the header being received
-  int                         cur_tag                 = -1;
-  int                         cur_bits                = 0;
+  // header being combined
+  int                         current_tag             = -1;
+  int                         current_bits            = 0;
   int                         combined          [32];
   int                         hdr_beats         [ 2];
 
@@ -65,7 +69,7 @@ class oui_hdr_agent;
   bit                         answered[int];
   bit                         ended[int];
   ret_s                       ret_q             [ $];
-  posted_s                    posted            [int];
+  posted_s                    posted[int];
   int                         n_posted                = 0;
   longint                     gain_deadline     [ $];
   longint                     gain_release_by         = -1;
@@ -83,7 +87,7 @@ class oui_hdr_agent;
   int                         n_accept_unplanned      = 0;
   int                         n_outcome         [ 4];
   longint                     min_budget              = -1;
-  bit                  [31:0] decoded_info      [int];
+  bit                  [31:0] decoded_info[int];
 
   function new(virtual oui_hdr_if vif, virtual oui_probe_if probe, oui_tb_cfg cfg,
                oui_timeline timeline);
@@ -94,10 +98,11 @@ class oui_hdr_agent;
     vif.valid = 1'b0;
   endfunction
 
+  // forget every tag at a reset
   function void flush();
-    n_discard = 0;
-    cur_tag   = -1;
-    cur_bits  = 0;
+    n_discard    = 0;
+    current_tag  = -1;
+    current_bits = 0;
     deadline_smp.delete();
     deadline.delete();
     last_beat.delete();
@@ -110,24 +115,24 @@ class oui_hdr_agent;
   endfunction
 
   function void add_plan(int pkt, longint p0, hdr_timing_e timing, int delay, bit bad,
-                        bit may_fail);
+                         bit may_fail);
     plan[pkt] = '{timing, delay, bad, may_fail, p0};
   endfunction
 
-  // planned packet nearest to a stream set of packet sample 0, -1 if none is close
+  // find the planned packet nearest to a packet sample 0, -1 if none is close
   function int packet_at(longint p0);
-    int best;
-    longint best_err;
+    int     best;
+    longint best_distance;
     best = -1;
-    best_err = 0;
+    best_distance = 0;
     foreach (plan[i]) begin
-      longint err;
-      err = p0 - plan[i].p0;
-      if (err < 0) err = -err;
-      if (plan[i].p0 < 0 || err > P0_TOL) continue;
-      if (best < 0 || err < best_err) begin
+      longint distance;
+      distance = p0 - plan[i].p0;
+      if (distance < 0) distance = -distance;
+      if (plan[i].p0 < 0 || distance > P0_TOLERANCE) continue;
+      if (best < 0 || distance < best_distance) begin
         best = i;
-        best_err = err;
+        best_distance = distance;
       end
     end
     return best;
@@ -138,28 +143,30 @@ class oui_hdr_agent;
     return tag_pkt.exists(tag) ? tag_pkt[tag] : -1;
   endfunction
 
-  // long symbol 0 of a tag names the packet it was timed on
+  // name the packet of a tag at its long symbol 0
   function void add_desc(int tag, int kind, int idx, int win);
     longint p0;
-    string text;
+    string  text;
     if (kind != int'(SYM_LTF) || idx != 0) return;
     p0 = timeline.stream_of(timeline.full_index(win)) + WIN_BACKOFF;
     tag_pkt[tag] = packet_at(p0);
+
+    // log the match
     text = "no planned packet";
     if (tag_pkt[tag] >= 0)
-      text = $sformatf("packet %0d, %0d sets from its plan", tag_pkt[tag],
-                       p0 - plan[tag_pkt[tag]].p0);
-    oui_log::info($sformatf(
-                  "header agent: tag %0d timed with packet sample 0 at stream set %0d, %0s",
-                  tag,
-                  p0,
-                  text
-                  ));
+      text = $sformatf(
+          "packet %0d, %0d sets from its plan", tag_pkt[tag], p0 - plan[tag_pkt[tag]].p0
+      );
+    oui_log::info(
+        $sformatf(
+        "header agent: tag %0d timed with packet sample 0 at stream set %0d, %0s", tag, p0, text));
   endfunction
 
-  // the model issued a symbol; header symbol 1 fixes the deadline
+  // follow the header symbols the model issues
   function void add_symbol(int tag, int hdr, int idx, int last_win);
     if (!hdr) return;
+
+    // clear the tag at header symbol 0
     if (idx == 0) begin
       deadline_smp.delete(tag);
       deadline.delete(tag);
@@ -167,13 +174,15 @@ class oui_hdr_agent;
       ended.delete(tag);
       last_beat.delete(tag);
     end
+
+    // fix the deadline sample at header symbol 1
     if (idx == 1)
       deadline_smp[tag] = timeline.full_index(
           last_win + WIN_BACKOFF + DEADLINE_SMP - (HDR_START + 2 * HDR_LEN - 1)
       );
   endfunction
 
-  // a return that nothing awaits, with random fields
+  // queue a return that nothing awaits
   function void stray_return(longint at);
     ret_s ret;
     ret.tag = $urandom_range(15);
@@ -193,44 +202,51 @@ class oui_hdr_agent;
     ended[tag] = 1;
   endfunction
 
-  // header LLRs seen on the stream
+  // combine the header LLRs seen on the stream
   function void put_actual(llr_beat_s beat);
     int key;
-    int sym;
-    int j;
+    int symbol;
+    int bit_index;
     logic signed [LLR_W-1:0] llr;
     key = beat_key(beat.user);
     if (!key_hdr(key)) return;
-    sym = key_sym(key);
-    if (sym == 0 && cur_bits == 0 || sym == 0 && key_tag(key) != cur_tag) begin
-      cur_tag = key_tag(key);
-      cur_bits = 0;
+    symbol = key_sym(key);
+
+    // start a header at symbol 0
+    if (symbol == 0 && current_bits == 0 || symbol == 0 && key_tag(key) != current_tag) begin
+      current_tag  = key_tag(key);
+      current_bits = 0;
       hdr_beats[0] = 0;
       hdr_beats[1] = 0;
       foreach (combined[i]) combined[i] = 0;
     end
-    // A header whose symbol 0 the tone buffer dropped cannot be decoded, so it gets no return
-    // and the packet times out.
-    if (sym == 1 && (key_tag(key) != cur_tag || hdr_beats[0] == 0)) begin
+
+    // Skip a header whose symbol 0 the tone buffer dropped, because it cannot be decoded. It
+    // gets no return and the packet times out.
+    if (symbol == 1 && (key_tag(key) != current_tag || hdr_beats[0] == 0)) begin
       if (beat.last)
         oui_log::info($sformatf("header agent: %0s without symbol 0, not decoded", key_name(key)));
-      cur_tag  = -1;
-      cur_bits = 0;
+      current_tag  = -1;
+      current_bits = 0;
       return;
     end
-    if (key_tag(key) != cur_tag || sym > 1) begin
+
+    // reject any other beat
+    if (key_tag(key) != current_tag || symbol > 1) begin
       oui_log::error($sformatf("header agent: unexpected header beat %0s", key_name(key)));
       return;
     end
 
     // combine the repetitions after descrambling
-    j   = cur_bits;
+    bit_index = current_bits;
     llr = beat.data[LLR_W-1:0];
-    combined[j%32] += pn_bit(j) ? -int'(llr) : int'(llr);
-    cur_bits++;
-    hdr_beats[sym]++;
-    if (beat.last && sym == 1) begin
-      last_beat[cur_tag] = beat.cycle;
+    combined[bit_index%32] += pn_bit(bit_index) ? -int'(llr) : int'(llr);
+    current_bits++;
+    hdr_beats[symbol]++;
+
+    // decode after the last beat of symbol 1
+    if (beat.last && symbol == 1) begin
+      last_beat[current_tag] = beat.cycle;
       decode(beat.cycle);
     end
   endfunction
@@ -247,27 +263,29 @@ class oui_hdr_agent;
     return crc;
   endfunction
 
+  // decode the combined header and plan its return
   function void decode(longint now);
-    bit [31:0] info;
-    ret_s ret;
-    hdr_timing_e timing;
-    int delay;
-    bit may_fail;
-    int pkt;
+    bit          [31:0] info;
+    ret_s               ret;
+    hdr_timing_e        timing;
+    int                 delay;
+    bit                 may_fail;
+    int                 pkt;
 
+    // slice the bits and check the CRC
     foreach (combined[i]) info[i] = combined[i] > 0;
-    ret.tag  = cur_tag;
+    ret.tag  = current_tag;
     ret.ok   = (info[31:24] == crc8(info[23:0]));
     ret.nss  = int'(info[1:0]) + 1;
     ret.modu = int'(info[3:2]);
     ret.len  = int'(info[15:4]);
     n_decoded++;
     if (!ret.ok) n_crc_fail++;
-    pkt = packet_of_tag(cur_tag);
+    pkt = packet_of_tag(current_tag);
     if (pkt >= 0) decoded_info[pkt] = info;
     oui_log::info($sformatf(
                   "header tag %0d (packet %0d) decoded from %0d+%0d LLRs: info %08h ok %0d nss %0d mod %0d len %0d",
-                  cur_tag,
+                  current_tag,
                   pkt,
                   hdr_beats[0],
                   hdr_beats[1],
@@ -278,7 +296,7 @@ class oui_hdr_agent;
                   ret.len
                   ));
 
-    // take the return plan of the packet, so a packet without a header moves no other plan
+    // Take the plan of the timed packet, so that a packet without a header moves no other plan.
     may_fail = 0;
     timing = default_timing;
     delay = default_delay;
@@ -291,24 +309,28 @@ class oui_hdr_agent;
       n_unplanned++;
       oui_log::info($sformatf(
                     "header agent: tag %0d belongs to no planned packet, returned %0d cycles on",
-                    cur_tag,
+                    current_tag,
                     delay
                     ));
     end
     if (!ret.ok && may_fail) n_lost++;
+
+    // queue the return
     ret.stray = 0;
     ret.at_deadline = (timing == HDR_DEADLINE || timing == HDR_LATE);
     ret.offset = (timing == HDR_LATE) ? 1 : 0;
     ret.on_strobe = (timing == HDR_STROBE);
     ret.at = ret.at_deadline ? -1 : now + ((delay < 1) ? 1 : delay);
     if (timing != HDR_NEVER) ret_q.push_back(ret);
-    cur_tag  = -1;
-    cur_bits = 0;
+    current_tag  = -1;
+    current_bits = 0;
   endfunction
 
   function void tick(longint now);
     longint next;
     next = now + 1;
+
+    // drive random fields while idle
     vif.valid = 1'b0;
     vif.tag = 4'($urandom());
     vif.ok = 1'($urandom());
@@ -316,13 +338,15 @@ class oui_hdr_agent;
     vif.modu = 2'($urandom());
     vif.len = 12'($urandom());
 
-    // resolve deadlines once the strobe of packet sample 735 is known
+    // resolve each deadline once the strobe of its sample is known
     foreach (deadline_smp[tag]) begin
       if (!deadline.exists(tag)) begin
         longint strobe;
         strobe = timeline.cycle_of(deadline_smp[tag]);
         if (strobe >= 0) begin
           deadline[tag] = strobe + HDR_DEADLINE_CYCLES;
+
+          // measure the decoder budget without backpressure
           if (last_beat.exists(tag) && cfg.bp == BP_NONE) begin
             longint budget;
             budget = deadline[tag] - last_beat[tag];
@@ -345,6 +369,8 @@ class oui_hdr_agent;
       bit   with_strobe;
       ret = ret_q[i];
       if (ret.at < 0) continue;
+
+      // drop a return whose cycle has passed
       if (ret.at < next && !ret.on_strobe) begin
         oui_log::error($sformatf(
                        "header agent: return for tag %0d missed its cycle %0d", ret.tag, ret.at));
@@ -353,16 +379,20 @@ class oui_hdr_agent;
         continue;
       end
 
-      // a return on a strobe waits from its earliest cycle for the next strobe
+      // hold a return on a strobe from its earliest cycle until the next strobe
       with_strobe = timeline.count() > 0 && timeline.cycle_of(timeline.count() - 1) == next;
       if (ret.at > next || ret.at < next && !ret.on_strobe) continue;
       if (ret.on_strobe && !with_strobe) continue;
+
+      // drive the return
       vif.valid = 1'b1;
       vif.tag = 4'(ret.tag);
       vif.ok = 1'(ret.ok);
       vif.nss = 3'(ret.nss);
       vif.modu = 2'(ret.modu);
       vif.len = 12'(ret.len);
+
+      // post a return in time to the model, and count a late one
       on_time = !ret.stray && (!deadline.exists(ret.tag) || next <= deadline[ret.tag]);
       if (on_time && !answered.exists(ret.tag) && !ended.exists(ret.tag)) begin
         answered[ret.tag] = 1;
@@ -389,7 +419,7 @@ class oui_hdr_agent;
       break;
     end
 
-    // tell the model of a deadline that passes unanswered
+    // time out a deadline that passes unanswered
     foreach (deadline[tag]) begin
       if (deadline[tag] == next && !answered.exists(tag) && !ended.exists(tag)) begin
         answered[tag] = 1;
@@ -401,12 +431,15 @@ class oui_hdr_agent;
       end
     end
 
-    // the abort releases gain lock in sample time, so allow until one period after the next set
+    // Allow the gain lock until one sample period after the next set, because the abort
+    // releases it in sample time.
     if (gain_deadline.size() > 0 && gain_release_by < 0 && timeline.count() > 0) begin
       longint newest;
       newest = timeline.cycle_of(timeline.count() - 1);
       if (newest > gain_deadline[0]) gain_release_by = newest + SMP_PERIOD;
     end
+
+    // check the gain lock is released
     if (gain_release_by >= 0 && now >= gain_release_by) begin
       if (probe.gain_lock)
         oui_log::error($sformatf(
@@ -420,31 +453,39 @@ class oui_hdr_agent;
     end
   endfunction
 
-  // an accepted header must carry the stream count, modulation and length that were sent
+  // check an accepted header against the packet sent
   function void record_outcome(int outcome, int id);
-    posted_s p;
-    int sent;
+    posted_s post;
+    int      sent;
+
+    // count the outcome and take its post
     if (outcome >= 0 && outcome < 4) n_outcome[outcome]++;
     if (!posted.exists(id)) return;
-    p = posted[id];
+    post = posted[id];
     posted.delete(id);
     if (outcome != 0) return;
-    if (p.pkt < 0 || oui_dpi_scn_info(p.pkt, sent) != 0) begin
+
+    // skip a header of no planned packet
+    if (post.pkt < 0 || oui_dpi_scn_info(post.pkt, sent) != 0) begin
       n_accept_unplanned++;
-      oui_log::info($sformatf(
-                    "header agent: accepted header of tag %0d belongs to no planned packet", p.tag));
+      oui_log::info(
+          $sformatf(
+          "header agent: accepted header of tag %0d belongs to no planned packet", post.tag));
       return;
     end
+
+    // compare the fields
     n_checked++;
-    if (p.nss != int'(sent[1:0]) + 1 || p.modu != int'(sent[3:2]) || p.len != int'(sent[15:4]))
+    if (post.nss != int'(sent[1:0]) + 1 || post.modu != int'(sent[3:2]) ||
+        post.len != int'(sent[15:4]))
       oui_log::error($sformatf(
                      "seed %0d: header of tag %0d accepted as nss %0d mod %0d len %0d, packet %0d was sent with nss %0d mod %0d len %0d",
                      cfg.seed,
-                     p.tag,
-                     p.nss,
-                     p.modu,
-                     p.len,
-                     p.pkt,
+                     post.tag,
+                     post.nss,
+                     post.modu,
+                     post.len,
+                     post.pkt,
                      int'(sent[1:0]) + 1,
                      int'(sent[3:2]),
                      int'(sent[15:4])
