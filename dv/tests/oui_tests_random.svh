@@ -2,7 +2,7 @@
 
 class oui_test_random extends oui_test;
 
-  // header return plans, drawn per packet
+  // header return plans
   typedef enum int {
     RET_EARLY,
     RET_NEAR,
@@ -14,15 +14,18 @@ class oui_test_random extends oui_test;
     RET_NEVER
   } ret_plan_e;
 
-  // The stronger packet of an overlap is placed at this level, and the weaker one is lowered
-  // to keep the drawn margin, to avoid clipping most of the stronger packet.
+  // Cap the stronger packet of an overlap at -6 dBFS, to avoid clipping most of it, and lower
+  // the weaker one to keep the drawn margin.
   localparam int STRONG_LEVEL_MAX_X100 = -600;
 
+  // run settings
   int n_pkt;
   int max_len;
   int overlap_pct;
   bit smooth;
   int llr_scale;
+
+  // packet end watcher
   bit stop_watch = 0;
   int n_end_checked = 0;
 
@@ -30,8 +33,8 @@ class oui_test_random extends oui_test;
     super.new("random");
   endfunction
 
-  function string plan_name(ret_plan_e p);
-    case (p)
+  function string plan_name(ret_plan_e plan);
+    case (plan)
       RET_EARLY:    return "early";
       RET_NEAR:     return "near the budget";
       RET_DEADLINE: return "on the deadline";
@@ -43,15 +46,15 @@ class oui_test_random extends oui_test;
     endcase
   endfunction
 
-  // header return time and check result of one packet
+  // draw the header return of one packet
   function ret_plan_e draw_plan(oui_env env);
     int pick;
     pick = $urandom_range(99);
     if (pick < 55) return RET_EARLY;
     if (pick < 65) return RET_NEAR;
 
-    // Heavy stalls can hold the header LLRs past the deadline, where the agent can no longer
-    // place a return on the deadline cycle, so return late by a delay instead.
+    // Under heavy stalls, return past the deadline instead of on it or one cycle late, because
+    // the header LLRs can arrive after the deadline cycle, too late to place a return there.
     if (pick < 77 && env.cfg.bp == BP_HEAVY) return RET_PAST;
     if (pick < 72) return RET_DEADLINE;
     if (pick < 77) return RET_LATE;
@@ -61,10 +64,11 @@ class oui_test_random extends oui_test;
     return RET_NEVER;
   endfunction
 
-  function void apply_plan(oui_pkt_item pkt, ret_plan_e p);
+  // set the header return of a packet from its plan
+  function void apply_plan(oui_pkt_item pkt, ret_plan_e plan);
     pkt.hdr_timing = HDR_AFTER;
     pkt.hdr_bad = 0;
-    case (p)
+    case (plan)
       RET_EARLY:    pkt.hdr_delay = $urandom_range(600, 1);
       RET_NEAR:     pkt.hdr_delay = $urandom_range(1050, 600);
       RET_DEADLINE: pkt.hdr_timing = HDR_DEADLINE;
@@ -92,7 +96,7 @@ class oui_test_random extends oui_test;
     endcase
   endfunction
 
-  // start pkt in a drawn field of prev, stronger by a margin drawn around the 9 dB restart ratio
+  // start a packet inside the one before
   function void draw_overlap(oui_pkt_item prev, oui_pkt_item pkt);
     int field;
     int first;
@@ -100,8 +104,8 @@ class oui_test_random extends oui_test;
     int pick;
     int margin;
 
-    // An overlap in the preamble starts 40 sets in or later, and one in the last samples can
-    // start up to 8 sets past the end of prev.
+    // Start an overlap in the preamble at set 40 or later, and one in the last samples up to
+    // 8 sets past the end of the packet before.
     field = $urandom_range(oui_pkt_item::FIELD_LAST);
     first = (field == oui_pkt_item::FIELD_PREAMBLE) ? 40 : prev.field_start(field);
     if (field == oui_pkt_item::FIELD_LAST) begin
@@ -114,22 +118,25 @@ class oui_test_random extends oui_test;
     end
     pkt.overlap = $urandom_range(last, first);
 
-    // below, around and above the restart ratio
+    // draw the margin around the 9 dB restart ratio
     pick = $urandom_range(99);
     if (pick < 30) margin = $urandom_range(700, 300);
     else if (pick < 60) margin = $urandom_range(1100, 700);
     else margin = $urandom_range(2000, 1100);
+
+    // set the levels
     pkt.level_x100 = prev.level_x100 + margin;
     if (pkt.level_x100 > STRONG_LEVEL_MAX_X100) begin
-      pkt.level_x100 = STRONG_LEVEL_MAX_X100;
+      pkt.level_x100  = STRONG_LEVEL_MAX_X100;
       prev.level_x100 = STRONG_LEVEL_MAX_X100 - margin;
     end
   endfunction
 
-  // strobe spacing, backpressure and packet context for the whole run
+  // draw the settings of the whole run
   function void draw_run(oui_env env);
     int pick;
 
+    // draw backpressure and strobe spacing
     pick = $urandom_range(99);
     if (pick < 20) env.cfg.bp = BP_NONE;
     else if (pick < 40) env.cfg.bp = BP_LIGHT;
@@ -137,27 +144,31 @@ class oui_test_random extends oui_test;
     else env.cfg.bp = BP_HEAVY;
     env.cfg.strobe_extra_max = ($urandom_range(1) == 0) ? 0 : $urandom_range(9, 1);
 
-    // a profile or spacing given on the command line wins, and the checks follow it
+    // Load the plusargs after the draw, so that a profile or spacing given on the command line
+    // wins and the checks below follow it.
     env.cfg.load_plusargs();
+
+    // draw the packet context
     smooth = $urandom_range(1);
     llr_scale = ($urandom_range(1) == 0) ? 32 : $urandom_range(96, 8);
 
-    // heavy stalls drop whole symbols and take long to drain
+    // allow drops and a long drain under heavy stalls
     env.cfg.allow_drop = (env.cfg.bp == BP_HEAVY);
     env.cfg.drain_cycles = (env.cfg.bp == BP_HEAVY) ? 30000 : 4000;
 
-    // the latency limit holds for TREADY high at the full sample rate
+    // check latency only with TREADY high at the full sample rate
     env.cfg.check_latency = (env.cfg.bp == BP_NONE && env.cfg.strobe_extra_max == 0);
 
-    // lost detections and headers are the model's to decide
+    // leave lost detections and headers to the model
     env.cfg.expect_complete = -2;
   endfunction
 
   virtual function void configure(oui_env env);
-    oui_pkt_item pkts[$];
-    ret_plan_e plans[$];
+    oui_pkt_item pkts [$];
+    ret_plan_e   plans[$];
 
-    n_pkt   = env.cfg.arg_int("npkt", 8);
+    // read the run size and draw the run
+    n_pkt = env.cfg.arg_int("npkt", 8);
     max_len = env.cfg.arg_int("max_len", 120);
     overlap_pct = env.cfg.arg_int("overlap_pct", 25);
     draw_run(env);
@@ -173,38 +184,38 @@ class oui_test_random extends oui_test;
                   overlap_pct
                   ));
 
-    // draw every packet in the order that older seeds were drawn in
+    // Keep the order of the draws, because the seeds in the test list depend on it.
     for (int i = 0; i < n_pkt; i++) begin
       oui_pkt_item pkt;
-      ret_plan_e p;
+      ret_plan_e   plan;
       pkt = new;
       pkt.max_len = max_len;
       if (pkt.randomize() == 0) begin
         oui_log::error($sformatf("packet %0d: randomize failed", i));
         continue;
       end
-      p = draw_plan(env);
+      plan = draw_plan(env);
 
-      // keep the first packet decodable, so that every run compares LLRs
+      // keep the first packet decodable so every run compares LLRs
       if (i == 0) begin
         if (pkt.snr_x100 < 1500) pkt.snr_x100 = $urandom_range(4000, 1500);
-        p = RET_EARLY;
+        plan = RET_EARLY;
       end
 
-      // a reduced build must reject more streams than it has as unsupported
+      // send a reduced build more streams than it supports
       if (i > 0 && MAX_STREAMS < 4 && $urandom_range(99) < 5)
         pkt.nss = $urandom_range(4, MAX_STREAMS + 1);
 
-      apply_plan(pkt, p);
+      apply_plan(pkt, plan);
 
-      // low SNR and overlaps lose headers, which the model and the agent's CRC decide
+      // leave lost headers to the model and the CRC
       pkt.hdr_may_fail = 1;
       pkts.push_back(pkt);
-      plans.push_back(p);
+      plans.push_back(plan);
     end
 
-    // Draw overlaps after every other draw, so that a run without them keeps its older
-    // scenario. Packet 0 stays clear, and an overlapping packet is not overlapped in turn.
+    // Draw the overlaps last, because a run without them must keep its older scenario. Packet 0
+    // stays clear, and a packet that overlaps is never overlapped in turn.
     for (int i = 2; i < pkts.size() && overlap_pct > 0; i++) begin
       if (pkts[i-1].overlap > 0 || $urandom_range(99) >= overlap_pct) continue;
       draw_overlap(pkts[i-1], pkts[i]);
@@ -213,71 +224,77 @@ class oui_test_random extends oui_test;
     // add the packets to the scenario
     foreach (pkts[i]) begin
       oui_pkt_item pkt;
-      ret_plan_e p;
-      string spread;
-      string ret_text;
-      pkt = pkts[i];
-      p = plans[i];
+      ret_plan_e   plan;
+      string       spread;
+      string       return_text;
+      string       field_text;
+      pkt  = pkts[i];
+      plan = plans[i];
 
-      // the delay spread applies to the multipath profiles only
+      // set the delay spread of a multipath profile
       if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
         oui_dpi_scn_delay_spread(pkt.delay_ns);
       env.add_packet(pkt);
 
-      // print what the scenario line leaves out
+      // log what the scenario line leaves out
       spread = "none";
       if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
         spread = $sformatf("%0d ns", pkt.delay_ns);
-      ret_text = "";
+      return_text = "";
       if (pkt.hdr_timing inside {HDR_AFTER, HDR_STROBE})
-        ret_text = $sformatf(" (%0d cycles)", pkt.hdr_delay);
-      ret_text = {plan_name(p), ret_text};
+        return_text = $sformatf(" (%0d cycles)", pkt.hdr_delay);
+      return_text = {plan_name(plan), return_text};
       oui_log::info($sformatf(
                     "random pkt %0d: chan seed %08h data seed %08h delay spread %0s, header return %0s",
                     i,
                     pkt.chan_seed,
                     pkt.data_seed,
                     spread,
-                    ret_text
+                    return_text
                     ));
-      if (pkt.overlap > 0)
+      if (pkt.overlap > 0) begin
+        field_text = field_name(pkt.overlap_field(pkts[i-1]));
         oui_log::info($sformatf(
                       "random pkt %0d: starts %0d sets after the STF of packet %0d, in its %0s, %0.2f dB stronger",
                       i,
                       pkt.overlap,
                       i - 1,
-                      field_name(pkt.overlap_field(pkts[i-1])),
+                      field_text,
                       real'(pkt.level_x100 - pkts[i-1].level_x100) / 100.0
                       ));
+      end
     end
   endfunction
 
-  // packet context for every detection
   virtual task body(oui_env env);
-    // The CTRL word is built from the shadow, which takes the first bandwidth write only when
-    // it completes, so wait for that write to avoid undoing it.
+    // Wait for the first bandwidth write to complete, because the CTRL word is built from the
+    // shadow, which takes that write only when it completes, and an earlier write would undo it.
     env.wait_cycles(1);
     while (env.apb.busy() && !env.wd.fired) env.wait_cycles(1);
+
+    // write the packet context
     env.write_field(oui_regs::F_SMOOTH, smooth);
     env.write_field(oui_regs::F_LLR_SCALE, llr_scale);
     watch_ends(env);
   endtask
 
-  // LAST_PKT after every packet end of the model
+  // check LAST_PKT after every packet end of the model
   task watch_ends(oui_env env);
     int seen[6];
     bit [31:0] data;
     seen = env.model.n_pkt_end;
     while (!stop_watch && !env.wd.fired) begin
       int cause;
+
+      // find the cause of a new end
       env.wait_cycles(1);
       cause = -1;
       foreach (seen[c]) if (env.model.n_pkt_end[c] != seen[c]) cause = c;
       if (cause < 0) continue;
       seen = env.model.n_pkt_end;
 
-      // a false alarm reaches the DUT's status 30 cycles after its sample, and the next end
-      // is hundreds of cycles away
+      // Read 80 cycles on, because a false alarm reaches the DUT status 30 cycles after its
+      // sample, and the next end is hundreds of cycles away.
       env.wait_cycles(80);
       env.read_reg(oui_regs::LAST_PKT, data);
       n_end_checked++;
@@ -296,7 +313,10 @@ class oui_test_random extends oui_test;
     int aborts;
     bit [3:0] expect_irq;
 
+    // stop the end watcher
     stop_watch = 1;
+
+    // log the packet ends of the model
     aborts = env.model.n_pkt_end[PKT_PREEMPTED] + env.model.n_pkt_end[PKT_HDR_INVALID] +
         env.model.n_pkt_end[PKT_UNSUPPORTED] + env.model.n_pkt_end[PKT_HDR_TIMEOUT];
     oui_log::info($sformatf(
@@ -311,7 +331,7 @@ class oui_test_random extends oui_test;
                   ));
     if (env.hdr.n_decoded == 0) oui_log::error("random run: no header was decoded");
 
-    // every header the model accepted went through the agent's comparison
+    // check that the agent compared every header the model accepted
     oui_log::info($sformatf(
                   "random run: %0d accepted headers compared with the packets sent, %0d of no planned packet",
                   env.hdr.n_checked,
@@ -324,7 +344,7 @@ class oui_test_random extends oui_test;
                      env.hdr.n_checked + env.hdr.n_accept_unplanned
                      ));
 
-    // sticky end and discard events against the model and the agent
+    // check the sticky end and discard bits
     env.read_reg(oui_regs::IRQ_STATUS, irq);
     expect_irq[oui_regs::IRQ_DONE] = env.model.n_pkt_end[PKT_OK] > 0;
     expect_irq[oui_regs::IRQ_ABORT] = aborts > 0;
