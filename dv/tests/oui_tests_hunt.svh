@@ -1,16 +1,17 @@
 // Directed tests at packet boundaries
 
-// samples from the first STF sample to the last data sample
+// count the samples from the first STF sample to the last data sample
 function automatic int pkt_samples(oui_pkt_item pkt);
   int n_ltf;
+  int symbol_len;
   n_ltf = (pkt.nss <= 1) ? 1 : (pkt.nss == 2) ? 2 : 4;
-  return 384 + MTF_START + MTF_LEN * n_ltf + pkt.len * ((pkt.gi_short ? GI_SHORT : GI_LONG) + FFT_N);
+  symbol_len = (pkt.gi_short ? GI_SHORT : GI_LONG) + FFT_N;
+  return 384 + MTF_START + MTF_LEN * n_ltf + pkt.len * symbol_len;
 endfunction
 
-// Shared checks: LAST_PKT after every packet end of the model, and the sticky end bits and
-// STATUS at the end of the run, all counted from the last reset.
+// checks shared by the hunt tests, counted from the last reset
 class oui_hunt_test extends oui_test;
-  int dets = 0;
+  int detections = 0;
   int ends_base[6];
   int ends_checked = 0;
   int headers_checked = 0;
@@ -21,11 +22,11 @@ class oui_hunt_test extends oui_test;
   endfunction
 
   // count detections, which give the tag of the packet that ends
-  task count_dets(oui_env env);
+  task count_detections(oui_env env);
     forever begin
       env.wait_cycles(1);
-      if (!env.rst_n_now) dets = 0;
-      else if (env.probe.det_valid) dets++;
+      if (!env.rst_n_now) detections = 0;
+      else if (env.probe.det_valid) detections++;
     end
   endtask
 
@@ -34,24 +35,30 @@ class oui_hunt_test extends oui_test;
     int seen[6];
     seen = env.model.n_pkt_end;
     forever begin
-      int cause;
-      int tag;
-      longint reset_mark;
+      int        cause;
+      int        tag;
+      longint    reset_mark;
       oui_apb_op op;
+
+      // find the cause of a new end
       env.wait_cycles(1);
       cause = -1;
       foreach (seen[c]) if (env.model.n_pkt_end[c] != seen[c]) cause = c;
       if (cause < 0) continue;
       seen = env.model.n_pkt_end;
-      tag = (dets + 15) % 16;
+      tag = (detections + 15) % 16;
       reset_mark = env.reset_end_cycle;
 
-      // false alarms reach the DUT 31 cycles after the model
+      // Wait 60 cycles, because a false alarm reaches the DUT 31 cycles after the model.
       env.wait_cycles(60);
+
+      // read LAST_PKT unless a reset came between
       if (!check_ends || reset_mark != env.reset_end_cycle) continue;
       op = env.apb.read(oui_regs::LAST_PKT);
       while (!op.done && !env.wd.fired) env.wait_cycles(1);
       if (op.aborted || reset_mark != env.reset_end_cycle) continue;
+
+      // check the valid bit, the cause and the tag
       ends_checked++;
       if (op.rdata[8] !== 1'b1 || int'(op.rdata[6:4]) != cause || int'(op.rdata[3:0]) != tag)
         oui_log::error($sformatf(
@@ -69,18 +76,24 @@ class oui_hunt_test extends oui_test;
   task watch_headers(oui_env env);
     forever begin
       sym_desc_t desc;
-      longint reset_mark;
+      longint    reset_mark;
       oui_apb_op op;
+
+      // wait for the last data descriptor
       env.wait_cycles(1);
       if (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA &&
             env.probe.desc.last))
         continue;
       desc = env.probe.desc;
       reset_mark = env.reset_end_cycle;
+
+      // read LAST_HDR unless a reset came between
       env.wait_cycles(2);
       op = env.apb.read(oui_regs::LAST_HDR);
       while (!op.done && !env.wd.fired) env.wait_cycles(1);
       if (op.aborted || reset_mark != env.reset_end_cycle) continue;
+
+      // check the fields
       if (op.rdata[31] !== 1'b1 || int'(op.rdata[2:0]) != int'(desc.nss_m1) + 1 ||
           op.rdata[5:4] != desc.modu || int'(op.rdata[19:8]) != int'(desc.idx) + 1 ||
           op.rdata[27:24] != desc.ctx.tag)
@@ -97,11 +110,11 @@ class oui_hunt_test extends oui_test;
     end
   endtask
 
-  // start the watchers, which a reset in the test restarts by its own counts
+  // start the watchers, which follow a reset by themselves
   task start_watch(oui_env env);
     ends_base = env.model.n_pkt_end;
     fork
-      count_dets(env);
+      count_detections(env);
       watch_ends(env);
       watch_headers(env);
     join_none
@@ -116,19 +129,23 @@ class oui_hunt_test extends oui_test;
     return env.model.n_pkt_end[cause] - ends_base[cause];
   endfunction
 
-  // sticky end bits and an idle STATUS once the DUT has drained
+  // check the sticky end bits and an idle STATUS once the DUT has drained
   task check_end_state(oui_env env);
     bit [31:0] irq;
     bit [31:0] status;
-    int completed;
-    int aborts;
-    int false_alarms;
+    int        completed;
+    int        aborts;
+    int        false_alarms;
+
+    // count the model ends since the last reset
     env.read_reg(oui_regs::IRQ_STATUS, irq);
     env.read_reg(oui_regs::STATUS, status);
     completed = ends_since(env, PKT_OK);
     false_alarms = ends_since(env, PKT_FALSE_ALARM);
     aborts = ends_since(env, PKT_HDR_INVALID) + ends_since(env, PKT_UNSUPPORTED) +
         ends_since(env, PKT_HDR_TIMEOUT) + ends_since(env, PKT_PREEMPTED);
+
+    // check IRQ_STATUS and STATUS
     if (irq[oui_regs::IRQ_DONE] != (completed > 0) || irq[oui_regs::IRQ_ABORT] != (aborts > 0) ||
         irq[oui_regs::IRQ_FALSE_ALARM] != (false_alarms > 0))
       oui_log::error($sformatf(
@@ -170,39 +187,43 @@ class oui_hunt_test extends oui_test;
   endtask
 endclass
 
-// Packets closer than 16 us: the next STF starts +stf_at samples after the last data sample
-// of the one before (1 is the re-arm sample), or +gap idle sets after it. +level sets the
-// level of every packet in dBFS x 100.
+// send packets closer than 16 us
 class oui_test_hunt_b2b extends oui_hunt_test;
   function new();
     super.new("hunt_b2b");
   endfunction
 
   virtual function void configure(oui_env env);
-    int n;
-    int gap;
-    int stf_at;
-    int len;
-    int bad;
-    int never;
+    int          n_pkt;
+    int          gap;
+    int          stf_at;
+    int          len;
+    int          bad_pkt;
+    int          never_pkt;
     oui_pkt_item prev;
-    n = env.cfg.arg_int("npkt", 4);
+
+    // read the plan
+    n_pkt = env.cfg.arg_int("npkt", 4);
     gap = env.cfg.arg_int("gap", 0);
     stf_at = env.cfg.arg_int("stf_at", 9999);
     len = env.cfg.arg_int("len", 2);
-    bad = env.cfg.arg_int("bad", -1);
-    never = env.cfg.arg_int("never", -1);
+    bad_pkt = env.cfg.arg_int("bad", -1);
+    never_pkt = env.cfg.arg_int("never", -1);
     env.cfg.check_latency = 0;
-    for (int i = 0; i < n; i++) begin
+
+    // Start each packet +gap idle sets after the one before, or with +stf_at its STF that many
+    // samples after the last data sample of the one before, where 1 is the re-arm sample. The
+    // level is +level in dBFS x 100.
+    for (int i = 0; i < n_pkt; i++) begin
       oui_pkt_item pkt;
-      bit bw;
+      bit          bw;
       bw = (env.cfg.arg_int("mixbw", 1) != 0) ? (i % 2 == 0) : 1;
       pkt = make_pkt(bw && BW_MAX, i % 3 != 1, 1 + (i * 3) % MAX_STREAMS, i % 4, len + i % 2);
       pkt.gap = (i == 0) ? 600 : gap;
       pkt.level_x100 = env.cfg.arg_int("level", -1800);
       if (i > 0 && stf_at != 9999) pkt.overlap = pkt_samples(prev) - 1 + stf_at;
-      pkt.hdr_bad = (i == bad);
-      if (i == never) pkt.hdr_timing = HDR_NEVER;
+      pkt.hdr_bad = (i == bad_pkt);
+      if (i == never_pkt) pkt.hdr_timing = HDR_NEVER;
       env.add_packet(pkt);
       prev = pkt;
     end
@@ -210,12 +231,16 @@ class oui_test_hunt_b2b extends oui_hunt_test;
 
   virtual task check(oui_env env);
     int planned;
-    int bad;
-    int never;
-    bad = env.cfg.arg_int("bad", -1);
-    never = env.cfg.arg_int("never", -1);
-    planned = env.pkts.size() - ((bad >= 0 && bad < env.pkts.size()) ? 1 : 0) -
-        ((never >= 0 && never < env.pkts.size() && never != bad) ? 1 : 0);
+    int bad_pkt;
+    int never_pkt;
+
+    // count every packet but the bad and the unanswered one
+    bad_pkt = env.cfg.arg_int("bad", -1);
+    never_pkt = env.cfg.arg_int("never", -1);
+    planned = env.pkts.size() - ((bad_pkt >= 0 && bad_pkt < env.pkts.size()) ? 1 : 0) -
+        ((never_pkt >= 0 && never_pkt < env.pkts.size() && never_pkt != bad_pkt) ? 1 : 0);
+
+    // check they all completed
     if (env.model.n_pkt_end[PKT_OK] != planned)
       oui_log::error(
           $sformatf(
@@ -224,10 +249,7 @@ class oui_test_hunt_b2b extends oui_hunt_test;
   endtask
 endclass
 
-// A 20 dB stronger packet +overlap samples after the STF of a weak one, and with +overlap2 a
-// third, 20 dB stronger again, after the second. With +hold the first packet's blocks wait
-// behind TREADY from its first data block until +hold cycles after the first restart, and
-// with +ret_set the first packet's header comes back around its restart.
+// restart on a stronger packet, once or twice
 class oui_test_hunt_restart extends oui_hunt_test;
   function new();
     super.new("hunt_restart");
@@ -235,22 +257,32 @@ class oui_test_hunt_restart extends oui_hunt_test;
 
   virtual function void configure(oui_env env);
     oui_pkt_item pkt;
-    int overlap2;
+    int          overlap2;
+
+    // leave the fate of each packet to the model, and allow drops under +hold
     env.cfg.expect_complete = -2;
     env.cfg.check_latency = 0;
     env.cfg.allow_drop = env.cfg.arg_int("hold", 0) > 0;
     env.cfg.drain_cycles = 20000;
+
+    // turn on the scenario AGC with a -15 dBFS target
     oui_dpi_scn_agc(1, -1500);
     overlap2 = env.cfg.arg_int("overlap2", 0);
+
+    // send a weak packet
     pkt = make_pkt(BW_MAX, 1, env.cfg.arg_int("nss1", 1), MOD_QPSK, env.cfg.arg_int("len", 6));
     pkt.level_x100 = (overlap2 > 0) ? -4500 : -3000;
     pkt.hdr_may_fail = 1;
     env.add_packet(pkt);
+
+    // send one 20 dB stronger +overlap samples after its STF
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 3);
     pkt.level_x100 = (overlap2 > 0) ? -2500 : -1000;
     pkt.overlap = env.cfg.arg_int("overlap", 100);
     pkt.hdr_may_fail = 1;
     env.add_packet(pkt);
+
+    // send a third, 20 dB stronger again, +overlap2 samples after the second
     if (overlap2 > 0) begin
       pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM64, 3);
       pkt.level_x100 = -500;
@@ -260,29 +292,29 @@ class oui_test_hunt_restart extends oui_hunt_test;
     end
   endfunction
 
-  // Return packet 0's header +ret_off cycles after the strobe of set +ret_set, the set on which
-  // the restart takes effect. From one cycle after the strobe the packet has ended, so the
-  // return is sent as one that nothing awaits.
+  // Return the header of packet 0 +ret_off cycles after the strobe of set +ret_set, the set on
+  // which the restart takes effect. From one cycle after that strobe the packet has ended, so
+  // the return is sent as one that nothing awaits.
   task place_return(oui_env env, int ret_set);
     oui_hdr_agent::ret_s ret;
-    int off;
-    off = env.cfg.arg_int("ret_off", 1);
+    int                  offset;
+    offset = env.cfg.arg_int("ret_off", 1);
     while (env.timeline.count() < ret_set && !env.wd.fired) env.wait_cycles(1);
     ret.tag = 0;
     ret.ok = 1;
     ret.nss = env.pkts[0].nss;
     ret.modu = env.pkts[0].modu;
     ret.len = env.pkts[0].len;
-    ret.stray = off >= 1;
+    ret.stray = offset >= 1;
     ret.at_deadline = 0;
     ret.on_strobe = 0;
     ret.offset = 0;
-    ret.at = env.timeline.cycle_of(ret_set - 1) + SMP_PERIOD + off;
+    ret.at = env.timeline.cycle_of(ret_set - 1) + SMP_PERIOD + offset;
     env.hdr.ret_q.push_back(ret);
     oui_log::info($sformatf(
                   "header of tag 0 returned at cycle %0d, %0d after the strobe of set %0d",
                   ret.at,
-                  off,
+                  offset,
                   ret_set
                   ));
   endtask
@@ -291,11 +323,15 @@ class oui_test_hunt_restart extends oui_hunt_test;
     int hold;
     int ret_set;
     start_watch(env);
+
+    // return the first header around the restart with +ret_set
     ret_set = env.cfg.arg_int("ret_set", -1);
     if (ret_set > 0)
       fork
         place_return(env, ret_set);
       join_none
+
+    // hold TREADY low from the first data descriptor with +hold
     hold = env.cfg.arg_int("hold", 0);
     if (hold == 0) return;
     while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
@@ -303,6 +339,8 @@ class oui_test_hunt_restart extends oui_hunt_test;
       env.wait_cycles(1);
     env.mon.hold = 1;
     oui_log::info("TREADY held low from the first data descriptor");
+
+    // release it +hold cycles after the first restart
     while (!env.probe.restart_valid && env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired)
       env.wait_cycles(1);
     env.wait_cycles(hold);
@@ -312,8 +350,10 @@ class oui_test_hunt_restart extends oui_hunt_test;
 
   virtual task check(oui_env env);
     int ends;
+    int expect_preempt;
 
-    // a strong packet on the STF of a weak one can turn its acquisition into a false alarm
+    // Count false alarms as ends, because a strong packet on the STF of a weak one can turn its
+    // acquisition into one.
     ends = env.model.n_pkt_end[PKT_OK] + env.model.n_pkt_end[PKT_PREEMPTED] +
         env.model.n_pkt_end[PKT_FALSE_ALARM];
     oui_log::info($sformatf(
@@ -322,36 +362,36 @@ class oui_test_hunt_restart extends oui_hunt_test;
                   env.model.n_pkt_end[PKT_PREEMPTED],
                   env.chk[REC_RESTART].n_match
                   ));
+
+    // check every packet ended and the last completed
     if (ends != env.pkts.size() || env.model.n_pkt_end[PKT_OK] == 0)
       oui_log::error($sformatf(
                      "%0d of %0d packets completed, pre-empted or false alarms, and the last must complete",
                      ends,
                      env.pkts.size()
                      ));
+
+    // check one restart event for each pre-emption
     if (env.chk[REC_RESTART].n_match != env.model.n_pkt_end[PKT_PREEMPTED])
       oui_log::error($sformatf(
                      "%0d restart events matched, %0d packets pre-empted",
                      env.chk[REC_RESTART].n_match,
                      env.model.n_pkt_end[PKT_PREEMPTED]
                      ));
-    if (env.cfg.arg_int(
-            "expect_preempt", -1
-        ) >= 0 && env.model.n_pkt_end[PKT_PREEMPTED] != env.cfg.arg_int(
-            "expect_preempt", -1
-        ))
+
+    // check the pre-emptions planned with +expect_preempt
+    expect_preempt = env.cfg.arg_int("expect_preempt", -1);
+    if (expect_preempt >= 0 && env.model.n_pkt_end[PKT_PREEMPTED] != expect_preempt)
       oui_log::error($sformatf(
                      "%0d packets pre-empted, the test plans %0d",
                      env.model.n_pkt_end[PKT_PREEMPTED],
-                     env.cfg.arg_int(
-                         "expect_preempt", -1
-                     )
+                     expect_preempt
                      ));
     check_end_state(env);
   endtask
 endclass
 
-// TREADY held low from the data of a four-stream packet over the next packet or two, released
-// +release cycles after the fine timing of packet +release_pkt, then a packet that completes
+// hold TREADY low across packets
 class oui_test_hunt_stall extends oui_hunt_test;
   function new();
     super.new("hunt_stall");
@@ -359,21 +399,27 @@ class oui_test_hunt_stall extends oui_hunt_test;
 
   virtual function void configure(oui_env env);
     oui_pkt_item pkt;
-    int n;
-    n = env.cfg.arg_int("npkt", 3);
+    int          n_pkt;
+
+    // leave the fate of the held packets to the model
+    n_pkt = env.cfg.arg_int("npkt", 3);
     env.cfg.expect_complete = -2;
     env.cfg.check_latency = 0;
     env.cfg.allow_drop = 1;
     env.cfg.drain_cycles = 30000;
+
+    // send a four-stream packet and the packets to stall behind it
     pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, env.cfg.arg_int("len", 6));
     pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
     env.add_packet(pkt);
-    for (int i = 1; i < n; i++) begin
+    for (int i = 1; i < n_pkt; i++) begin
       pkt = make_pkt(BW_MAX, i % 2 == 1, 1 + i % 2, MOD_QAM16, 2);
       pkt.gap = (i == 1) ? env.cfg.arg_int("gap", 200) : 300;
       pkt.hdr_may_fail = 1;
       env.add_packet(pkt);
     end
+
+    // send a last packet that must complete
     pkt = make_pkt(BW_MAX, 0, 1, MOD_QPSK, 2);
     pkt.gap = 1500;
     env.add_packet(pkt);
@@ -426,24 +472,28 @@ class oui_test_hunt_stall extends oui_hunt_test;
   endtask
 
   virtual task body(oui_env env);
-    int tims;
+    int timings;
     int release_pkt;
     start_watch(env);
     fork
       log_tone_buffer(env);
     join_none
-    release_pkt = env.cfg.arg_int("release_pkt", 1);
 
     // release before the last packet, which must complete
+    release_pkt = env.cfg.arg_int("release_pkt", 1);
     if (release_pkt > env.pkts.size() - 2) release_pkt = env.pkts.size() - 2;
+
+    // hold TREADY low +hold_at cycles after the first header
     wait_headers(env, 1);
     env.wait_cycles(env.cfg.arg_int("hold_at", 200));
     env.mon.hold = 1;
     oui_log::info("TREADY held low in the data of packet 0");
-    tims = 1;
-    while (tims <= release_pkt && !env.wd.fired) begin
+
+    // release it +release cycles after the fine timing of packet +release_pkt
+    timings = 1;
+    while (timings <= release_pkt && !env.wd.fired) begin
       env.wait_cycles(1);
-      if (env.probe.tim_valid) tims++;
+      if (env.probe.tim_valid) timings++;
     end
     env.wait_cycles(env.cfg.arg_int("release", 9000));
     env.mon.hold = 0;
@@ -457,6 +507,8 @@ class oui_test_hunt_stall extends oui_hunt_test;
                   env.model.n_pkt_end[PKT_HDR_TIMEOUT],
                   env.model.n_pkt_end[PKT_HDR_INVALID]
                   ));
+
+    // check the first and the last packet completed
     if (env.model.n_pkt_end[PKT_OK] < 2)
       oui_log::error(
           $sformatf(
@@ -465,10 +517,7 @@ class oui_test_hunt_stall extends oui_hunt_test;
   endtask
 endclass
 
-// Reset of +rlen cycles at +offset cycles after a point of packet 0 (+point: 0 fine timing,
-// 1 header descriptor 0, 2 data descriptor 0, 3 last data sample, 4 last data sample with
-// TREADY held low from the first data block), then the first-cycle accesses and a packet
-// that must complete
+// reset at a point of packet 0, then check the first cycle and the next packet
 class oui_test_hunt_reset extends oui_hunt_test;
   function new();
     super.new("hunt_reset");
@@ -492,12 +541,19 @@ class oui_test_hunt_reset extends oui_hunt_test;
   endfunction
 
   virtual task body(oui_env env);
-    int point;
-    int completed;
+    int        point;
+    int        offset;
+    int        reset_len;
+    int        completed;
     bit [31:0] ctrl_reset;
     start_watch(env);
     point = env.cfg.arg_int("point", 0);
+    offset = env.cfg.arg_int("offset", 0);
+    reset_len = env.cfg.arg_int("rlen", 1);
     ctrl_reset = BW40_EN ? 32'h7 : 32'h5;
+
+    // Wait for fine timing, header descriptor 0, data descriptor 0 or the last data sample of
+    // packet 0. Point 4 also holds TREADY low from the first data block.
     case (point)
       0: while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
       1: while (!desc_of(env, SYM_HDR) && !env.wd.fired) env.wait_cycles(1);
@@ -510,21 +566,18 @@ class oui_test_hunt_reset extends oui_hunt_test;
         while (env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired) env.wait_cycles(1);
       end
     endcase
-    env.wait_cycles(env.cfg.arg_int("offset", 0));
+
+    // reset +offset cycles later for +rlen cycles
+    env.wait_cycles(offset);
     oui_log::info($sformatf(
-                  "asserting reset for %0d cycles at point %0d offset %0d",
-                  env.cfg.arg_int(
-                      "rlen", 1
-                  ),
-                  point,
-                  env.cfg.arg_int(
-                      "offset", 0
-                  )
+                  "asserting reset for %0d cycles at point %0d offset %0d", reset_len, point, offset
                   ));
     env.mon.hold = 0;
     completed = env.model.n_pkt_end[PKT_OK];
-    env.reset_pulse(env.cfg.arg_int("rlen", 1), 1);
+    env.reset_pulse(reset_len, 1);
     mark_reset(env);
+
+    // check the CTRL read and the sample of the first cycle
     while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired) env.wait_cycles(1);
     if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
       oui_log::error($sformatf(
@@ -540,14 +593,14 @@ class oui_test_hunt_reset extends oui_hunt_test;
                      ));
     if (env.timeline.cycle_of(0) != env.reset_end_cycle + 1)
       oui_log::error("sample in the first cycle after reset was not taken");
+
+    // wait for a packet to complete
     while (env.model.n_pkt_end[PKT_OK] == completed && !env.wd.fired) env.wait_cycles(100);
     oui_log::info("a packet completed after the reset");
   endtask
 endclass
 
-// Header returns around the start of the wait: the right tag, marked invalid, in the cycle of
-// the fine-timing event (discarded), then the sent header in the first cycle of the wait, or an
-// invalid one with +ok=0, and with +stale a return with another tag in the cycle before it
+// return headers around the start of the header wait
 class oui_test_hunt_hdr_window extends oui_hunt_test;
   function new();
     super.new("hunt_hdr_window");
@@ -581,21 +634,31 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
   endfunction
 
   virtual task body(oui_env env);
-    longint tim_cycle;
-    int shift;
+    longint timing_cycle;
+    int     shift;
+    int     stale;
+    int     ok;
     start_watch(env);
-
-    // wait for the model's fine timing, which names the cycle of the DUT's event
-    while (env.chk[REC_TIM].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
-    tim_cycle = env.chk[REC_TIM].expected_cycle(env.chk[REC_TIM].ref_q[0]);
     shift = env.cfg.arg_int("shift", 0);
-    oui_log::info($sformatf("fine timing of tag 0 due at cycle %0d", tim_cycle));
-    env.hdr.ret_q.push_back(make_ret(env, 0, tim_cycle + shift, 1, 0));
-    if (env.cfg.arg_int("stale", 0) != 0)
-      env.hdr.ret_q.push_back(make_ret(env, 5, tim_cycle + shift + 1, 1, 1));
-    env.hdr.ret_q.push_back(
-        make_ret(
-        env, 0, tim_cycle + shift + 1 + env.cfg.arg_int("stale", 0), 0, env.cfg.arg_int("ok", 1)));
+    stale = env.cfg.arg_int("stale", 0);
+    ok = env.cfg.arg_int("ok", 1);
+
+    // wait for the fine timing of the model, which names the cycle of the DUT event
+    while (env.chk[REC_TIM].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
+    timing_cycle = env.chk[REC_TIM].expected_cycle(env.chk[REC_TIM].ref_q[0]);
+    oui_log::info($sformatf("fine timing of tag 0 due at cycle %0d", timing_cycle));
+
+    // return tag 0 marked invalid in the fine-timing cycle, where it is discarded
+    env.hdr.ret_q.push_back(make_ret(env, 0, timing_cycle + shift, 1, 0));
+
+    // with +stale, return another tag in the first cycle of the wait
+    if (stale != 0) env.hdr.ret_q.push_back(make_ret(env, 5, timing_cycle + shift + 1, 1, 1));
+
+    // return the header sent in the first cycle of the wait, or the next with +stale, and mark
+    // it invalid with +ok=0
+    env.hdr.ret_q.push_back(make_ret(env, 0, timing_cycle + shift + 1 + stale, 0, ok));
+
+    // log the descriptors around the fine timing
     while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
     oui_log::info($sformatf("fine timing seen at cycle %0d", env.sys.cycle));
     for (int k = 0; k < 8; k++) begin
@@ -611,8 +674,9 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
       env.wait_cycles(1);
     end
 
-    // the header symbols restart the agent's wait for tag 0, which was answered already
-    if (env.cfg.arg_int("ok", 1) != 0) begin
+    // Mark tag 0 answered again once its header symbols arrive, because they restart the wait
+    // of the agent for a tag that was answered already.
+    if (ok != 0) begin
       while (!env.hdr.deadline_smp.exists(0) && !env.wd.fired) env.wait_cycles(1);
       env.hdr.answered[0] = 1;
     end
@@ -625,8 +689,7 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
   endtask
 endclass
 
-// An early strobe in one phase of a packet, chosen by +phase (0 fine timing, 1 header, 2 MTF,
-// 3 data symbol 0, 4 the last data sample), +early cycles after the strobe before it
+// bring a strobe in early in one phase of a packet
 class oui_test_hunt_strobe extends oui_hunt_test;
   function new();
     super.new("hunt_strobe");
@@ -647,19 +710,21 @@ class oui_test_hunt_strobe extends oui_hunt_test;
     return env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == kind;
   endfunction
 
-  // bring the strobe after the next one in early
+  // bring the strobe after the next one in early, +early cycles after the strobe before it
   task early_strobe(oui_env env, string what);
-    int early;
-    early = env.drv.n_early;
+    int n_early_before;
+    n_early_before = env.drv.n_early;
     while (env.sys.cycle != env.drv.last_strobe && !env.wd.fired) env.wait_cycles(1);
     env.drv.strobe_at(env.sys.cycle + env.cfg.arg_int("early", 9));
-    while (env.drv.n_early == early && !env.wd.fired) env.wait_cycles(1);
+    while (env.drv.n_early == n_early_before && !env.wd.fired) env.wait_cycles(1);
     oui_log::info($sformatf("early strobe at cycle %0d, %0s", env.drv.last_strobe, what));
   endtask
 
   virtual task body(oui_env env);
     int phase;
     start_watch(env);
+
+    // wait for fine timing, the header, the MTF, data symbol 0 or the last data sample
     phase = env.cfg.arg_int("phase", 0);
     case (phase)
       0: while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
@@ -668,11 +733,14 @@ class oui_test_hunt_strobe extends oui_hunt_test;
       3: while (!desc_of(env, SYM_DATA) && !env.wd.fired) env.wait_cycles(1);
       default: while (env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired) env.wait_cycles(1);
     endcase
+
+    // play the early strobe +offset cycles later
     env.wait_cycles(env.cfg.arg_int("offset", 0));
     early_strobe(env, $sformatf("phase %0d", phase));
   endtask
 
-  // a lost set in the header can lose that packet, which the model decides
+  // Require one completed packet only, because a lost set in the header can lose the packet
+  // it falls in, which the model decides.
   virtual task check(oui_env env);
     if (env.drv.n_early == 0) oui_log::error("no early strobe was played");
     if (env.model.n_pkt_end[PKT_OK] < 1)
@@ -681,8 +749,7 @@ class oui_test_hunt_strobe extends oui_hunt_test;
   endtask
 endclass
 
-// APB reads of every register and rewrites of the writable ones with their own values, without
-// a break, through back-to-back packets
+// read every register and rewrite the writable ones during back-to-back packets
 class oui_test_hunt_apb extends oui_hunt_test;
   bit [11:0] read_addr[$] = '{
       12'h000,
@@ -736,10 +803,12 @@ class oui_test_hunt_apb extends oui_hunt_test;
     while (!env.drv.done() && !env.wd.fired) begin
       foreach (read_addr[i]) begin
         oui_apb_op op;
-        bit lock_before;
-        bit valid_before;
-        bit lock_stable;
-        bit valid_stable;
+        bit        lock_before;
+        bit        valid_before;
+        bit        lock_stable;
+        bit        valid_stable;
+
+        // read one register while watching o_gain_lock and TVALID
         lock_before = env.probe.gain_lock;
         valid_before = env.llr_vif.tvalid;
         op = env.apb.read(read_addr[i]);
@@ -751,6 +820,8 @@ class oui_test_hunt_apb extends oui_hunt_test;
           if (env.llr_vif.tvalid != valid_before) valid_stable = 0;
         end
         if (op.aborted || op.slverr) oui_log::error($sformatf("read of %03h failed", read_addr[i]));
+
+        // check ID, BUILD and STATUS
         case (read_addr[i])
           12'h000:
           if (op.rdata != 32'h4f55_5258) oui_log::error($sformatf("ID read %08h", op.rdata));
@@ -769,7 +840,8 @@ class oui_test_hunt_apb extends oui_hunt_test;
           default: ;
         endcase
 
-        // rewrite a writable register with the value just read
+        // rewrite a writable register with the value just read, and write zero to IRQ_STATUS,
+        // IRQ_ENABLE and CNT_CLEAR
         if (read_addr[i] inside {[12'h010 : 12'h02c]}) void'(env.apb.write(read_addr[i], op.rdata));
         else if (read_addr[i] == 12'h064 || read_addr[i] == 12'h07c || read_addr[i] == 12'h060)
           void'(env.apb.write(read_addr[i], 32'h0));
