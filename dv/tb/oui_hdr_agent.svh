@@ -10,7 +10,7 @@ class oui_hdr_agent;
   // because timing under interference can land tens of sets early and still decode the header.
   localparam int P0_TOLERANCE = HDR_LEN;
 
-  // return plan of a scenario packet
+  // packet return plan
   typedef struct {
     hdr_timing_e timing;
     int          delay;
@@ -19,7 +19,7 @@ class oui_hdr_agent;
     longint      p0;
   } plan_s;
 
-  // return reported to the model, until its outcome comes back
+  // return awaiting its outcome
   typedef struct {
     int tag;
     int pkt;
@@ -48,11 +48,13 @@ class oui_hdr_agent;
   oui_model                   model;
   oui_timeline                timeline;
 
-  // return plans by packet, and the packet each tag was timed on
+  // return plans by packet
   plan_s                      plan[int];
+
+  // timed packet of each tag
   int                         tag_pkt[int];
 
-  // defaults for a tag of no planned packet
+  // defaults for unplanned tags
   hdr_timing_e                default_timing          = HDR_AFTER;
   int                         default_delay           = 40;
 
@@ -98,7 +100,7 @@ class oui_hdr_agent;
     vif.valid = 1'b0;
   endfunction
 
-  // forget every tag at a reset
+  // forget every tag
   function void flush();
     n_discard    = 0;
     current_tag  = -1;
@@ -119,7 +121,7 @@ class oui_hdr_agent;
     plan[pkt] = '{timing, delay, bad, may_fail, p0};
   endfunction
 
-  // find the planned packet nearest to a packet sample 0, -1 if none is close
+  // find the nearest planned packet
   function int packet_at(longint p0);
     int     best;
     longint best_distance;
@@ -138,12 +140,12 @@ class oui_hdr_agent;
     return best;
   endfunction
 
-  // look up the packet a tag was timed on, -1 if none
+  // find the packet of a tag
   function int packet_of_tag(int tag);
     return tag_pkt.exists(tag) ? tag_pkt[tag] : -1;
   endfunction
 
-  // name the packet of a tag at its long symbol 0
+  // match the tag at LTF 0
   function void add_desc(int tag, int kind, int idx, int win);
     longint p0;
     string  text;
@@ -162,11 +164,11 @@ class oui_hdr_agent;
         "header agent: tag %0d timed with packet sample 0 at stream set %0d, %0s", tag, p0, text));
   endfunction
 
-  // follow the header symbols the model issues
+  // follow the header symbols
   function void add_symbol(int tag, int hdr, int idx, int last_win);
     if (!hdr) return;
 
-    // clear the tag at header symbol 0
+    // clear the tag state
     if (idx == 0) begin
       deadline_smp.delete(tag);
       deadline.delete(tag);
@@ -175,14 +177,14 @@ class oui_hdr_agent;
       last_beat.delete(tag);
     end
 
-    // fix the deadline sample at header symbol 1
+    // fix the deadline sample
     if (idx == 1)
       deadline_smp[tag] = timeline.full_index(
           last_win + WIN_BACKOFF + DEADLINE_SMP - (HDR_START + 2 * HDR_LEN - 1)
       );
   endfunction
 
-  // queue a return that nothing awaits
+  // queue a stray return
   function void stray_return(longint at);
     ret_s ret;
     ret.tag = $urandom_range(15);
@@ -202,7 +204,7 @@ class oui_hdr_agent;
     ended[tag] = 1;
   endfunction
 
-  // combine the header LLRs seen on the stream
+  // combine the header LLRs
   function void put_actual(llr_beat_s beat);
     int key;
     int symbol;
@@ -212,7 +214,7 @@ class oui_hdr_agent;
     if (!key_hdr(key)) return;
     symbol = key_sym(key);
 
-    // start a header at symbol 0
+    // start a new header
     if (symbol == 0 && current_bits == 0 || symbol == 0 && key_tag(key) != current_tag) begin
       current_tag  = key_tag(key);
       current_bits = 0;
@@ -244,7 +246,7 @@ class oui_hdr_agent;
     current_bits++;
     hdr_beats[symbol]++;
 
-    // decode after the last beat of symbol 1
+    // decode after the last beat
     if (beat.last && symbol == 1) begin
       last_beat[current_tag] = beat.cycle;
       decode(beat.cycle);
@@ -263,7 +265,7 @@ class oui_hdr_agent;
     return crc;
   endfunction
 
-  // decode the combined header and plan its return
+  // decode and plan the return
   function void decode(longint now);
     bit          [31:0] info;
     ret_s               ret;
@@ -272,7 +274,7 @@ class oui_hdr_agent;
     bit                 may_fail;
     int                 pkt;
 
-    // slice the bits and check the CRC
+    // slice and check the header
     foreach (combined[i]) info[i] = combined[i] > 0;
     ret.tag  = current_tag;
     ret.ok   = (info[31:24] == crc8(info[23:0]));
@@ -338,7 +340,7 @@ class oui_hdr_agent;
     vif.modu = 2'($urandom());
     vif.len = 12'($urandom());
 
-    // resolve each deadline once the strobe of its sample is known
+    // resolve deadlines from their strobes
     foreach (deadline_smp[tag]) begin
       if (!deadline.exists(tag)) begin
         longint strobe;
@@ -346,7 +348,7 @@ class oui_hdr_agent;
         if (strobe >= 0) begin
           deadline[tag] = strobe + HDR_DEADLINE_CYCLES;
 
-          // measure the decoder budget without backpressure
+          // measure the decoder budget
           if (last_beat.exists(tag) && cfg.bp == BP_NONE) begin
             longint budget;
             budget = deadline[tag] - last_beat[tag];
@@ -356,13 +358,13 @@ class oui_hdr_agent;
       end
     end
 
-    // place returns that wait for the deadline
+    // place the deadline returns
     foreach (ret_q[i]) begin
       if (ret_q[i].at_deadline && ret_q[i].at < 0 && deadline.exists(ret_q[i].tag))
         ret_q[i].at = deadline[ret_q[i].tag] + ret_q[i].offset;
     end
 
-    // drive the return due in the next cycle
+    // drive the next return
     for (int i = 0; i < ret_q.size(); i++) begin
       ret_s ret;
       bit   on_time;
@@ -370,7 +372,7 @@ class oui_hdr_agent;
       ret = ret_q[i];
       if (ret.at < 0) continue;
 
-      // drop a return whose cycle has passed
+      // drop a missed return
       if (ret.at < next && !ret.on_strobe) begin
         oui_log::error($sformatf(
                        "header agent: return for tag %0d missed its cycle %0d", ret.tag, ret.at));
@@ -379,7 +381,7 @@ class oui_hdr_agent;
         continue;
       end
 
-      // hold a return on a strobe from its earliest cycle until the next strobe
+      // hold strobe returns for a strobe
       with_strobe = timeline.count() > 0 && timeline.cycle_of(timeline.count() - 1) == next;
       if (ret.at > next || ret.at < next && !ret.on_strobe) continue;
       if (ret.on_strobe && !with_strobe) continue;
@@ -392,7 +394,7 @@ class oui_hdr_agent;
       vif.modu = 2'(ret.modu);
       vif.len = 12'(ret.len);
 
-      // post a return in time to the model, and count a late one
+      // post or discard the return
       on_time = !ret.stray && (!deadline.exists(ret.tag) || next <= deadline[ret.tag]);
       if (on_time && !answered.exists(ret.tag) && !ended.exists(ret.tag)) begin
         answered[ret.tag] = 1;
@@ -419,7 +421,7 @@ class oui_hdr_agent;
       break;
     end
 
-    // time out a deadline that passes unanswered
+    // time out unanswered deadlines
     foreach (deadline[tag]) begin
       if (deadline[tag] == next && !answered.exists(tag) && !ended.exists(tag)) begin
         answered[tag] = 1;
@@ -439,7 +441,7 @@ class oui_hdr_agent;
       if (newest > gain_deadline[0]) gain_release_by = newest + SMP_PERIOD;
     end
 
-    // check the gain lock is released
+    // check the gain lock release
     if (gain_release_by >= 0 && now >= gain_release_by) begin
       if (probe.gain_lock)
         oui_log::error($sformatf(
@@ -453,19 +455,19 @@ class oui_hdr_agent;
     end
   endfunction
 
-  // check an accepted header against the packet sent
+  // check an accepted header
   function void record_outcome(int outcome, int id);
     posted_s post;
     int      sent;
 
-    // count the outcome and take its post
+    // count the outcome
     if (outcome >= 0 && outcome < 4) n_outcome[outcome]++;
     if (!posted.exists(id)) return;
     post = posted[id];
     posted.delete(id);
     if (outcome != 0) return;
 
-    // skip a header of no planned packet
+    // skip an unplanned header
     if (post.pkt < 0 || oui_dpi_scn_info(post.pkt, sent) != 0) begin
       n_accept_unplanned++;
       oui_log::info(

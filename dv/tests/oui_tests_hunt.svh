@@ -1,6 +1,6 @@
 // Directed tests at packet boundaries
 
-// count the samples from the first STF sample to the last data sample
+// count samples up to the last data sample
 function automatic int pkt_samples(oui_pkt_item pkt);
   int n_ltf;
   int symbol_len;
@@ -9,7 +9,7 @@ function automatic int pkt_samples(oui_pkt_item pkt);
   return 384 + MTF_START + MTF_LEN * n_ltf + pkt.len * symbol_len;
 endfunction
 
-// checks shared by the hunt tests, counted from the last reset
+// shared hunt test checks
 class oui_hunt_test extends oui_test;
   int detections = 0;
   int ends_base[6];
@@ -21,7 +21,7 @@ class oui_hunt_test extends oui_test;
     super.new(name);
   endfunction
 
-  // count detections, which give the tag of the packet that ends
+  // count detections for the tag
   task count_detections(oui_env env);
     forever begin
       env.wait_cycles(1);
@@ -30,7 +30,7 @@ class oui_hunt_test extends oui_test;
     end
   endtask
 
-  // compare LAST_PKT with every packet end of the model
+  // check LAST_PKT after each end
   task watch_ends(oui_env env);
     int seen[6];
     seen = env.model.n_pkt_end;
@@ -40,7 +40,7 @@ class oui_hunt_test extends oui_test;
       longint    reset_mark;
       oui_apb_op op;
 
-      // find the cause of a new end
+      // find a new packet end
       env.wait_cycles(1);
       cause = -1;
       foreach (seen[c]) if (env.model.n_pkt_end[c] != seen[c]) cause = c;
@@ -52,13 +52,13 @@ class oui_hunt_test extends oui_test;
       // Wait 60 cycles, because a false alarm reaches the DUT 31 cycles after the model.
       env.wait_cycles(60);
 
-      // read LAST_PKT unless a reset came between
+      // read LAST_PKT if no reset
       if (!check_ends || reset_mark != env.reset_end_cycle) continue;
       op = env.apb.read(oui_regs::LAST_PKT);
       while (!op.done && !env.wd.fired) env.wait_cycles(1);
       if (op.aborted || reset_mark != env.reset_end_cycle) continue;
 
-      // check the valid bit, the cause and the tag
+      // check LAST_PKT
       ends_checked++;
       if (op.rdata[8] !== 1'b1 || int'(op.rdata[6:4]) != cause || int'(op.rdata[3:0]) != tag)
         oui_log::error($sformatf(
@@ -72,14 +72,14 @@ class oui_hunt_test extends oui_test;
     end
   endtask
 
-  // compare LAST_HDR with the last data descriptor of every packet
+  // check LAST_HDR after each packet
   task watch_headers(oui_env env);
     forever begin
       sym_desc_t desc;
       longint    reset_mark;
       oui_apb_op op;
 
-      // wait for the last data descriptor
+      // wait for the last descriptor
       env.wait_cycles(1);
       if (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA &&
             env.probe.desc.last))
@@ -87,7 +87,7 @@ class oui_hunt_test extends oui_test;
       desc = env.probe.desc;
       reset_mark = env.reset_end_cycle;
 
-      // read LAST_HDR unless a reset came between
+      // read LAST_HDR if no reset
       env.wait_cycles(2);
       op = env.apb.read(oui_regs::LAST_HDR);
       while (!op.done && !env.wd.fired) env.wait_cycles(1);
@@ -110,7 +110,7 @@ class oui_hunt_test extends oui_test;
     end
   endtask
 
-  // start the watchers, which follow a reset by themselves
+  // start the watchers
   task start_watch(oui_env env);
     ends_base = env.model.n_pkt_end;
     fork
@@ -120,7 +120,7 @@ class oui_hunt_test extends oui_test;
     join_none
   endtask
 
-  // take the end counts as they stand after a reset
+  // restart the end counts
   function void mark_reset(oui_env env);
     ends_base = env.model.n_pkt_end;
   endfunction
@@ -129,7 +129,7 @@ class oui_hunt_test extends oui_test;
     return env.model.n_pkt_end[cause] - ends_base[cause];
   endfunction
 
-  // check the sticky end bits and an idle STATUS once the DUT has drained
+  // check the end state
   task check_end_state(oui_env env);
     bit [31:0] irq;
     bit [31:0] status;
@@ -137,7 +137,7 @@ class oui_hunt_test extends oui_test;
     int        aborts;
     int        false_alarms;
 
-    // count the model ends since the last reset
+    // count the ends since reset
     env.read_reg(oui_regs::IRQ_STATUS, irq);
     env.read_reg(oui_regs::STATUS, status);
     completed = ends_since(env, PKT_OK);
@@ -158,7 +158,7 @@ class oui_hunt_test extends oui_test;
     if (status[3:0] != 4'b0000)
       oui_log::error($sformatf("STATUS %01h after the drain, expected idle", status[3:0]));
 
-    // check o_irq with every bit enabled, then none
+    // check o_irq enabled and disabled
     begin
       oui_apb_op op;
       op = env.apb.write(oui_regs::IRQ_ENABLE, 32'h7f);
@@ -234,7 +234,7 @@ class oui_test_hunt_b2b extends oui_hunt_test;
     int bad_pkt;
     int never_pkt;
 
-    // count every packet but the bad and the unanswered one
+    // count the planned completions
     bad_pkt = env.cfg.arg_int("bad", -1);
     never_pkt = env.cfg.arg_int("never", -1);
     planned = env.pkts.size() - ((bad_pkt >= 0 && bad_pkt < env.pkts.size()) ? 1 : 0) -
@@ -249,7 +249,7 @@ class oui_test_hunt_b2b extends oui_hunt_test;
   endtask
 endclass
 
-// restart on a stronger packet, once or twice
+// restart once or twice
 class oui_test_hunt_restart extends oui_hunt_test;
   function new();
     super.new("hunt_restart");
@@ -259,13 +259,13 @@ class oui_test_hunt_restart extends oui_hunt_test;
     oui_pkt_item pkt;
     int          overlap2;
 
-    // leave the fate of each packet to the model, and allow drops under +hold
+    // let the model decide outcomes
     env.cfg.expect_complete = -2;
     env.cfg.check_latency = 0;
     env.cfg.allow_drop = env.cfg.arg_int("hold", 0) > 0;
     env.cfg.drain_cycles = 20000;
 
-    // turn on the scenario AGC with a -15 dBFS target
+    // set the AGC to -15 dBFS
     oui_dpi_scn_agc(1, -1500);
     overlap2 = env.cfg.arg_int("overlap2", 0);
 
@@ -275,14 +275,14 @@ class oui_test_hunt_restart extends oui_hunt_test;
     pkt.hdr_may_fail = 1;
     env.add_packet(pkt);
 
-    // send one 20 dB stronger +overlap samples after its STF
+    // overlap it 20 dB stronger
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 3);
     pkt.level_x100 = (overlap2 > 0) ? -2500 : -1000;
     pkt.overlap = env.cfg.arg_int("overlap", 100);
     pkt.hdr_may_fail = 1;
     env.add_packet(pkt);
 
-    // send a third, 20 dB stronger again, +overlap2 samples after the second
+    // add a third with +overlap2
     if (overlap2 > 0) begin
       pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM64, 3);
       pkt.level_x100 = -500;
@@ -324,14 +324,14 @@ class oui_test_hunt_restart extends oui_hunt_test;
     int ret_set;
     start_watch(env);
 
-    // return the first header around the restart with +ret_set
+    // return the first header at +ret_set
     ret_set = env.cfg.arg_int("ret_set", -1);
     if (ret_set > 0)
       fork
         place_return(env, ret_set);
       join_none
 
-    // hold TREADY low from the first data descriptor with +hold
+    // hold TREADY low with +hold
     hold = env.cfg.arg_int("hold", 0);
     if (hold == 0) return;
     while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
@@ -340,7 +340,7 @@ class oui_test_hunt_restart extends oui_hunt_test;
     env.mon.hold = 1;
     oui_log::info("TREADY held low from the first data descriptor");
 
-    // release it +hold cycles after the first restart
+    // release it after the restart
     while (!env.probe.restart_valid && env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired)
       env.wait_cycles(1);
     env.wait_cycles(hold);
@@ -363,7 +363,7 @@ class oui_test_hunt_restart extends oui_hunt_test;
                   env.chk[REC_RESTART].n_match
                   ));
 
-    // check every packet ended and the last completed
+    // check every packet ended
     if (ends != env.pkts.size() || env.model.n_pkt_end[PKT_OK] == 0)
       oui_log::error($sformatf(
                      "%0d of %0d packets completed, pre-empted or false alarms, and the last must complete",
@@ -371,7 +371,7 @@ class oui_test_hunt_restart extends oui_hunt_test;
                      env.pkts.size()
                      ));
 
-    // check one restart event for each pre-emption
+    // check a restart per pre-emption
     if (env.chk[REC_RESTART].n_match != env.model.n_pkt_end[PKT_PREEMPTED])
       oui_log::error($sformatf(
                      "%0d restart events matched, %0d packets pre-empted",
@@ -379,7 +379,7 @@ class oui_test_hunt_restart extends oui_hunt_test;
                      env.model.n_pkt_end[PKT_PREEMPTED]
                      ));
 
-    // check the pre-emptions planned with +expect_preempt
+    // check +expect_preempt
     expect_preempt = env.cfg.arg_int("expect_preempt", -1);
     if (expect_preempt >= 0 && env.model.n_pkt_end[PKT_PREEMPTED] != expect_preempt)
       oui_log::error($sformatf(
@@ -401,14 +401,14 @@ class oui_test_hunt_stall extends oui_hunt_test;
     oui_pkt_item pkt;
     int          n_pkt;
 
-    // leave the fate of the held packets to the model
+    // let the model decide outcomes
     n_pkt = env.cfg.arg_int("npkt", 3);
     env.cfg.expect_complete = -2;
     env.cfg.check_latency = 0;
     env.cfg.allow_drop = 1;
     env.cfg.drain_cycles = 30000;
 
-    // send a four-stream packet and the packets to stall behind it
+    // send the stalled packets
     pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, env.cfg.arg_int("len", 6));
     pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
     env.add_packet(pkt);
@@ -419,13 +419,13 @@ class oui_test_hunt_stall extends oui_hunt_test;
       env.add_packet(pkt);
     end
 
-    // send a last packet that must complete
+    // send the final packet
     pkt = make_pkt(BW_MAX, 0, 1, MOD_QPSK, 2);
     pkt.gap = 1500;
     env.add_packet(pkt);
   endfunction
 
-  // log the tone buffer around the release, where an old symbol leaves and a new one comes
+  // log the tone buffer
   task log_tone_buffer(oui_env env);
     bit held;
     held = 0;
@@ -479,17 +479,17 @@ class oui_test_hunt_stall extends oui_hunt_test;
       log_tone_buffer(env);
     join_none
 
-    // release before the last packet, which must complete
+    // release before the last packet
     release_pkt = env.cfg.arg_int("release_pkt", 1);
     if (release_pkt > env.pkts.size() - 2) release_pkt = env.pkts.size() - 2;
 
-    // hold TREADY low +hold_at cycles after the first header
+    // hold TREADY at +hold_at
     wait_headers(env, 1);
     env.wait_cycles(env.cfg.arg_int("hold_at", 200));
     env.mon.hold = 1;
     oui_log::info("TREADY held low in the data of packet 0");
 
-    // release it +release cycles after the fine timing of packet +release_pkt
+    // release it at +release
     timings = 1;
     while (timings <= release_pkt && !env.wd.fired) begin
       env.wait_cycles(1);
@@ -508,7 +508,7 @@ class oui_test_hunt_stall extends oui_hunt_test;
                   env.model.n_pkt_end[PKT_HDR_INVALID]
                   ));
 
-    // check the first and the last packet completed
+    // check two packets completed
     if (env.model.n_pkt_end[PKT_OK] < 2)
       oui_log::error(
           $sformatf(
@@ -517,7 +517,7 @@ class oui_test_hunt_stall extends oui_hunt_test;
   endtask
 endclass
 
-// reset at a point of packet 0, then check the first cycle and the next packet
+// reset inside packet 0
 class oui_test_hunt_reset extends oui_hunt_test;
   function new();
     super.new("hunt_reset");
@@ -567,7 +567,7 @@ class oui_test_hunt_reset extends oui_hunt_test;
       end
     endcase
 
-    // reset +offset cycles later for +rlen cycles
+    // pulse the reset
     env.wait_cycles(offset);
     oui_log::info($sformatf(
                   "asserting reset for %0d cycles at point %0d offset %0d", reset_len, point, offset
@@ -577,7 +577,7 @@ class oui_test_hunt_reset extends oui_hunt_test;
     env.reset_pulse(reset_len, 1);
     mark_reset(env);
 
-    // check the CTRL read and the sample of the first cycle
+    // check the first cycle
     while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired) env.wait_cycles(1);
     if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
       oui_log::error($sformatf(
@@ -600,7 +600,7 @@ class oui_test_hunt_reset extends oui_hunt_test;
   endtask
 endclass
 
-// return headers around the start of the header wait
+// return headers around the wait
 class oui_test_hunt_hdr_window extends oui_hunt_test;
   function new();
     super.new("hunt_hdr_window");
@@ -643,22 +643,21 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
     stale = env.cfg.arg_int("stale", 0);
     ok = env.cfg.arg_int("ok", 1);
 
-    // wait for the fine timing of the model, which names the cycle of the DUT event
+    // wait for model fine timing
     while (env.chk[REC_TIM].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
     timing_cycle = env.chk[REC_TIM].expected_cycle(env.chk[REC_TIM].ref_q[0]);
     oui_log::info($sformatf("fine timing of tag 0 due at cycle %0d", timing_cycle));
 
-    // return tag 0 marked invalid in the fine-timing cycle, where it is discarded
+    // Return tag 0 marked invalid in the fine-timing cycle, where it is discarded.
     env.hdr.ret_q.push_back(make_ret(env, 0, timing_cycle + shift, 1, 0));
 
-    // with +stale, return another tag in the first cycle of the wait
+    // return a stale tag
     if (stale != 0) env.hdr.ret_q.push_back(make_ret(env, 5, timing_cycle + shift + 1, 1, 1));
 
-    // return the header sent in the first cycle of the wait, or the next with +stale, and mark
-    // it invalid with +ok=0
+    // return the header sent
     env.hdr.ret_q.push_back(make_ret(env, 0, timing_cycle + shift + 1 + stale, 0, ok));
 
-    // log the descriptors around the fine timing
+    // log the next descriptors
     while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
     oui_log::info($sformatf("fine timing seen at cycle %0d", env.sys.cycle));
     for (int k = 0; k < 8; k++) begin
@@ -689,7 +688,7 @@ class oui_test_hunt_hdr_window extends oui_hunt_test;
   endtask
 endclass
 
-// bring a strobe in early in one phase of a packet
+// play an early strobe
 class oui_test_hunt_strobe extends oui_hunt_test;
   function new();
     super.new("hunt_strobe");
@@ -710,7 +709,7 @@ class oui_test_hunt_strobe extends oui_hunt_test;
     return env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == kind;
   endfunction
 
-  // bring the strobe after the next one in early, +early cycles after the strobe before it
+  // bring the strobe after the next one in early
   task early_strobe(oui_env env, string what);
     int n_early_before;
     n_early_before = env.drv.n_early;
@@ -724,7 +723,7 @@ class oui_test_hunt_strobe extends oui_hunt_test;
     int phase;
     start_watch(env);
 
-    // wait for fine timing, the header, the MTF, data symbol 0 or the last data sample
+    // wait for the +phase event
     phase = env.cfg.arg_int("phase", 0);
     case (phase)
       0: while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
@@ -734,7 +733,7 @@ class oui_test_hunt_strobe extends oui_hunt_test;
       default: while (env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired) env.wait_cycles(1);
     endcase
 
-    // play the early strobe +offset cycles later
+    // play the early strobe
     env.wait_cycles(env.cfg.arg_int("offset", 0));
     early_strobe(env, $sformatf("phase %0d", phase));
   endtask
@@ -749,7 +748,7 @@ class oui_test_hunt_strobe extends oui_hunt_test;
   endtask
 endclass
 
-// read every register and rewrite the writable ones during back-to-back packets
+// read and rewrite every register
 class oui_test_hunt_apb extends oui_hunt_test;
   bit [11:0] read_addr[$] = '{
       12'h000,
@@ -840,8 +839,7 @@ class oui_test_hunt_apb extends oui_hunt_test;
           default: ;
         endcase
 
-        // rewrite a writable register with the value just read, and write zero to IRQ_STATUS,
-        // IRQ_ENABLE and CNT_CLEAR
+        // rewrite the writable registers
         if (read_addr[i] inside {[12'h010 : 12'h02c]}) void'(env.apb.write(read_addr[i], op.rdata));
         else if (read_addr[i] == 12'h064 || read_addr[i] == 12'h07c || read_addr[i] == 12'h060)
           void'(env.apb.write(read_addr[i], 32'h0));

@@ -46,7 +46,7 @@ class oui_test_random extends oui_test;
     endcase
   endfunction
 
-  // draw the header return of one packet
+  // draw a return plan
   function ret_plan_e draw_plan(oui_env env);
     int pick;
     pick = $urandom_range(99);
@@ -64,7 +64,7 @@ class oui_test_random extends oui_test;
     return RET_NEVER;
   endfunction
 
-  // set the header return of a packet from its plan
+  // apply a return plan
   function void apply_plan(oui_pkt_item pkt, ret_plan_e plan);
     pkt.hdr_timing = HDR_AFTER;
     pkt.hdr_bad = 0;
@@ -96,7 +96,7 @@ class oui_test_random extends oui_test;
     endcase
   endfunction
 
-  // start a packet inside the one before
+  // overlap the packet before
   function void draw_overlap(oui_pkt_item prev, oui_pkt_item pkt);
     int field;
     int first;
@@ -118,7 +118,7 @@ class oui_test_random extends oui_test;
     end
     pkt.overlap = $urandom_range(last, first);
 
-    // draw the margin around the 9 dB restart ratio
+    // Draw the margin below, around or above the 9 dB restart ratio.
     pick = $urandom_range(99);
     if (pick < 30) margin = $urandom_range(700, 300);
     else if (pick < 60) margin = $urandom_range(1100, 700);
@@ -132,7 +132,7 @@ class oui_test_random extends oui_test;
     end
   endfunction
 
-  // draw the settings of the whole run
+  // draw the run settings
   function void draw_run(oui_env env);
     int pick;
 
@@ -152,14 +152,14 @@ class oui_test_random extends oui_test;
     smooth = $urandom_range(1);
     llr_scale = ($urandom_range(1) == 0) ? 32 : $urandom_range(96, 8);
 
-    // allow drops and a long drain under heavy stalls
+    // allow drops under heavy stalls
     env.cfg.allow_drop = (env.cfg.bp == BP_HEAVY);
     env.cfg.drain_cycles = (env.cfg.bp == BP_HEAVY) ? 30000 : 4000;
 
-    // check latency only with TREADY high at the full sample rate
+    // check latency without backpressure or gaps
     env.cfg.check_latency = (env.cfg.bp == BP_NONE && env.cfg.strobe_extra_max == 0);
 
-    // leave lost detections and headers to the model
+    // let the model decide losses
     env.cfg.expect_complete = -2;
   endfunction
 
@@ -167,7 +167,7 @@ class oui_test_random extends oui_test;
     oui_pkt_item pkts [$];
     ret_plan_e   plans[$];
 
-    // read the run size and draw the run
+    // read the run size
     n_pkt = env.cfg.arg_int("npkt", 8);
     max_len = env.cfg.arg_int("max_len", 120);
     overlap_pct = env.cfg.arg_int("overlap_pct", 25);
@@ -196,19 +196,19 @@ class oui_test_random extends oui_test;
       end
       plan = draw_plan(env);
 
-      // keep the first packet decodable so every run compares LLRs
+      // Keep packet 0 decodable, so that every run compares LLRs.
       if (i == 0) begin
         if (pkt.snr_x100 < 1500) pkt.snr_x100 = $urandom_range(4000, 1500);
         plan = RET_EARLY;
       end
 
-      // send a reduced build more streams than it supports
+      // test unsupported stream counts
       if (i > 0 && MAX_STREAMS < 4 && $urandom_range(99) < 5)
         pkt.nss = $urandom_range(4, MAX_STREAMS + 1);
 
       apply_plan(pkt, plan);
 
-      // leave lost headers to the model and the CRC
+      // allow lost headers
       pkt.hdr_may_fail = 1;
       pkts.push_back(pkt);
       plans.push_back(plan);
@@ -221,7 +221,7 @@ class oui_test_random extends oui_test;
       draw_overlap(pkts[i-1], pkts[i]);
     end
 
-    // add the packets to the scenario
+    // add the packets
     foreach (pkts[i]) begin
       oui_pkt_item pkt;
       ret_plan_e   plan;
@@ -231,12 +231,12 @@ class oui_test_random extends oui_test;
       pkt  = pkts[i];
       plan = plans[i];
 
-      // set the delay spread of a multipath profile
+      // set the multipath delay spread
       if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
         oui_dpi_scn_delay_spread(pkt.delay_ns);
       env.add_packet(pkt);
 
-      // log what the scenario line leaves out
+      // log the packet details
       spread = "none";
       if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
         spread = $sformatf("%0d ns", pkt.delay_ns);
@@ -278,7 +278,7 @@ class oui_test_random extends oui_test;
     watch_ends(env);
   endtask
 
-  // check LAST_PKT after every packet end of the model
+  // check LAST_PKT after each end
   task watch_ends(oui_env env);
     int seen[6];
     bit [31:0] data;
@@ -286,7 +286,7 @@ class oui_test_random extends oui_test;
     while (!stop_watch && !env.wd.fired) begin
       int cause;
 
-      // find the cause of a new end
+      // find a new packet end
       env.wait_cycles(1);
       cause = -1;
       foreach (seen[c]) if (env.model.n_pkt_end[c] != seen[c]) cause = c;
@@ -316,7 +316,7 @@ class oui_test_random extends oui_test;
     // stop the end watcher
     stop_watch = 1;
 
-    // log the packet ends of the model
+    // log the model packet ends
     aborts = env.model.n_pkt_end[PKT_PREEMPTED] + env.model.n_pkt_end[PKT_HDR_INVALID] +
         env.model.n_pkt_end[PKT_UNSUPPORTED] + env.model.n_pkt_end[PKT_HDR_TIMEOUT];
     oui_log::info($sformatf(
@@ -331,7 +331,7 @@ class oui_test_random extends oui_test;
                   ));
     if (env.hdr.n_decoded == 0) oui_log::error("random run: no header was decoded");
 
-    // check that the agent compared every header the model accepted
+    // check the header comparison count
     oui_log::info($sformatf(
                   "random run: %0d accepted headers compared with the packets sent, %0d of no planned packet",
                   env.hdr.n_checked,
@@ -344,7 +344,7 @@ class oui_test_random extends oui_test;
                      env.hdr.n_checked + env.hdr.n_accept_unplanned
                      ));
 
-    // check the sticky end and discard bits
+    // check IRQ_STATUS
     env.read_reg(oui_regs::IRQ_STATUS, irq);
     expect_irq[oui_regs::IRQ_DONE] = env.model.n_pkt_end[PKT_OK] > 0;
     expect_irq[oui_regs::IRQ_ABORT] = aborts > 0;
