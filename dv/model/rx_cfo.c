@@ -10,6 +10,7 @@ struct oui_cfo_state {
   int clear;
   int load;
   int32_t load_freq;
+  int loaded;
   int trim_pending;
   int32_t trim_freq;
   uint32_t trim_idx;
@@ -35,11 +36,15 @@ void oui_cfo_load(oui_rx_t *rx, int32_t freq, uint32_t smp) {
   rx->cfo->load_freq = freq;
 }
 
-/* A trim is pending from the next set on */
+/* A trim is pending from the next set on, and only for a packet whose load is in the NCO */
 void oui_cfo_trim(oui_rx_t *rx, int32_t freq, uint32_t smp) {
-  rx->cfo->trim_pending = 1;
-  rx->cfo->trim_freq = freq;
-  rx->cfo->trim_idx = smp & 0xffffu;
+  struct oui_cfo_state *c = rx->cfo;
+
+  /* drop a trim that comes after a clear and before the next load */
+  if (!c->loaded) return;
+  c->trim_pending = 1;
+  c->trim_freq = freq;
+  c->trim_idx = smp & 0xffffu;
 }
 
 static int32_t wrap24(int64_t v) {
@@ -54,9 +59,13 @@ void oui_cfo_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT], oui_cpx_t ro
   if (c->clear) {
     c->freq = 0;
     c->theta = 0;
+    c->loaded = 0;
     c->trim_pending = 0;
   } else {
-    if (c->load) c->freq = c->load_freq;
+    if (c->load) {
+      c->freq = c->load_freq;
+      c->loaded = 1;
+    }
     if (c->trim_pending && ((rx->n - c->trim_idx) & 0xffffu) < 0x8000u) {
       c->freq = wrap24((int64_t)c->freq + c->trim_freq);
       c->trim_pending = 0;

@@ -31,6 +31,9 @@ module oui_cfo
   logic                        step_r;
   logic                        clear_r;
   logic                        phase_valid_r;
+  logic                        loaded_r;
+  logic                        loaded_nxt;
+  logic                        trim_take;
   logic                        trim_pend_r;
   logic signed [    NCO_W-1:0] trim_freq_r;
   logic        [SMP_IDX_W-1:0] trim_idx_r;
@@ -71,6 +74,18 @@ module oui_cfo
     return SMP_W'(rounded);
   endfunction
 
+  // track a load since the last clear
+  always_comb begin
+    loaded_nxt = loaded_r;
+    if (i_in_valid && i_nco_clear) loaded_nxt = 1'b0;
+    else if (i_in_valid && i_nco_load) loaded_nxt = 1'b1;
+  end
+
+  // Judge a trim by the flag after this cycle's clear or load, because the trim is pending only
+  // from the next cycle. A trim of a pre-empted packet that arrives after the restart clear is
+  // dropped here.
+  assign trim_take = i_trim_valid && loaded_nxt;
+
   // apply a load and a due trim to the increment
   assign trim_rel  = i_in_idx - trim_idx_r;
   assign trim_due  = trim_pend_r && !trim_rel[SMP_IDX_W-1];
@@ -79,14 +94,16 @@ module oui_cfo
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       freq_r      <= '0;
+      loaded_r    <= 1'b0;
       trim_pend_r <= 1'b0;
     end else begin
+      loaded_r <= loaded_nxt;
       if (i_in_valid && i_nco_clear) begin
         freq_r <= '0;
       end else if (i_in_valid) begin
         freq_r <= trim_due ? freq_base + trim_freq_r : freq_base;
       end
-      if (i_trim_valid) begin
+      if (trim_take) begin
         trim_pend_r <= 1'b1;
       end else if (i_in_valid && (i_nco_clear || trim_due)) begin
         trim_pend_r <= 1'b0;
@@ -95,7 +112,7 @@ module oui_cfo
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_trim_valid) begin
+    if (trim_take) begin
       trim_freq_r <= i_trim_freq;
       trim_idx_r  <= i_trim_idx;
     end
@@ -212,6 +229,10 @@ module oui_cfo
   // at most one trim is pending
   a_trim_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_valid |-> !trim_pend_r);
+
+  // a pending trim belongs to the loaded packet
+  a_trim_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_pend_r |-> loaded_r);
 
   // a load or clear only comes with a sample
   a_cmd_with_sample :
