@@ -256,19 +256,25 @@ static void test_cfo(void) {
   oui_rx_t *rx = oui_rx_new(4, 1);
   oui_rng_t rng;
   oui_rng_seed(&rng, 99);
-  const int32_t load_freq = 123457, trim_freq = -300001;
+  const int32_t load_freq = 123457, trim_freq = -300001, reload_freq = -98765;
   const uint32_t load_at = 40, trim_at = 300, trim_sent = 250, late_at = 500, late_sent = 520;
+  const uint32_t clear_at = 600, stale_sent = 610, stale_at = 640, reload_at = 660, kept_at = 700;
   double theta = 0.0, worst_excess = -1e9;
   int32_t freq = 0;
-  for (uint32_t n = 0; n < 700; n++) {
+  for (uint32_t n = 0; n < 800; n++) {
     rx->n = n;
     if (n == load_at) oui_cfo_load(rx, load_freq, n);
+    if (n == clear_at) oui_cfo_clear(rx, n);
+    if (n == reload_at) oui_cfo_load(rx, reload_freq, n);
 
-    /* follow the expected increment */
+    /* follow the expected increment, without the trim sent after the clear */
     if (n == load_at) freq = load_freq;
     if (n == trim_at) freq += trim_freq;
     if (n == late_sent + 1) freq += trim_freq;
-    theta += freq;
+    if (n == clear_at) freq = 0;
+    if (n == reload_at) freq = reload_freq;
+    if (n == kept_at) freq += trim_freq;
+    theta = n == clear_at ? 0.0 : theta + freq;
     oui_cpx_t raw[OUI_NUM_ANT], rot[OUI_NUM_ANT];
     for (int a = 0; a < OUI_NUM_ANT; a++) {
       raw[a].re = (int32_t)(oui_rng_next(&rng) % 4095) - 2047;
@@ -286,13 +292,16 @@ static void test_cfo(void) {
         worst_excess = e - bound;
     }
 
-    /* send one trim in time and one late */
+    /* send one trim in time, one late, one after the clear and one with the reload */
     if (n == trim_sent) oui_cfo_trim(rx, trim_freq, trim_at);
     if (n == late_sent) oui_cfo_trim(rx, trim_freq, late_at);
+    if (n == stale_sent) oui_cfo_trim(rx, trim_freq, stale_at);
+    if (n == reload_at) oui_cfo_trim(rx, trim_freq, kept_at);
   }
   oui_rx_free(rx);
   snprintf(text, sizeof(text),
-           "load, trim at its index and late trim: largest error over the bound %.2f LSB",
+           "load, trim at its index, late trim, trim dropped after a clear and trim kept with the "
+           "next load: largest error over the bound %.2f LSB",
            worst_excess);
   result(worst_excess <= 0.0, "cfo derotation", text);
 }

@@ -1,4 +1,4 @@
-"""Restart, CFO-limit and back-to-back cases of the synchronizer unit test."""
+"""Restart, CFO-limit, back-to-back and NCO trim cases of the synchronizer unit test."""
 
 import numpy as np
 
@@ -491,6 +491,73 @@ def back_to_back(build):
             print("  model %s\n  rtl   %s" % (want, have))
 
 
+def trim_after_clear(build):
+    print("== trims around a clear: with the clear and after it dropped, with the next coarse load kept",
+          flush=True)
+    rng = np.random.default_rng(77)
+    air = Air(3400, rng, 10 ** -2.5)
+    first = air.add(1, 250, 120e3, 0.0, 1, 4)
+    second = air.add(1, first["end"] + 400, -180e3, 0.0, 1, 2)
+    i_part, q_part = air.adc(300.0)
+
+    # find the second packet's loads in the model, with the arm after the first packet
+    arm_at = first["end"]
+    probe = make_stream(rng, 1, i_part, q_part, arms=(arm_at,))
+    config = dict(probe.settings)
+    config.pop("bw40")
+    _, clears, loads = sync_model.run(probe.samples, 1, arms=probe.arms, **config)
+    later = [load for load in loads if load[0] > arm_at]
+    check(arm_at in clears and len(later) == 2,
+          "trim_after_clear: the model clears at the arm (%d) and loads twice after it (%s)" % (arm_at, later))
+    if arm_at not in clears or len(later) != 2:
+        return
+    coarse_at, fine_at = later[0][0], later[1][0]
+
+    # place one trim with the clear, one after it, one before the coarse load and one with it
+    plan = [(arm_at, arm_at + 3, "with the clear", 1, 0), (arm_at + 20, arm_at + 30, "after the clear", 0, 0),
+            (coarse_at - 1, coarse_at - 1, "before the coarse load", 0, 0),
+            (coarse_at, fine_at + 20, "with the coarse load", 0, 1)]
+    stream = ru.Stream(rng)
+    stream.cfg(1, 1, 0x1800, PLATEAU, 3, SETTLE)
+    pos = 0
+    for sent, land, _, _, _ in plan:
+        fill(stream, i_part[pos:sent + 1], q_part[pos:sent + 1], arms=(arm_at - pos,))
+        stream.trim(land, 40000)
+        pos = sent + 1
+    fill(stream, i_part[pos:], q_part[pos:])
+    check(stream.arms == [arm_at], "trim_after_clear: one arm, reaching sample %d (%s)" % (arm_at, stream.arms))
+    result = ru.simulate(build, "trim_after_clear", stream)
+    if result is None:
+        return
+    ins, outs, events, trims, _ = result
+    ru.check_stream("trim_after_clear", stream, ins, outs, trims)
+    ru.model_check("trim_after_clear", stream, 1, ins, events)
+
+    # check each trim came in the valid cycle of its sample, next to the clear or load it tests
+    set_of = {s["idx"]: s for s in ins}
+    check(len(trims) == len(plan), "trim_after_clear: %d of %d trims given" % (len(trims), len(plan)))
+    if len(trims) != len(plan):
+        return
+    for (sent, land, what, clear, load), trim in zip(plan, trims):
+        s = set_of.get(sent)
+        check(s is not None and trim[0] == s["cycle"] and (s["clear"], s["load"]) == (clear, load),
+              "trim_after_clear: trim %s given in the valid cycle of sample %d (clear %s, load %s)"
+              % (what, sent, s and s["clear"], s and s["load"]))
+
+    # check the kept trim moves the phase, so that dropping it would show
+    kept = cfo_changed(ins, [trims[-1]])
+    check(kept > 0, "trim_after_clear: the trim kept with the coarse load changes %d derotated sets" % kept)
+    names = [e[0] for e in ru.rtl_events(ins, events)]
+    check(names == ["DET", "TIM", "FINE", "DET", "TIM", "FINE"], "trim_after_clear: events %s" % names)
+
+
+def cfo_changed(ins, trims):
+    """Count the sets whose derotation changes by the given trims."""
+    with_trims = ru.cfo_model(ins, trims)
+    without = ru.cfo_model(ins, [])
+    return sum(1 for a, b in zip(with_trims, without) if a != b)
+
+
 def run_all(build):
     restart_preamble(build)
     restart_data(build)
@@ -501,6 +568,7 @@ def run_all(build):
     false_alarm_restart(build)
     cfo_limit(build)
     back_to_back(build)
+    trim_after_clear(build)
     if restart_leads:
         print("INFO restart decided %d to %d samples after the stronger packet began (%d runs)"
               % (min(restart_leads), max(restart_leads), len(restart_leads)))

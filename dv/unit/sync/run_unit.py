@@ -216,17 +216,23 @@ def parse(log):
 def cfo_model(ins, trims):
     """Derotate the accepted samples as doc/cfo.rst states."""
     theta, freq = 0, 0
+    loaded = False
     pending = None
     trim_list = list(trims)
     expect = []
     for s in ins:
+        # take a trim only while a load since the last clear is in the NCO
         while trim_list and trim_list[0][0] < s["cycle"]:
-            pending = trim_list.pop(0)
+            trim = trim_list.pop(0)
+            if loaded:
+                pending = trim
         if s["clear"]:
             freq, theta, pending = 0, 0, None
+            loaded = False
         else:
             if s["load"]:
                 freq = s["freq"]
+                loaded = True
             if pending is not None and ((s["idx"] - pending[1]) & 0xFFFF) < 0x8000:
                 freq = sext(freq + pending[2], 24)
                 pending = None
