@@ -42,12 +42,13 @@ NCO
 ---
 
 The phase ``theta`` is an unsigned 24-bit accumulator (``NCO_W``) in which a full turn is
-2^24. The increment ``f`` is a signed 24-bit value in the same units per sample. Both are zero
-after reset. For each sample ``n`` the NCO takes these steps in order:
+2^24. The increment ``f`` is a signed 24-bit value in the same units per sample. A flag
+``loaded`` records that a load has been made since the last clear. All three are zero after
+reset. For each sample ``n`` the NCO takes these steps in order:
 
-1. If ``i_nco_clear`` is high with the sample, ``f = 0`` and ``theta[n] = 0``, any pending
-   trim is dropped, and steps 2 to 4 are skipped.
-2. If ``i_nco_load`` is high with the sample, ``f = i_nco_freq``.
+1. If ``i_nco_clear`` is high with the sample, ``f = 0``, ``theta[n] = 0`` and ``loaded = 0``,
+   any pending trim is dropped, and steps 2 to 4 are skipped.
+2. If ``i_nco_load`` is high with the sample, ``f = i_nco_freq`` and ``loaded = 1``.
 3. If a trim is pending and ``(n - idx) mod 2^16 < 2^15``, where ``idx`` is its
    ``i_trim_idx``, then ``f = f + trim`` modulo 2^24 and the trim is no longer pending.
 4. ``theta[n] = (theta[n-1] + f) mod 2^24``.
@@ -55,12 +56,18 @@ after reset. For each sample ``n`` the NCO takes these steps in order:
 Loads and trims change only the increment, so the phase stays continuous across them. A load
 on sample ``m`` gives ``theta[m] = theta[m-1] + i_nco_freq``.
 
-A trim given with ``i_trim_valid`` in cycle ``t`` is pending from cycle ``t + 1``. It applies
-to sample ``m``, the first sample whose ``i_in_valid`` is in cycle ``t + 1`` or later and for
-which ``(m - i_trim_idx) mod 2^16 < 2^15``. ``i_in_valid`` of a sample comes one cycle after its
-strobe at the port, so a trim takes effect exactly at sample ``i_trim_idx`` when ``i_trim_valid``
-is no later than the cycle of the port strobe of that sample. A later trim takes effect at the
-first sample whose ``i_in_valid`` follows it.
+A trim given with ``i_trim_valid`` in cycle ``t`` becomes pending in cycle ``t + 1`` only if
+``loaded`` is high then, that is after the clear or load of a sample whose ``i_in_valid`` is in
+cycle ``t``, and is dropped otherwise. A trim thus belongs to the packet whose load is in the
+NCO. A trim in the cycle of a coarse load is kept. A trim in the cycle of a clear, or after it
+and before the next load, is dropped, so the trim that ``oui_trk`` may still send for a packet
+pre-empted by a restart (``doc/trk.rst``) never reaches the next packet.
+
+A pending trim applies to sample ``m``, the first sample whose ``i_in_valid`` is in cycle
+``t + 1`` or later and for which ``(m - i_trim_idx) mod 2^16 < 2^15``. ``i_in_valid`` of a
+sample comes one cycle after its strobe at the port, so a trim takes effect exactly at sample
+``i_trim_idx`` when ``i_trim_valid`` is no later than the cycle of the port strobe of that
+sample. A later trim takes effect at the first sample whose ``i_in_valid`` follows it.
 
 ``oui_trk`` sends at most one trim per symbol. The trim derived from symbol ``n`` lands at sample
 8 of the guard interval of symbol ``n + 2`` (``doc/interface.rst``, Reception), so ``oui_trk``
@@ -78,9 +85,7 @@ which starts at guard sample ``G - 4``. ``oui_trk`` must raise ``i_trim_valid`` 
 the cycle of the port strobe of that sample for the landing to be exact.
 
 With one trim per symbol and a landing two symbols later, at most one trim is ever pending. A
-second trim while one is pending replaces it, and an assertion flags that case. A clear drops a
-pending trim, but a trim that comes after the clear becomes pending again, so ``oui_trk`` must
-send no trim for a packet that has ended.
+second trim while one is pending replaces it, and an assertion flags that case.
 
 Derotation
 ----------

@@ -176,3 +176,18 @@ Cases of the second reading
        "Re-arm and false alarm"), and the models follow the same rule.
      - ``random_fa_coarse``, ``random_fa_coarse_66`` and the ``fa_load_*`` and
        ``fa_restart_*`` cases of ``test-unit-sync`` at three strobe spacings
+   * - 18
+     - A packet pre-empted by a restart in its data still sent the trim of its last tracking
+       window, 46 cycles after that window's last sample and after the second NCO clear of the
+       restart. The trim became pending again and landed at its sample, so the next packet's
+       phase stayed 176 units of 2^-24 turn ahead from its coarse load on. The model had
+       dropped the trim at the clear, and the LLR beats differed (minimum build, seed 5123).
+     - Low
+     - A trim belongs to the packet whose coarse CFO is loaded in the NCO. ``oui_cfo`` keeps a
+       flag that a load sets and a clear lowers, and drops a trim that arrives while the flag
+       is low (``doc/cfo.rst``, NCO). The C model and the unit-test model follow the same
+       rule, and the assertion ``a_trim_loaded`` checks that a pending trim has a load behind
+       it.
+     - ``random_restart_data`` (minimum build), the ``trim_after_clear`` case of
+       ``test-unit-sync`` (trims with a clear, after it and before the next coarse load
+       dropped, a trim with the coarse load kept), and the ``cfo`` part of ``test-model``

@@ -447,10 +447,10 @@ window in the phase prediction.
 A slip of -1 moves the window one sample earlier, which raises the slope by 512, and is
 requested when the predicted slope is above half a sample. A slip of +1 does the reverse.
 
-The tracker has no view of a pre-emption. A trim that is still pending when the restart clears
-the NCO is dropped (``doc/cfo.rst``). A trim sent after the clear lands at its sample, which
-comes before the search for the next packet can load a coarse increment, and that load then
-replaces the increment.
+The tracker has no view of a pre-emption, so it may still send the trim of a pre-empted
+packet's last data symbols, before or after the restart clears the NCO. The NCO drops that trim
+in both cases, because it takes a trim only while a load since the last clear is in place
+(``doc/cfo.rst``, NCO).
 
 Reset
 -----
