@@ -476,11 +476,11 @@ Assertions
        its first term and closes with its last, with none outside
    * - ``a_copy_tag``
      - The pilot channel copy used by a symbol carries the symbol's tag
-   * - ``a_pil_index``
+   * - ``a_pilot_index``
      - A pilot channel entry has a pilot index below ``MAX_PILOTS``
    * - ``a_fit_before_next``
      - The loop update of a symbol is complete before the first beat of the next symbol
-   * - ``a_pred_ready``
+   * - ``a_prediction_ready``
      - The prediction of a symbol is in place before its first pilot residual
    * - ``a_one_slip``
      - No slip is requested while one is outstanding

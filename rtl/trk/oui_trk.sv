@@ -35,21 +35,21 @@ module oui_trk
 
   // symbol being captured
   logic                                                track_r;
-  trk_sym_t                                            sym_r;
-  trk_sym_t                                            sym_nxt;
+  trk_sym_t                                            symbol_r;
+  trk_sym_t                                            symbol_nxt;
   logic         [SYMBOL_NUMBER_W-1:0]                  polarity_number;
   logic         [         PN_IDX_W:0]                  polarity_fold;
-  logic         [       PN_IDX_W-1:0]                  polarity_idx;
+  logic         [       PN_IDX_W-1:0]                  polarity_index;
   logic         [        COUNT_W-1:0]                  num_pilots;
 
   // pilot match
   pilot_bins_t                                         bin_list;
   logic                                                pilot_hit;
-  logic         [    PILOT_IDX_W-1:0]                  pilot_m;
+  logic         [    PILOT_IDX_W-1:0]                  pilot_number;
 
   // captured pilots in arrival order
   tone_word_t   [     MAX_PILOTS-1:0]                  capture_y_r;
-  logic         [     MAX_PILOTS-1:0][PILOT_IDX_W-1:0] capture_m_r;
+  logic         [     MAX_PILOTS-1:0][PILOT_IDX_W-1:0] capture_number_r;
   logic         [        COUNT_W-1:0]                  capture_count_r;
 
   // pilot channel copies
@@ -68,18 +68,18 @@ module oui_trk
   logic                                                issue_term_last;
   logic                                                issue_sum_first;
   logic                                                issue_sum_last;
-  logic         [    PILOT_IDX_W-1:0]                  issue_m;
+  logic         [    PILOT_IDX_W-1:0]                  issue_number;
   tone_t                                               issue_y;
   h_t           [    MAX_STREAMS-1:0]                  issue_h;
-  logic         [    MAX_STREAMS-1:0]                  issue_neg;
+  logic         [    MAX_STREAMS-1:0]                  issue_negate;
 
   // pilot angles and fit
   logic         [          TAG_W-1:0]                  pass_tag_r;
   sym_kind_e                                           pass_kind_r;
-  logic         [      SYM_IDX_W-1:0]                  pass_idx_r;
-  logic                                                acc_valid;
-  logic signed  [          ACC_W-1:0]                  acc_re;
-  logic signed  [          ACC_W-1:0]                  acc_im;
+  logic         [      SYM_IDX_W-1:0]                  pass_index_r;
+  logic                                                sum_valid;
+  logic signed  [          ACC_W-1:0]                  sum_re;
+  logic signed  [          ACC_W-1:0]                  sum_im;
   logic                                                angle_valid;
   logic signed  [        ANGLE_W-1:0]                  angle;
   logic         [        COUNT_W-1:0]                  angle_count_r;
@@ -88,18 +88,18 @@ module oui_trk
   logic signed  [            K_W-1:0]                  angle_tone;
   pilot_tones_t                                        tone_list;
   logic                                                fit_valid;
-  logic signed  [        ANGLE_W-1:0]                  fit_res_phase;
-  logic signed  [        ANGLE_W-1:0]                  fit_res_slope;
+  logic signed  [        ANGLE_W-1:0]                  fit_residual_phase;
+  logic signed  [        ANGLE_W-1:0]                  fit_residual_slope;
   logic signed  [        ANGLE_W-1:0]                  fit_phase;
   logic signed  [        ANGLE_W-1:0]                  fit_slope;
-  logic signed  [        ANGLE_W-1:0]                  hdr_phase_r;
+  logic signed  [        ANGLE_W-1:0]                  header_phase_r;
 
   // loops
-  logic signed  [        ANGLE_W-1:0]                  pred_phase;
-  logic signed  [        ANGLE_W-1:0]                  pred_slope;
-  logic                                                pred_busy;
-  logic                                                corr_valid_r;
-  trk_corr_t                                           corr_r;
+  logic signed  [        ANGLE_W-1:0]                  predicted_phase;
+  logic signed  [        ANGLE_W-1:0]                  predicted_slope;
+  logic                                                prediction_busy;
+  logic                                                correction_valid_r;
+  trk_corr_t                                           correction_r;
 
   // register the tone beat
   always_ff @(posedge i_clk) begin
@@ -115,16 +115,16 @@ module oui_trk
   assign polarity_number = (beat_r.desc.kind == SYM_DATA) ? SYMBOL_NUMBER_W'(beat_r.desc.idx) + SYMBOL_NUMBER_W'(2)
                                                 : SYMBOL_NUMBER_W'(beat_r.desc.idx);
   assign polarity_fold = (PN_IDX_W + 1)'(polarity_number[SYMBOL_NUMBER_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(polarity_number[PN_IDX_W-1:0]);
-  assign polarity_idx = (polarity_fold >= (PN_IDX_W + 1)'(PN_LEN)) ? PN_IDX_W'(polarity_fold - (PN_IDX_W + 1)'(PN_LEN))
+  assign polarity_index = (polarity_fold >= (PN_IDX_W + 1)'(PN_LEN)) ? PN_IDX_W'(polarity_fold - (PN_IDX_W + 1)'(PN_LEN))
                                                        : PN_IDX_W'(polarity_fold);
 
   always_comb begin
-    sym_nxt.tag     = beat_r.desc.ctx.tag;
-    sym_nxt.kind    = beat_r.desc.kind;
-    sym_nxt.idx     = beat_r.desc.idx;
-    sym_nxt.nss_m1  = beat_r.desc.nss_m1;
-    sym_nxt.bw40    = BW40_EN && beat_r.desc.ctx.bw40;
-    sym_nxt.pol_neg = PN[polarity_idx];
+    symbol_nxt.tag     = beat_r.desc.ctx.tag;
+    symbol_nxt.kind    = beat_r.desc.kind;
+    symbol_nxt.idx     = beat_r.desc.idx;
+    symbol_nxt.nss_m1  = beat_r.desc.nss_m1;
+    symbol_nxt.bw40    = BW40_EN && beat_r.desc.ctx.bw40;
+    symbol_nxt.pol_neg = PN[polarity_index];
   end
 
   // open a symbol at its first beat
@@ -137,22 +137,22 @@ module oui_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sym_r <= '0;
-    else if (beat_valid_r && beat_r.first) sym_r <= sym_nxt;
+    if (!i_rst_n) symbol_r <= '0;
+    else if (beat_valid_r && beat_r.first) symbol_r <= symbol_nxt;
   end
 
-  assign num_pilots = sym_r.bw40 ? COUNT_W'(PILOTS_40) : COUNT_W'(PILOTS_20);
+  assign num_pilots = symbol_r.bw40 ? COUNT_W'(PILOTS_40) : COUNT_W'(PILOTS_20);
 
   // match the bin against the pilot bins of the bandwidth
-  assign bin_list   = sym_r.bw40 ? PILOT_BINS_40 : PILOT_BINS_20;
+  assign bin_list   = symbol_r.bw40 ? PILOT_BINS_40 : PILOT_BINS_20;
 
   always_comb begin
     pilot_hit = 1'b0;
-    pilot_m   = '0;
+    pilot_number = '0;
     for (int m = 0; m < MAX_PILOTS; m++) begin
       if ((COUNT_W'(m) < num_pilots) && (beat_r.bin == bin_list[m])) begin
         pilot_hit = 1'b1;
-        pilot_m   = PILOT_IDX_W'(m);
+        pilot_number = PILOT_IDX_W'(m);
       end
     end
   end
@@ -171,7 +171,7 @@ module oui_trk
   always_ff @(posedge i_clk) begin
     if (beat_valid_r && track_r && pilot_hit && !beat_r.first) begin
       capture_y_r[capture_count_r[PILOT_IDX_W-1:0]] <= beat_r.data;
-      capture_m_r[capture_count_r[PILOT_IDX_W-1:0]] <= pilot_m;
+      capture_number_r[capture_count_r[PILOT_IDX_W-1:0]] <= pilot_number;
     end
   end
 
@@ -195,8 +195,8 @@ module oui_trk
   assign issue_term_last  = (issue_antenna_r == STREAM_W'(NUM_ANT - 1));
 
   // sum a header over all its pilots, a data symbol pilot by pilot
-  assign issue_sum_first  = (sym_r.kind == SYM_HDR) ? issue_first : issue_term_first;
-  assign issue_sum_last   = (sym_r.kind == SYM_HDR) ? issue_last : issue_term_last;
+  assign issue_sum_first  = (symbol_r.kind == SYM_HDR) ? issue_first : issue_term_first;
+  assign issue_sum_last   = (symbol_r.kind == SYM_HDR) ? issue_last : issue_term_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,56 +212,56 @@ module oui_trk
   end
 
   // select the tone, the channel and the signs of the term
-  assign issue_m = capture_m_r[issue_pilot_r[PILOT_IDX_W-1:0]];
+  assign issue_number = capture_number_r[issue_pilot_r[PILOT_IDX_W-1:0]];
   assign issue_y = capture_y_r[issue_pilot_r[PILOT_IDX_W-1:0]][issue_antenna_r];
 
   always_comb begin
     for (int s = 0; s < MAX_STREAMS; s++) begin
-      issue_neg[s] = PSI_NEG[issue_m][s] ^ sym_r.pol_neg;
-      if (sym_r.kind == SYM_HDR) begin
-        issue_h[s] = (s == 0) ? ltf_h_r[issue_m][issue_antenna_r] : '0;
+      issue_negate[s] = PSI_NEG[issue_number][s] ^ symbol_r.pol_neg;
+      if (symbol_r.kind == SYM_HDR) begin
+        issue_h[s] = (s == 0) ? ltf_h_r[issue_number][issue_antenna_r] : '0;
       end else begin
-        issue_h[s] = (s <= int'(sym_r.nss_m1)) ? mtf_h_r[issue_m][s][issue_antenna_r] : '0;
+        issue_h[s] = (s <= int'(symbol_r.nss_m1)) ? mtf_h_r[issue_number][s][issue_antenna_r] : '0;
       end
     end
   end
 
   oui_trk_corr u_corr (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(issue_valid),
-      .i_first(issue_sum_first),
-      .i_last (issue_sum_last),
-      .i_y    (issue_y),
-      .i_h    (issue_h),
-      .i_neg  (issue_neg),
-      .o_valid(acc_valid),
-      .o_re   (acc_re),
-      .o_im   (acc_im)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (issue_valid),
+      .i_first (issue_sum_first),
+      .i_last  (issue_sum_last),
+      .i_y     (issue_y),
+      .i_h     (issue_h),
+      .i_negate(issue_negate),
+      .o_valid (sum_valid),
+      .o_re    (sum_re),
+      .o_im    (sum_im)
   );
 
   // hold the symbol fields for the result
   always_ff @(posedge i_clk) begin
     if (issue_valid && issue_last) begin
-      pass_tag_r  <= sym_r.tag;
-      pass_kind_r <= sym_r.kind;
-      pass_idx_r  <= sym_r.idx;
+      pass_tag_r   <= symbol_r.tag;
+      pass_kind_r  <= symbol_r.kind;
+      pass_index_r <= symbol_r.idx;
     end
   end
 
   oui_trk_angle u_angle (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(acc_valid),
-      .i_re   (acc_re),
-      .i_im   (acc_im),
+      .i_valid(sum_valid),
+      .i_re   (sum_re),
+      .i_im   (sum_im),
       .o_valid(angle_valid),
       .o_angle(angle)
   );
 
   // keep the angle of a header sum
   always_ff @(posedge i_clk) begin
-    if (angle_valid && (sym_r.kind == SYM_HDR)) hdr_phase_r <= angle;
+    if (angle_valid && (symbol_r.kind == SYM_HDR)) header_phase_r <= angle;
   end
 
   // count the pilot angles of a symbol in arrival order
@@ -272,65 +272,65 @@ module oui_trk
   end
 
   assign angle_first = (angle_count_r == '0);
-  assign angle_last  = (sym_r.kind == SYM_HDR) || (angle_count_r == num_pilots - COUNT_W'(1));
-  assign tone_list   = sym_r.bw40 ? PILOT_TONES_40 : PILOT_TONES_20;
-  assign angle_tone  = tone_list[capture_m_r[angle_count_r[PILOT_IDX_W-1:0]]];
+  assign angle_last  = (symbol_r.kind == SYM_HDR) || (angle_count_r == num_pilots - COUNT_W'(1));
+  assign tone_list   = symbol_r.bw40 ? PILOT_TONES_40 : PILOT_TONES_20;
+  assign angle_tone  = tone_list[capture_number_r[angle_count_r[PILOT_IDX_W-1:0]]];
 
   oui_trk_fit u_fit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (angle_valid),
-      .i_first     (angle_first),
-      .i_last      (angle_last),
-      .i_angle     (angle),
-      .i_tone      (angle_tone),
-      .i_bw40      (sym_r.bw40),
-      .i_pred_phase(pred_phase),
-      .i_pred_slope(pred_slope),
-      .o_valid     (fit_valid),
-      .o_res_phase (fit_res_phase),
-      .o_res_slope (fit_res_slope),
-      .o_phase     (fit_phase),
-      .o_slope     (fit_slope)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (angle_valid),
+      .i_first          (angle_first),
+      .i_last           (angle_last),
+      .i_angle          (angle),
+      .i_tone           (angle_tone),
+      .i_bw40           (symbol_r.bw40),
+      .i_predicted_phase(predicted_phase),
+      .i_predicted_slope(predicted_slope),
+      .o_valid          (fit_valid),
+      .o_residual_phase (fit_residual_phase),
+      .o_residual_slope (fit_residual_slope),
+      .o_phase          (fit_phase),
+      .o_slope          (fit_slope)
   );
 
   oui_trk_loop u_loop (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_loop_gain (i_cfg.loop_gain),
-      .i_sym_valid (beat_valid_r && beat_r.first),
-      .i_sym_desc  (beat_r.desc),
-      .i_fit_valid (fit_valid),
-      .i_res_phase (fit_res_phase),
-      .i_res_slope (fit_res_slope),
-      .o_pred_phase(pred_phase),
-      .o_pred_slope(pred_slope),
-      .o_pred_busy (pred_busy),
-      .o_trim_valid(o_trim_valid),
-      .o_trim_freq (o_trim_freq),
-      .o_trim_idx  (o_trim_idx),
-      .o_slip_valid(o_slip_valid),
-      .o_slip      (o_slip)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_loop_gain      (i_cfg.loop_gain),
+      .i_symbol_valid   (beat_valid_r && beat_r.first),
+      .i_symbol_desc    (beat_r.desc),
+      .i_fit_valid      (fit_valid),
+      .i_residual_phase (fit_residual_phase),
+      .i_residual_slope (fit_residual_slope),
+      .o_predicted_phase(predicted_phase),
+      .o_predicted_slope(predicted_slope),
+      .o_prediction_busy(prediction_busy),
+      .o_trim_valid     (o_trim_valid),
+      .o_trim_freq      (o_trim_freq),
+      .o_trim_idx       (o_trim_idx),
+      .o_slip_valid     (o_slip_valid),
+      .o_slip           (o_slip)
   );
 
   // deliver the correction, a header with its summed angle and no slope
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) corr_valid_r <= 1'b0;
-    else corr_valid_r <= fit_valid;
+    if (!i_rst_n) correction_valid_r <= 1'b0;
+    else correction_valid_r <= fit_valid;
   end
 
   always_ff @(posedge i_clk) begin
     if (fit_valid) begin
-      corr_r.tag   <= pass_tag_r;
-      corr_r.kind  <= pass_kind_r;
-      corr_r.idx   <= pass_idx_r;
-      corr_r.phase <= (pass_kind_r == SYM_HDR) ? hdr_phase_r : fit_phase;
-      corr_r.slope <= (pass_kind_r == SYM_HDR) ? '0 : fit_slope;
+      correction_r.tag   <= pass_tag_r;
+      correction_r.kind  <= pass_kind_r;
+      correction_r.idx   <= pass_index_r;
+      correction_r.phase <= (pass_kind_r == SYM_HDR) ? header_phase_r : fit_phase;
+      correction_r.slope <= (pass_kind_r == SYM_HDR) ? '0 : fit_slope;
     end
   end
 
-  assign o_corr_valid = corr_valid_r;
-  assign o_corr       = corr_r;
+  assign o_corr_valid = correction_valid_r;
+  assign o_corr       = correction_r;
 
   // exponents scale every term alike and leave the angle unchanged
   logic unused_inputs;
@@ -351,14 +351,14 @@ module oui_trk
   a_copy_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid && issue_first |->
-      (sym_r.tag == ((sym_r.kind == SYM_HDR) ? ltf_tag_r : mtf_tag_r)));
+      (symbol_r.tag == ((symbol_r.kind == SYM_HDR) ? ltf_tag_r : mtf_tag_r)));
 
   // the prediction is in place before the pilots of its symbol
-  a_pred_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_valid |-> !pred_busy);
+  a_prediction_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_valid |-> !prediction_busy);
 
   // pilot index in range
-  a_pil_index :
+  a_pilot_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pil_valid |-> (int'(i_pil.pilot) < MAX_PILOTS));
 `endif

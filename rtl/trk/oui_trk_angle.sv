@@ -20,13 +20,13 @@ module oui_trk_angle
   logic        [ SHIFT_W-1:0] lead_shift;
   logic        [   ACC_W-2:0] differs;
 
-  logic                       norm_valid_r;
-  logic signed [CORDIC_W-1:0] norm_re_r;
-  logic signed [CORDIC_W-1:0] norm_im_r;
+  logic                       normalized_valid_r;
+  logic signed [CORDIC_W-1:0] normalized_re_r;
+  logic signed [CORDIC_W-1:0] normalized_im_r;
   logic signed [   ACC_W-1:0] shifted_re;
   logic signed [   ACC_W-1:0] shifted_im;
 
-  logic        [  CORDIC_W:0] cordic_mag;
+  logic        [  CORDIC_W:0] cordic_magnitude;
 
   // find the sign bits shared by both parts
   assign differs = (i_re[ACC_W-2:0] ^ {(ACC_W - 1) {i_re[ACC_W-1]}})
@@ -42,10 +42,10 @@ module oui_trk_angle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lead_valid_r <= 1'b0;
-      norm_valid_r <= 1'b0;
+      normalized_valid_r <= 1'b0;
     end else begin
       lead_valid_r <= i_valid;
-      norm_valid_r <= lead_valid_r;
+      normalized_valid_r <= lead_valid_r;
     end
   end
 
@@ -60,8 +60,8 @@ module oui_trk_angle
   assign shifted_im = lead_im_r <<< lead_shift_r;
 
   always_ff @(posedge i_clk) begin
-    norm_re_r <= shifted_re[ACC_W-1-:CORDIC_W];
-    norm_im_r <= shifted_im[ACC_W-1-:CORDIC_W];
+    normalized_re_r <= shifted_re[ACC_W-1-:CORDIC_W];
+    normalized_im_r <= shifted_im[ACC_W-1-:CORDIC_W];
   end
 
   // take the angle
@@ -72,21 +72,21 @@ module oui_trk_angle
   ) u_cordic (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(norm_valid_r),
-      .i_re   (norm_re_r),
-      .i_im   (norm_im_r),
+      .i_valid(normalized_valid_r),
+      .i_re   (normalized_re_r),
+      .i_im   (normalized_im_r),
       .o_valid(o_valid),
       .o_angle(o_angle),
-      .o_mag  (cordic_mag)
+      .o_mag  (cordic_magnitude)
   );
 
   // the fit weighs every pilot alike, so the magnitude is not used
-  logic unused_mag;
-  assign unused_mag = ^cordic_mag;
+  logic unused_magnitude;
+  assign unused_magnitude = ^cordic_magnitude;
 
 `ifndef SYNTHESIS
   // the shifted value keeps its sign
-  a_norm_sign :
+  a_normalized_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lead_valid_r |-> (shifted_re[ACC_W-1] == lead_re_r[ACC_W-1])
                     && (shifted_im[ACC_W-1] == lead_im_r[ACC_W-1]));

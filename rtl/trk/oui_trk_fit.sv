@@ -14,86 +14,86 @@ module oui_trk_fit
     input  logic signed [    K_W-1:0] i_tone,
     input  logic                      i_bw40,
     // prediction of the symbol
-    input  logic signed [ANGLE_W-1:0] i_pred_phase,
-    input  logic signed [ANGLE_W-1:0] i_pred_slope,
+    input  logic signed [ANGLE_W-1:0] i_predicted_phase,
+    input  logic signed [ANGLE_W-1:0] i_predicted_slope,
     // fit
     output logic                      o_valid,
-    output logic signed [ANGLE_W-1:0] o_res_phase,
-    output logic signed [ANGLE_W-1:0] o_res_slope,
+    output logic signed [ANGLE_W-1:0] o_residual_phase,
+    output logic signed [ANGLE_W-1:0] o_residual_slope,
     output logic signed [ANGLE_W-1:0] o_phase,
     output logic signed [ANGLE_W-1:0] o_slope
 );
 
-  localparam int K_RESIDUAL_W = ANGLE_W + K_W;
-  localparam int A_PRODUCT_W = SR_W + WEIGHT_W + 1;
-  localparam int B_PRODUCT_W = SK_W + WEIGHT_W + 1;
-  localparam int A_SHIFT = 16;
-  localparam int B_SHIFT = 24;
-  localparam int A_Q_W = A_PRODUCT_W - A_SHIFT;
-  localparam int B_Q_W = B_PRODUCT_W - B_SHIFT;
+  localparam int MOMENT_W = ANGLE_W + K_W;
+  localparam int PHASE_PRODUCT_W = SR_W + WEIGHT_W + 1;
+  localparam int SLOPE_PRODUCT_W = SK_W + WEIGHT_W + 1;
+  localparam int PHASE_SHIFT = 16;
+  localparam int SLOPE_SHIFT = 24;
+  localparam int PHASE_QUOTIENT_W = PHASE_PRODUCT_W - PHASE_SHIFT;
+  localparam int SLOPE_QUOTIENT_W = SLOPE_PRODUCT_W - SLOPE_SHIFT;
   localparam int SUM_W = ANGLE_W + 1;
   localparam int WIDE_W = 32;
   localparam int PREDICT_AT = 2;
   localparam int RESIDUAL_AT = 3;
   localparam int MOMENT_AT = 4;
   localparam int LOW_W = 16;
-  localparam int A_LOW_W = LOW_W + WEIGHT_W + 2;
-  localparam int B_LOW_W = LOW_W + WEIGHT_W + 2;
-  localparam int A_HIGH_W = SR_W - LOW_W + WEIGHT_W + 1;
-  localparam int B_HIGH_W = SK_W - LOW_W + WEIGHT_W + 1;
+  localparam int PHASE_LOW_W = LOW_W + WEIGHT_W + 2;
+  localparam int SLOPE_LOW_W = LOW_W + WEIGHT_W + 2;
+  localparam int PHASE_HIGH_W = SR_W - LOW_W + WEIGHT_W + 1;
+  localparam int SLOPE_HIGH_W = SK_W - LOW_W + WEIGHT_W + 1;
 
   // predicted tone phase
-  logic signed [     ANGLE_W-1:0] predicted_angle;
-  logic signed [     ANGLE_W-1:0] tilt_r;
+  logic signed [         ANGLE_W-1:0] predicted_angle;
+  logic signed [         ANGLE_W-1:0] tilt_r;
 
-  logic signed [     ANGLE_W-1:0] predicted_r;
+  logic signed [         ANGLE_W-1:0] predicted_r;
 
   // residual and its moment
-  logic signed [         K_W-1:0] residual_tone;
-  logic                           moment_valid;
-  logic                           moment_first;
-  logic                           moment_last;
-  logic signed [     ANGLE_W-1:0] residual_r;
+  logic signed [             K_W-1:0] residual_tone;
+  logic                               moment_valid;
+  logic                               moment_first;
+  logic                               moment_last;
+  logic signed [         ANGLE_W-1:0] residual_r;
 
-  logic signed [     ANGLE_W-1:0] moment_residual_r;
-  logic signed [K_RESIDUAL_W-1:0] moment_k_residual_r;
+  logic signed [         ANGLE_W-1:0] moment_residual_r;
+  logic signed [        MOMENT_W-1:0] moment_product_r;
 
   // sums over the pilots
-  logic                           sum_done_r;
-  logic signed [        SR_W-1:0] sum_r_r;
-  logic signed [        SK_W-1:0] sum_k_r;
-  logic signed [        SR_W-1:0] sum_r_base;
-  logic signed [        SK_W-1:0] sum_k_base;
+  logic                               sum_done_r;
+  logic signed [            SR_W-1:0] residual_sum_r;
+  logic signed [            SK_W-1:0] moment_sum_r;
+  logic signed [            SR_W-1:0] residual_base;
+  logic signed [            SK_W-1:0] moment_base;
 
   // weights, low and high parts of the sums first
-  logic                           part_valid_r;
-  logic signed [     A_LOW_W-1:0] low_a_r;
-  logic signed [     B_LOW_W-1:0] low_b_r;
-  logic signed [    A_HIGH_W-1:0] high_a_r;
-  logic signed [    B_HIGH_W-1:0] high_b_r;
-  logic                           weighted_valid_r;
-  logic signed [ A_PRODUCT_W-1:0] weighted_a_r;
-  logic signed [ B_PRODUCT_W-1:0] weighted_b_r;
-  logic        [    WEIGHT_W-1:0] weight_a;
-  logic        [    WEIGHT_W-1:0] weight_b;
+  logic                               part_valid_r;
+  logic signed [     PHASE_LOW_W-1:0] phase_low_r;
+  logic signed [     SLOPE_LOW_W-1:0] slope_low_r;
+  logic signed [    PHASE_HIGH_W-1:0] phase_high_r;
+  logic signed [    SLOPE_HIGH_W-1:0] slope_high_r;
+  logic                               weighted_valid_r;
+  logic signed [ PHASE_PRODUCT_W-1:0] phase_weighted_r;
+  logic signed [ SLOPE_PRODUCT_W-1:0] slope_weighted_r;
+  logic        [        WEIGHT_W-1:0] phase_weight;
+  logic        [        WEIGHT_W-1:0] slope_weight;
 
   // rounded fit
-  logic                           rounded_valid_r;
-  logic signed [ A_PRODUCT_W-1:0] rounded_a;
-  logic signed [ B_PRODUCT_W-1:0] rounded_b;
-  logic signed [       A_Q_W-1:0] quotient_a;
-  logic signed [       B_Q_W-1:0] quotient_b;
-  logic signed [     ANGLE_W-1:0] fit_a_r;
-  logic signed [     ANGLE_W-1:0] fit_b_r;
+  logic                               rounded_valid_r;
+  logic signed [ PHASE_PRODUCT_W-1:0] phase_rounded;
+  logic signed [ SLOPE_PRODUCT_W-1:0] slope_rounded;
+  logic signed [PHASE_QUOTIENT_W-1:0] phase_quotient;
+  logic signed [SLOPE_QUOTIENT_W-1:0] slope_quotient;
+  logic signed [         ANGLE_W-1:0] fit_phase_r;
+  logic signed [         ANGLE_W-1:0] fit_slope_r;
 
   // correction
-  logic                           out_valid_r;
-  logic signed [     ANGLE_W-1:0] out_phase_r;
-  logic signed [     ANGLE_W-1:0] out_slope_r;
-  logic signed [       SUM_W-1:0] slope_sum;
+  logic                               out_valid_r;
+  logic signed [         ANGLE_W-1:0] out_phase_r;
+  logic signed [         ANGLE_W-1:0] out_slope_r;
+  logic signed [           SUM_W-1:0] slope_sum;
 
   // saturate to the angle width
-  function automatic logic signed [ANGLE_W-1:0] sat_angle(input logic signed [WIDE_W-1:0] v);
+  function automatic logic signed [ANGLE_W-1:0] saturate_angle(input logic signed [WIDE_W-1:0] v);
     if (v > WIDE_W'(2 ** (ANGLE_W - 1) - 1)) return {1'b0, {(ANGLE_W - 1) {1'b1}}};
     if (v < -WIDE_W'(2 ** (ANGLE_W - 1))) return {1'b1, {(ANGLE_W - 1) {1'b0}}};
     return ANGLE_W'(v);
@@ -155,11 +155,11 @@ module oui_trk_fit
 
   // tilt the predicted phase to the pilot tone
   always_ff @(posedge i_clk) begin
-    tilt_r <= ANGLE_W'(i_pred_slope * ANGLE_W'(i_tone));
+    tilt_r <= ANGLE_W'(i_predicted_slope * ANGLE_W'(i_tone));
   end
 
   always_ff @(posedge i_clk) begin
-    predicted_r <= i_pred_phase + tilt_r;
+    predicted_r <= i_predicted_phase + tilt_r;
   end
 
   // remove the prediction, wrapping to a half turn
@@ -169,74 +169,76 @@ module oui_trk_fit
 
   // weight the residual by its tone number
   always_ff @(posedge i_clk) begin
-    moment_residual_r   <= residual_r;
-    moment_k_residual_r <= residual_r * residual_tone;
+    moment_residual_r <= residual_r;
+    moment_product_r  <= residual_r * residual_tone;
   end
 
   // sum over the pilots of the symbol
-  assign sum_r_base = moment_first ? '0 : sum_r_r;
-  assign sum_k_base = moment_first ? '0 : sum_k_r;
+  assign residual_base = moment_first ? '0 : residual_sum_r;
+  assign moment_base   = moment_first ? '0 : moment_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (moment_valid) begin
-      sum_r_r <= sum_r_base + SR_W'(moment_residual_r);
-      sum_k_r <= sum_k_base + SK_W'(moment_k_residual_r);
+      residual_sum_r <= residual_base + SR_W'(moment_residual_r);
+      moment_sum_r   <= moment_base + SK_W'(moment_product_r);
     end
   end
 
   // apply the least-squares weights
-  assign weight_a = i_bw40 ? WEIGHT_W'(WA_40) : WEIGHT_W'(WA_20);
-  assign weight_b = i_bw40 ? WEIGHT_W'(WB_40) : WEIGHT_W'(WB_20);
+  assign phase_weight = i_bw40 ? WEIGHT_W'(WA_40) : WEIGHT_W'(WA_20);
+  assign slope_weight = i_bw40 ? WEIGHT_W'(WB_40) : WEIGHT_W'(WB_20);
 
   always_ff @(posedge i_clk) begin
     if (sum_done_r) begin
-      low_a_r  <= $signed({1'b0, sum_r_r[LOW_W-1:0]}) * $signed({1'b0, weight_a});
-      low_b_r  <= $signed({1'b0, sum_k_r[LOW_W-1:0]}) * $signed({1'b0, weight_b});
-      high_a_r <= $signed(sum_r_r[SR_W-1:LOW_W]) * $signed({1'b0, weight_a});
-      high_b_r <= $signed(sum_k_r[SK_W-1:LOW_W]) * $signed({1'b0, weight_b});
+      phase_low_r  <= $signed({1'b0, residual_sum_r[LOW_W-1:0]}) * $signed({1'b0, phase_weight});
+      slope_low_r  <= $signed({1'b0, moment_sum_r[LOW_W-1:0]}) * $signed({1'b0, slope_weight});
+      phase_high_r <= $signed(residual_sum_r[SR_W-1:LOW_W]) * $signed({1'b0, phase_weight});
+      slope_high_r <= $signed(moment_sum_r[SK_W-1:LOW_W]) * $signed({1'b0, slope_weight});
     end
   end
 
   // add the partial products
   always_ff @(posedge i_clk) begin
     if (part_valid_r) begin
-      weighted_a_r <= (A_PRODUCT_W'(high_a_r) <<< LOW_W) + A_PRODUCT_W'(low_a_r);
-      weighted_b_r <= (B_PRODUCT_W'(high_b_r) <<< LOW_W) + B_PRODUCT_W'(low_b_r);
+      phase_weighted_r <= (PHASE_PRODUCT_W'(phase_high_r) <<< LOW_W)
+                        + PHASE_PRODUCT_W'(phase_low_r);
+      slope_weighted_r <= (SLOPE_PRODUCT_W'(slope_high_r) <<< LOW_W)
+                        + SLOPE_PRODUCT_W'(slope_low_r);
     end
   end
 
   // round and saturate the fit
-  assign rounded_a  = weighted_a_r + A_PRODUCT_W'(1 << (A_SHIFT - 1));
-  assign rounded_b  = weighted_b_r + B_PRODUCT_W'(1 << (B_SHIFT - 1));
-  assign quotient_a = rounded_a[A_PRODUCT_W-1:A_SHIFT];
-  assign quotient_b = rounded_b[B_PRODUCT_W-1:B_SHIFT];
+  assign phase_rounded  = phase_weighted_r + PHASE_PRODUCT_W'(1 << (PHASE_SHIFT - 1));
+  assign slope_rounded  = slope_weighted_r + SLOPE_PRODUCT_W'(1 << (SLOPE_SHIFT - 1));
+  assign phase_quotient = phase_rounded[PHASE_PRODUCT_W-1:PHASE_SHIFT];
+  assign slope_quotient = slope_rounded[SLOPE_PRODUCT_W-1:SLOPE_SHIFT];
 
   always_ff @(posedge i_clk) begin
     if (weighted_valid_r) begin
-      fit_a_r <= sat_angle(WIDE_W'(quotient_a));
-      fit_b_r <= sat_angle(WIDE_W'(quotient_b));
+      fit_phase_r <= saturate_angle(WIDE_W'(phase_quotient));
+      fit_slope_r <= saturate_angle(WIDE_W'(slope_quotient));
     end
   end
 
   // add the prediction back
-  assign slope_sum = SUM_W'(i_pred_slope) + SUM_W'(fit_b_r);
+  assign slope_sum = SUM_W'(i_predicted_slope) + SUM_W'(fit_slope_r);
 
   always_ff @(posedge i_clk) begin
     if (rounded_valid_r) begin
-      out_phase_r <= i_pred_phase + fit_a_r;
-      out_slope_r <= sat_angle(WIDE_W'(slope_sum));
+      out_phase_r <= i_predicted_phase + fit_phase_r;
+      out_slope_r <= saturate_angle(WIDE_W'(slope_sum));
     end
   end
 
   // rounding bits below the quotients
   logic unused_round;
-  assign unused_round = ^{rounded_a[A_SHIFT-1:0], rounded_b[B_SHIFT-1:0]};
+  assign unused_round     = ^{phase_rounded[PHASE_SHIFT-1:0], slope_rounded[SLOPE_SHIFT-1:0]};
 
-  assign o_valid      = out_valid_r;
-  assign o_res_phase  = fit_a_r;
-  assign o_res_slope  = fit_b_r;
-  assign o_phase      = out_phase_r;
-  assign o_slope      = out_slope_r;
+  assign o_valid          = out_valid_r;
+  assign o_residual_phase = fit_phase_r;
+  assign o_residual_slope = fit_slope_r;
+  assign o_phase          = out_phase_r;
+  assign o_slope          = out_slope_r;
 
 `ifndef SYNTHESIS
   // a symbol opens with its first pilot

@@ -8,16 +8,16 @@ module oui_trk_loop
     input  logic                        i_rst_n,
     input  logic        [          7:0] i_loop_gain,
     // first beat of every symbol on the tone stream
-    input  logic                        i_sym_valid,
-    input  sym_desc_t                   i_sym_desc,
+    input  logic                        i_symbol_valid,
+    input  sym_desc_t                   i_symbol_desc,
     // residual fit of the current symbol
     input  logic                        i_fit_valid,
-    input  logic signed [  ANGLE_W-1:0] i_res_phase,
-    input  logic signed [  ANGLE_W-1:0] i_res_slope,
+    input  logic signed [  ANGLE_W-1:0] i_residual_phase,
+    input  logic signed [  ANGLE_W-1:0] i_residual_slope,
     // prediction of the current symbol
-    output logic signed [  ANGLE_W-1:0] o_pred_phase,
-    output logic signed [  ANGLE_W-1:0] o_pred_slope,
-    output logic                        o_pred_busy,
+    output logic signed [  ANGLE_W-1:0] o_predicted_phase,
+    output logic signed [  ANGLE_W-1:0] o_predicted_slope,
+    output logic                        o_prediction_busy,
     // NCO trim
     output logic                        o_trim_valid,
     output logic signed [    NCO_W-1:0] o_trim_freq,
@@ -48,14 +48,14 @@ module oui_trk_loop
   // loop state
   logic                             active_r;
   logic        [         TAG_W-1:0] current_tag_r;
-  logic        [     SYM_IDX_W-1:0] current_idx_r;
+  logic        [     SYM_IDX_W-1:0] current_index_r;
   logic                             gi_short_r;
   gain_t                            gain_r;
   logic        [        FINE_W-1:0] phase_r;
   fine_t                            slope_r;
   fine_t                            drift_r;
   fine_t                            previous_trim_r;
-  logic signed [               1:0] q_r;
+  logic signed [               1:0] pending_slip_r;
 
   // fit update
   logic                             update0_valid_r;
@@ -101,18 +101,18 @@ module oui_trk_loop
   logic signed [  MULTIPLIER_W-1:0] span_previous;
   logic        [       ROUND_W-1:0] phase_round;
   logic signed [       ROUND_W-1:0] slope_round;
-  logic signed [       ANGLE_W-1:0] pred_phase_r;
-  logic signed [       ANGLE_W-1:0] pred_slope_r;
+  logic signed [       ANGLE_W-1:0] predicted_phase_r;
+  logic signed [       ANGLE_W-1:0] predicted_slope_r;
 
   // outputs
   logic                             trim_valid_r;
   fine_t                            trim_freq_r;
-  logic        [     SMP_IDX_W-1:0] trim_idx_r;
+  logic        [     SMP_IDX_W-1:0] trim_index_r;
   logic                             slip_valid_r;
   logic signed [               1:0] slip_r;
 
   // saturate to the fine width
-  function automatic fine_t sat_fine(input logic signed [PART_W-1:0] v);
+  function automatic fine_t saturate_fine(input logic signed [PART_W-1:0] v);
     if (v > PART_W'(2 ** (FINE_W - 1) - 1)) return {1'b0, {(FINE_W - 1) {1'b1}}};
     if (v < -PART_W'(2 ** (FINE_W - 1))) return {1'b1, {(FINE_W - 1) {1'b0}}};
     return FINE_W'(v);
@@ -126,8 +126,8 @@ module oui_trk_loop
 
   always_ff @(posedge i_clk) begin
     if (i_fit_valid) begin
-      residual_phase_r <= i_res_phase;
-      residual_slope_r <= i_res_slope;
+      residual_phase_r <= i_residual_phase;
+      residual_slope_r <= i_residual_slope;
     end
   end
 
@@ -144,7 +144,7 @@ module oui_trk_loop
       update1_phase_r <=
           phase_r + FINE_W'(FINE_W'(residual_phase_r) <<< (FINE_SHIFT - 1 - int'(gain_r.kp)));
       update1_trim_product_r <= residual_phase_r * $signed({1'b0, reciprocal});
-      update1_drift_r <= sat_fine(
+      update1_drift_r <= saturate_fine(
           PART_W'(drift_r) + (PART_W'(residual_slope_r) <<< (FINE_SHIFT - 3 - int'(gain_r.kd)))
       );
       update1_slope_r <= PART_W'(slope_r)
@@ -163,12 +163,12 @@ module oui_trk_loop
   always_ff @(posedge i_clk) begin
     if (update1_valid_r) begin
       update2_trim_r  <= FINE_W'(trim_round >>> (11 + int'(gain_r.ki)));
-      update2_slope_r <= sat_fine(update1_slope_r + PART_W'(update1_drift_r));
+      update2_slope_r <= saturate_fine(update1_slope_r + PART_W'(update1_drift_r));
     end
   end
 
   // count the outstanding slip in the threshold test
-  assign update2_slip_slope = PART_W'(update2_slope_r) + (PART_W'(q_r) <<< SAMPLE_SHIFT);
+  assign update2_slip_slope = PART_W'(update2_slope_r) + (PART_W'(pending_slip_r) <<< SAMPLE_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (update2_valid_r) slip_slope_r <= update2_slip_slope;
@@ -189,37 +189,37 @@ module oui_trk_loop
   // classify the next symbol
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) event_valid_r <= 1'b0;
-    else event_valid_r <= i_sym_valid;
+    else event_valid_r <= i_symbol_valid;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_sym_valid) event_desc_r <= i_sym_desc;
+    if (i_symbol_valid) event_desc_r <= i_symbol_desc;
   end
 
   assign event_data = (event_desc_r.kind == SYM_DATA);
   assign event_start = event_data && (event_desc_r.idx == '0);
   assign event_continue = active_r && update_done_r && event_data && !event_start
                         && (event_desc_r.ctx.tag == current_tag_r)
-                        && (event_desc_r.idx == current_idx_r + SYM_IDX_W'(1));
+                        && (event_desc_r.idx == current_index_r + SYM_IDX_W'(1));
   assign event_send = event_continue && !event_desc_r.last;
   assign event_slip = event_desc_r.slip;
 
   // start, continue or stop the loops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= 1'b0;
-      q_r      <= '0;
+      active_r       <= 1'b0;
+      pending_slip_r <= '0;
     end else if (event_valid_r) begin
       active_r <= event_start || event_continue;
-      if (event_send) q_r <= slip_direction;
-      else q_r <= '0;
+      if (event_send) pending_slip_r <= slip_direction;
+      else pending_slip_r <= '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (event_valid_r) begin
-      current_tag_r <= event_desc_r.ctx.tag;
-      current_idx_r <= event_desc_r.idx;
+      current_tag_r   <= event_desc_r.ctx.tag;
+      current_index_r <= event_desc_r.idx;
     end
   end
 
@@ -246,9 +246,9 @@ module oui_trk_loop
 
   always_ff @(posedge i_clk) begin
     if (event_valid_r && event_send) begin
-      trim_freq_r <= update2_trim_r;
-      trim_idx_r  <= event_desc_r.win + SMP_IDX_W'(TRIM_LEAD) + SMP_IDX_W'(slip_direction);
-      slip_r      <= slip_direction;
+      trim_freq_r  <= update2_trim_r;
+      trim_index_r <= event_desc_r.win + SMP_IDX_W'(TRIM_LEAD) + SMP_IDX_W'(slip_direction);
+      slip_r       <= slip_direction;
     end
   end
 
@@ -312,7 +312,7 @@ module oui_trk_loop
       drift_r <= '0;
       previous_trim_r <= '0;
     end else if (event_valid_r && event_continue) begin
-      slope_r <= sat_fine(PART_W'(update2_slope_r) + (PART_W'(event_slip) <<< SAMPLE_SHIFT));
+      slope_r <= saturate_fine(PART_W'(update2_slope_r) + (PART_W'(event_slip) <<< SAMPLE_SHIFT));
       drift_r <= update1_drift_r;
     end else if (advance4_valid_r) begin
       phase_r <= update1_phase_r + advance4_half_r;
@@ -326,14 +326,14 @@ module oui_trk_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pred_phase_r <= '0;
-      pred_slope_r <= '0;
+      predicted_phase_r <= '0;
+      predicted_slope_r <= '0;
     end else if (event_valid_r && !event_continue) begin
-      pred_phase_r <= '0;
-      pred_slope_r <= '0;
+      predicted_phase_r <= '0;
+      predicted_slope_r <= '0;
     end else if (advance5_valid_r) begin
-      pred_phase_r <= ANGLE_W'(phase_round[FINE_W-1:FINE_SHIFT]);
-      pred_slope_r <= (slope_round >>> FINE_SHIFT) > ROUND_W'(2 ** (ANGLE_W - 1) - 1)
+      predicted_phase_r <= ANGLE_W'(phase_round[FINE_W-1:FINE_SHIFT]);
+      predicted_slope_r <= (slope_round >>> FINE_SHIFT) > ROUND_W'(2 ** (ANGLE_W - 1) - 1)
                     ? {1'b0, {(ANGLE_W - 1) {1'b1}}} : ANGLE_W'(slope_round >>> FINE_SHIFT);
     end
   end
@@ -343,13 +343,13 @@ module oui_trk_loop
   assign unused_bits = ^{event_desc_r.nss_m1, event_desc_r.modu, event_desc_r.qr_bank,
                          phase_round[ROUND_W-1], phase_round[FINE_SHIFT-1:0]};
 
-  assign o_pred_phase = pred_phase_r;
-  assign o_pred_slope = pred_slope_r;
-  assign o_pred_busy  = event_valid_r || advance1_valid_r || advance2_valid_r || advance3_valid_r
-                     || advance4_valid_r || advance5_valid_r;
+  assign o_predicted_phase = predicted_phase_r;
+  assign o_predicted_slope = predicted_slope_r;
+  assign o_prediction_busy = event_valid_r || advance1_valid_r || advance2_valid_r
+                          || advance3_valid_r || advance4_valid_r || advance5_valid_r;
   assign o_trim_valid = trim_valid_r;
   assign o_trim_freq = trim_freq_r;
-  assign o_trim_idx = trim_idx_r;
+  assign o_trim_idx = trim_index_r;
   assign o_slip_valid = slip_valid_r;
   assign o_slip = slip_r;
 
@@ -377,7 +377,7 @@ module oui_trk_loop
   a_slip_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       event_valid_r && event_data && (event_slip != 2'sd0) |->
-      outstanding_r && (event_slip == outstanding_slip_r) && (event_slip == q_r));
+      outstanding_r && (event_slip == outstanding_slip_r) && (event_slip == pending_slip_r));
 
   a_fit_before_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
