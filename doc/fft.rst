@@ -426,7 +426,7 @@ The assertions are compiled in simulation only (outside ``SYNTHESIS``).
      - A set that a queued window still needs is never discarded by a full FIFO
    * - ``a_window_start``
      - The first set read for a window has index ``win``
-   * - ``a_idx_step``
+   * - ``a_index_step``
      - ``i_rot_idx`` advances by one from set to set
    * - ``a_desc_stable``
      - A descriptor waiting for ``o_desc_ready`` is withdrawn or held unchanged
@@ -438,11 +438,11 @@ The assertions are compiled in simulation only (outside ``SYNTHESIS``).
      - The stage-1 delay word of a set is in its register when the set starts
    * - ``a_twiddle_quadrant``
      - Twiddle indices stay below 96, in the first three quadrants of the table
-   * - ``a_acc_gap``
+   * - ``a_energy_gap``
      - The energy of one window is complete before the next window's first value
-   * - ``a_expo_ready``
+   * - ``a_exponent_ready``
      - The exponent of a symbol is final before its first tone is scaled
-   * - ``a_expo_hold``
+   * - ``a_exponent_hold``
      - The exponent does not change while a symbol is scaled
    * - ``a_desc_ready``
      - The descriptor of a symbol is in place before its first beat

@@ -40,40 +40,40 @@ module oui_fft
   sym_desc_t                    flush_desc;
 
   // exponent
-  logic                         expo_valid;
-  logic        [     EXP_W-1:0] expo;
+  logic                         exponent_valid;
+  logic        [     EXP_W-1:0] exponent;
 
   // butterfly and twiddle outputs
-  logic                         lvl1_valid;
-  logic                         lvl2_valid;
-  logic                         tw2_valid;
-  logic                         lvl3_valid;
-  logic                         lvl4_valid;
-  logic                         tw4_valid;
-  logic                         lvl5_valid;
-  logic                         lvl6_valid;
-  logic                         tw6_valid;
-  logic                         lvl7_valid;
-  logic signed [level_w(1)-1:0] lvl1_re;
-  logic signed [level_w(1)-1:0] lvl1_im;
-  logic signed [level_w(2)-1:0] lvl2_re;
-  logic signed [level_w(2)-1:0] lvl2_im;
-  logic signed [level_w(2)-1:0] tw2_re;
-  logic signed [level_w(2)-1:0] tw2_im;
-  logic signed [level_w(3)-1:0] lvl3_re;
-  logic signed [level_w(3)-1:0] lvl3_im;
-  logic signed [level_w(4)-1:0] lvl4_re;
-  logic signed [level_w(4)-1:0] lvl4_im;
-  logic signed [level_w(4)-1:0] tw4_re;
-  logic signed [level_w(4)-1:0] tw4_im;
-  logic signed [level_w(5)-1:0] lvl5_re;
-  logic signed [level_w(5)-1:0] lvl5_im;
-  logic signed [level_w(6)-1:0] lvl6_re;
-  logic signed [level_w(6)-1:0] lvl6_im;
-  logic signed [level_w(6)-1:0] tw6_re;
-  logic signed [level_w(6)-1:0] tw6_im;
-  logic signed [level_w(7)-1:0] lvl7_re;
-  logic signed [level_w(7)-1:0] lvl7_im;
+  logic                         level1_valid;
+  logic                         level2_valid;
+  logic                         twiddle2_valid;
+  logic                         level3_valid;
+  logic                         level4_valid;
+  logic                         twiddle4_valid;
+  logic                         level5_valid;
+  logic                         level6_valid;
+  logic                         twiddle6_valid;
+  logic                         level7_valid;
+  logic signed [level_w(1)-1:0] level1_re;
+  logic signed [level_w(1)-1:0] level1_im;
+  logic signed [level_w(2)-1:0] level2_re;
+  logic signed [level_w(2)-1:0] level2_im;
+  logic signed [level_w(2)-1:0] twiddle2_re;
+  logic signed [level_w(2)-1:0] twiddle2_im;
+  logic signed [level_w(3)-1:0] level3_re;
+  logic signed [level_w(3)-1:0] level3_im;
+  logic signed [level_w(4)-1:0] level4_re;
+  logic signed [level_w(4)-1:0] level4_im;
+  logic signed [level_w(4)-1:0] twiddle4_re;
+  logic signed [level_w(4)-1:0] twiddle4_im;
+  logic signed [level_w(5)-1:0] level5_re;
+  logic signed [level_w(5)-1:0] level5_im;
+  logic signed [level_w(6)-1:0] level6_re;
+  logic signed [level_w(6)-1:0] level6_im;
+  logic signed [level_w(6)-1:0] twiddle6_re;
+  logic signed [level_w(6)-1:0] twiddle6_im;
+  logic signed [level_w(7)-1:0] level7_re;
+  logic signed [level_w(7)-1:0] level7_im;
 
   oui_fft_in u_in (
       .i_clk        (i_clk),
@@ -92,15 +92,15 @@ module oui_fft
       .o_flush_desc (flush_desc)
   );
 
-  oui_fft_expo u_expo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(push_valid),
-      .i_push_real (push_real),
-      .i_push_last (push_last),
-      .i_push_data (push_data),
-      .o_expo_valid(expo_valid),
-      .o_expo      (expo)
+  oui_fft_expo u_exponent (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_push_valid    (push_valid),
+      .i_push_real     (push_real),
+      .i_push_last     (push_last),
+      .i_push_data     (push_data),
+      .o_exponent_valid(exponent_valid),
+      .o_exponent      (exponent)
   );
 
   oui_fft_bf_ram u_butterfly1 (
@@ -109,9 +109,9 @@ module oui_fft
       .i_valid(push_valid),
       .i_re   (push_data.re),
       .i_im   (push_data.im),
-      .o_valid(lvl1_valid),
-      .o_re   (lvl1_re),
-      .o_im   (lvl1_im)
+      .o_valid(level1_valid),
+      .o_re   (level1_re),
+      .o_im   (level1_im)
   );
 
   oui_fft_bf #(
@@ -119,12 +119,12 @@ module oui_fft
   ) u_butterfly2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(lvl1_valid),
-      .i_re   (lvl1_re),
-      .i_im   (lvl1_im),
-      .o_valid(lvl2_valid),
-      .o_re   (lvl2_re),
-      .o_im   (lvl2_im)
+      .i_valid(level1_valid),
+      .i_re   (level1_re),
+      .i_im   (level1_im),
+      .o_valid(level2_valid),
+      .o_re   (level2_re),
+      .o_im   (level2_im)
   );
 
   oui_fft_twiddle #(
@@ -132,12 +132,12 @@ module oui_fft
   ) u_twiddle2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(lvl2_valid),
-      .i_re   (lvl2_re),
-      .i_im   (lvl2_im),
-      .o_valid(tw2_valid),
-      .o_re   (tw2_re),
-      .o_im   (tw2_im)
+      .i_valid(level2_valid),
+      .i_re   (level2_re),
+      .i_im   (level2_im),
+      .o_valid(twiddle2_valid),
+      .o_re   (twiddle2_re),
+      .o_im   (twiddle2_im)
   );
 
   oui_fft_bf #(
@@ -145,12 +145,12 @@ module oui_fft
   ) u_butterfly3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(tw2_valid),
-      .i_re   (tw2_re),
-      .i_im   (tw2_im),
-      .o_valid(lvl3_valid),
-      .o_re   (lvl3_re),
-      .o_im   (lvl3_im)
+      .i_valid(twiddle2_valid),
+      .i_re   (twiddle2_re),
+      .i_im   (twiddle2_im),
+      .o_valid(level3_valid),
+      .o_re   (level3_re),
+      .o_im   (level3_im)
   );
 
   oui_fft_bf #(
@@ -158,12 +158,12 @@ module oui_fft
   ) u_butterfly4 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(lvl3_valid),
-      .i_re   (lvl3_re),
-      .i_im   (lvl3_im),
-      .o_valid(lvl4_valid),
-      .o_re   (lvl4_re),
-      .o_im   (lvl4_im)
+      .i_valid(level3_valid),
+      .i_re   (level3_re),
+      .i_im   (level3_im),
+      .o_valid(level4_valid),
+      .o_re   (level4_re),
+      .o_im   (level4_im)
   );
 
   oui_fft_twiddle #(
@@ -171,12 +171,12 @@ module oui_fft
   ) u_twiddle4 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(lvl4_valid),
-      .i_re   (lvl4_re),
-      .i_im   (lvl4_im),
-      .o_valid(tw4_valid),
-      .o_re   (tw4_re),
-      .o_im   (tw4_im)
+      .i_valid(level4_valid),
+      .i_re   (level4_re),
+      .i_im   (level4_im),
+      .o_valid(twiddle4_valid),
+      .o_re   (twiddle4_re),
+      .o_im   (twiddle4_im)
   );
 
   oui_fft_bf #(
@@ -184,12 +184,12 @@ module oui_fft
   ) u_butterfly5 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(tw4_valid),
-      .i_re   (tw4_re),
-      .i_im   (tw4_im),
-      .o_valid(lvl5_valid),
-      .o_re   (lvl5_re),
-      .o_im   (lvl5_im)
+      .i_valid(twiddle4_valid),
+      .i_re   (twiddle4_re),
+      .i_im   (twiddle4_im),
+      .o_valid(level5_valid),
+      .o_re   (level5_re),
+      .o_im   (level5_im)
   );
 
   oui_fft_bf #(
@@ -197,12 +197,12 @@ module oui_fft
   ) u_butterfly6 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(lvl5_valid),
-      .i_re   (lvl5_re),
-      .i_im   (lvl5_im),
-      .o_valid(lvl6_valid),
-      .o_re   (lvl6_re),
-      .o_im   (lvl6_im)
+      .i_valid(level5_valid),
+      .i_re   (level5_re),
+      .i_im   (level5_im),
+      .o_valid(level6_valid),
+      .o_re   (level6_re),
+      .o_im   (level6_im)
   );
 
   oui_fft_twiddle #(
@@ -210,12 +210,12 @@ module oui_fft
   ) u_twiddle6 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(lvl6_valid),
-      .i_re   (lvl6_re),
-      .i_im   (lvl6_im),
-      .o_valid(tw6_valid),
-      .o_re   (tw6_re),
-      .o_im   (tw6_im)
+      .i_valid(level6_valid),
+      .i_re   (level6_re),
+      .i_im   (level6_im),
+      .o_valid(twiddle6_valid),
+      .o_re   (twiddle6_re),
+      .o_im   (twiddle6_im)
   );
 
   oui_fft_bf #(
@@ -223,26 +223,26 @@ module oui_fft
   ) u_butterfly7 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(tw6_valid),
-      .i_re   (tw6_re),
-      .i_im   (tw6_im),
-      .o_valid(lvl7_valid),
-      .o_re   (lvl7_re),
-      .o_im   (lvl7_im)
+      .i_valid(twiddle6_valid),
+      .i_re   (twiddle6_re),
+      .i_im   (twiddle6_im),
+      .o_valid(level7_valid),
+      .o_re   (level7_re),
+      .o_im   (level7_im)
   );
 
   oui_fft_out u_out (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (lvl7_valid),
-      .i_re         (lvl7_re),
-      .i_im         (lvl7_im),
-      .i_expo_valid (expo_valid),
-      .i_expo       (expo),
-      .i_flush_valid(flush_valid),
-      .i_flush_desc (flush_desc),
-      .o_tone_valid (o_tone_valid),
-      .o_tone       (o_tone)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (level7_valid),
+      .i_re            (level7_re),
+      .i_im            (level7_im),
+      .i_exponent_valid(exponent_valid),
+      .i_exponent      (exponent),
+      .i_flush_valid   (flush_valid),
+      .i_flush_desc    (flush_desc),
+      .o_tone_valid    (o_tone_valid),
+      .o_tone          (o_tone)
   );
 
   oui_fft_tbuf u_tone_buffer (

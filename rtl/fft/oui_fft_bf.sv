@@ -27,41 +27,41 @@ module oui_fft_bf
     logic signed [OUT_W-1:0] im;
   } level_t;
 
-  logic   [FRAME_W-1:0] pos_r;
+  logic   [FRAME_W-1:0] position_r;
   logic                 second;
   logic                 minus_j;
-  level_t               delay_r [DELAY];
+  level_t               delay_r    [DELAY];
   level_t               delayed;
   level_t               raw;
   level_t               lower;
   level_t               sum;
-  level_t               diff;
+  level_t               difference;
   logic                 valid_r;
   level_t               out_r;
 
   // decode the frame position
-  assign second   = pos_r[HALF_BIT-1];
-  assign minus_j  = ROTATE && pos_r[HALF_BIT];
+  assign second = position_r[HALF_BIT-1];
+  assign minus_j = ROTATE && position_r[HALF_BIT];
 
   // rotate the lower input by -j on the odd half of a radix-2^2 pair
-  assign raw.re   = OUT_W'(i_re);
-  assign raw.im   = OUT_W'(i_im);
+  assign raw.re = OUT_W'(i_re);
+  assign raw.im = OUT_W'(i_im);
   assign lower.re = minus_j ? raw.im : raw.re;
   assign lower.im = minus_j ? -raw.re : raw.im;
 
   // add and subtract against the oldest delay entry
-  assign delayed  = delay_r[DELAY-1];
-  assign sum.re   = delayed.re + lower.re;
-  assign sum.im   = delayed.im + lower.im;
-  assign diff.re  = delayed.re - lower.re;
-  assign diff.im  = delayed.im - lower.im;
+  assign delayed = delay_r[DELAY-1];
+  assign sum.re = delayed.re + lower.re;
+  assign sum.im = delayed.im + lower.im;
+  assign difference.re = delayed.re - lower.re;
+  assign difference.im = delayed.im - lower.im;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pos_r   <= FRAME_W'(stage_pos_init(STAGE));
+      position_r <= FRAME_W'(stage_pos_init(STAGE));
       valid_r <= 1'b0;
     end else begin
-      if (i_valid) pos_r <= pos_r + 1'b1;
+      if (i_valid) position_r <= position_r + 1'b1;
       valid_r <= i_valid;
     end
   end
@@ -69,7 +69,7 @@ module oui_fft_bf
   // shift the delay line on every value
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      delay_r[0] <= second ? diff : raw;
+      delay_r[0] <= second ? difference : raw;
       for (int i = 1; i < DELAY; i++) delay_r[i] <= delay_r[i-1];
       out_r <= second ? sum : delayed;
     end

@@ -18,7 +18,7 @@ module oui_fft_bf_ram
 );
 
   localparam int HALF_SETS = FFT_N / 2;
-  localparam int ADDR_W = $clog2(HALF_SETS);
+  localparam int ADDRESS_W = $clog2(HALF_SETS);
   localparam int WORD_W = NUM_ANT * 2 * OUT_W;
 
   typedef struct packed {
@@ -29,89 +29,89 @@ module oui_fft_bf_ram
   typedef level_t [NUM_ANT-1:0] level_set_t;
 
   // frame position
-  logic       [FRAME_W-1:0] pos_r;
-  logic       [  ANT_W-1:0] ant;
-  logic       [  BIN_W-1:0] set_pos;
-  logic                     second;
+  logic       [  FRAME_W-1:0] position_r;
+  logic       [    ANT_W-1:0] antenna;
+  logic       [    BIN_W-1:0] set_position;
+  logic                       second;
 
   // delay RAM access
-  logic                     init_r;
-  logic                     rd_en;
-  logic       [ ADDR_W-1:0] rd_addr;
-  logic       [ WORD_W-1:0] rd_data;
-  logic                     rd_pend_r;
-  level_set_t               hold_r;
-  level_set_t               cur_r;
-  level_set_t               store_r;
-  logic                     wr_en_r;
-  logic       [ ADDR_W-1:0] wr_addr_r;
+  logic                       initial_r;
+  logic                       read_enable;
+  logic       [ADDRESS_W-1:0] read_address;
+  logic       [   WORD_W-1:0] read_data;
+  logic                       read_pending_r;
+  level_set_t                 hold_r;
+  level_set_t                 current_r;
+  level_set_t                 store_r;
+  logic                       write_enable_r;
+  logic       [ADDRESS_W-1:0] write_address_r;
 
   // butterfly
-  level_t                   delayed;
-  level_t                   sum;
-  level_t                   diff;
-  level_t                   raw;
-  logic                     valid_r;
-  level_t                   out_r;
+  level_t                     delayed;
+  level_t                     sum;
+  level_t                     difference;
+  level_t                     raw;
+  logic                       valid_r;
+  level_t                     out_r;
 
-  assign ant     = pos_r[ANT_W-1:0];
-  assign set_pos = pos_r[FRAME_W-1:ANT_W];
-  assign second  = set_pos[BIN_W-1];
+  assign antenna      = position_r[ANT_W-1:0];
+  assign set_position = position_r[FRAME_W-1:ANT_W];
+  assign second       = set_position[BIN_W-1];
 
   // prefetch the next set's delay word at each antenna 0
-  assign rd_en   = init_r || (i_valid && (ant == '0));
-  assign rd_addr = init_r ? '0 : ADDR_W'(set_pos + 1'b1);
+  assign read_enable  = initial_r || (i_valid && (antenna == '0));
+  assign read_address = initial_r ? '0 : ADDRESS_W'(set_position + 1'b1);
 
   oui_ram_1r1w #(
       .DEPTH(HALF_SETS),
       .WIDTH(WORD_W)
   ) u_delay_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_en_r && i_rst_n),
-      .i_wr_addr(wr_addr_r),
+      .i_wr_en  (write_enable_r && i_rst_n),
+      .i_wr_addr(write_address_r),
       .i_wr_data(store_r),
-      .i_rd_en  (rd_en && i_rst_n),
-      .i_rd_addr(rd_addr),
-      .o_rd_data(rd_data)
+      .i_rd_en  (read_enable && i_rst_n),
+      .i_rd_addr(read_address),
+      .o_rd_data(read_data)
   );
 
   // count values and track the prefetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pos_r     <= '0;
-      init_r    <= 1'b1;
-      rd_pend_r <= 1'b0;
-      wr_en_r   <= 1'b0;
-      valid_r   <= 1'b0;
+      position_r     <= '0;
+      initial_r      <= 1'b1;
+      read_pending_r <= 1'b0;
+      write_enable_r <= 1'b0;
+      valid_r        <= 1'b0;
     end else begin
-      if (i_valid) pos_r <= pos_r + 1'b1;
-      init_r    <= 1'b0;
-      rd_pend_r <= rd_en;
-      wr_en_r   <= i_valid && (ant == ANT_W'(NUM_ANT - 1));
+      if (i_valid) position_r <= position_r + 1'b1;
+      initial_r    <= 1'b0;
+      read_pending_r <= read_enable;
+      write_enable_r   <= i_valid && (antenna == ANT_W'(NUM_ANT - 1));
       valid_r   <= i_valid;
     end
   end
 
   // register the RAM word before use
   always_ff @(posedge i_clk) begin
-    if (rd_pend_r) hold_r <= level_set_t'(rd_data);
-    if (i_valid && (ant == '0)) cur_r <= hold_r;
+    if (read_pending_r) hold_r <= level_set_t'(read_data);
+    if (i_valid && (antenna == '0)) current_r <= hold_r;
   end
 
   // add and subtract against this antenna's delayed value
-  assign delayed = (ant == '0) ? hold_r[0] : cur_r[ant];
-  assign raw.re  = OUT_W'(i_re);
-  assign raw.im  = OUT_W'(i_im);
-  assign sum.re  = delayed.re + raw.re;
-  assign sum.im  = delayed.im + raw.im;
-  assign diff.re = delayed.re - raw.re;
-  assign diff.im = delayed.im - raw.im;
+  assign delayed = (antenna == '0) ? hold_r[0] : current_r[antenna];
+  assign raw.re = OUT_W'(i_re);
+  assign raw.im = OUT_W'(i_im);
+  assign sum.re = delayed.re + raw.re;
+  assign sum.im = delayed.im + raw.im;
+  assign difference.re = delayed.re - raw.re;
+  assign difference.im = delayed.im - raw.im;
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       out_r <= second ? sum : delayed;
-      store_r[ant] <= second ? diff : raw;
-      if (ant == ANT_W'(NUM_ANT - 1)) wr_addr_r <= set_pos[ADDR_W-1:0];
+      store_r[antenna] <= second ? difference : raw;
+      if (antenna == ANT_W'(NUM_ANT - 1)) write_address_r <= set_position[ADDRESS_W-1:0];
     end
   end
 
@@ -123,7 +123,7 @@ module oui_fft_bf_ram
   // the prefetched word is in place when its set starts
   a_prefetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && (ant == '0)) |-> !(rd_pend_r || init_r));
+    (i_valid && (antenna == '0)) |-> !(read_pending_r || initial_r));
 `endif
 
 endmodule

@@ -12,8 +12,8 @@ module oui_fft_expo
     input  logic             i_push_last,
     input  smp_t             i_push_data,
     // exponent of the finished window
-    output logic             o_expo_valid,
-    output logic [EXP_W-1:0] o_expo
+    output logic             o_exponent_valid,
+    output logic [EXP_W-1:0] o_exponent
 );
 
   localparam int SQUARE_W = 2 * SMP_W;
@@ -26,13 +26,13 @@ module oui_fft_expo
   logic                       power_valid_r;
   logic                       power_last_r;
   logic        [ POWER_W-1:0] power_r;
-  logic                       acc_done_r;
-  logic        [ENERGY_W-1:0] acc_r;
-  logic                       expo_valid_r;
-  logic        [   EXP_W-1:0] expo_r;
-  logic        [   EXP_W-1:0] expo_nxt;
-  logic signed [SQUARE_W-1:0] prod_re;
-  logic signed [SQUARE_W-1:0] prod_im;
+  logic                       energy_done_r;
+  logic        [ENERGY_W-1:0] energy_r;
+  logic                       exponent_valid_r;
+  logic        [   EXP_W-1:0] exponent_r;
+  logic        [   EXP_W-1:0] exponent_nxt;
+  logic signed [SQUARE_W-1:0] product_re;
+  logic signed [SQUARE_W-1:0] product_im;
 
   // square I and Q
   always_ff @(posedge i_clk) begin
@@ -45,12 +45,12 @@ module oui_fft_expo
     end
   end
 
-  assign prod_re = i_push_data.re * i_push_data.re;
-  assign prod_im = i_push_data.im * i_push_data.im;
+  assign product_re = i_push_data.re * i_push_data.re;
+  assign product_im = i_push_data.im * i_push_data.im;
 
   always_ff @(posedge i_clk) begin
-    square_re_r <= prod_re;
-    square_im_r <= prod_im;
+    square_re_r <= product_re;
+    square_im_r <= product_im;
   end
 
   // add the two squares
@@ -71,40 +71,40 @@ module oui_fft_expo
   // accumulate the window energy
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_r      <= '0;
-      acc_done_r <= 1'b0;
+      energy_r      <= '0;
+      energy_done_r <= 1'b0;
     end else begin
-      if (acc_done_r) acc_r <= '0;
-      else if (power_valid_r) acc_r <= acc_r + ENERGY_W'(power_r);
-      acc_done_r <= power_valid_r && power_last_r;
+      if (energy_done_r) energy_r <= '0;
+      else if (power_valid_r) energy_r <= energy_r + ENERGY_W'(power_r);
+      energy_done_r <= power_valid_r && power_last_r;
     end
   end
 
   // count the thresholds the energy reaches
   always_comb begin
-    expo_nxt = '0;
+    exponent_nxt = '0;
     for (int i = 0; i < EXPO_MAX; i++) begin
-      if ((acc_r >> (EXPO_THR0 + EXPO_STEP * i)) != '0) expo_nxt = expo_nxt + 1'b1;
+      if ((energy_r >> (EXPO_THR0 + EXPO_STEP * i)) != '0) exponent_nxt = exponent_nxt + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      expo_valid_r <= 1'b0;
-      expo_r       <= '0;
+      exponent_valid_r <= 1'b0;
+      exponent_r       <= '0;
     end else begin
-      expo_valid_r <= acc_done_r;
-      if (acc_done_r) expo_r <= expo_nxt;
+      exponent_valid_r <= energy_done_r;
+      if (energy_done_r) exponent_r <= exponent_nxt;
     end
   end
 
-  assign o_expo_valid = expo_valid_r;
-  assign o_expo       = expo_r;
+  assign o_exponent_valid = exponent_valid_r;
+  assign o_exponent       = exponent_r;
 
 `ifndef SYNTHESIS
   // windows are separated by a flush
-  a_acc_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_done_r |-> !power_valid_r);
+  a_energy_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) energy_done_r |-> !power_valid_r);
 `endif
 
 endmodule

@@ -27,20 +27,20 @@ module oui_fft_in
   localparam int GAP_W = ANT_W;
 
   // FIFO state
-  logic      [FIFO_PTR_W-1:0] wr_ptr_r;
-  logic      [FIFO_PTR_W-1:0] rd_ptr_r;
+  logic      [FIFO_PTR_W-1:0] write_pointer_r;
+  logic      [FIFO_PTR_W-1:0] read_pointer_r;
   logic      [FIFO_CNT_W-1:0] count_r;
-  logic      [ SMP_IDX_W-1:0] head_idx_r;
+  logic      [ SMP_IDX_W-1:0] head_index_r;
   logic                       fifo_full;
   logic                       fifo_empty;
   logic                       overwrite;
   logic                       pop;
-  logic      [     SET_W-1:0] ram_rd_data;
+  logic      [     SET_W-1:0] ram_read_data;
 
   // descriptor queue
-  sym_desc_t                  desc_q_r       [DESC_DEPTH];
-  logic      [DESC_PTR_W-1:0] desc_wr_ptr_r;
-  logic      [DESC_PTR_W-1:0] desc_rd_ptr_r;
+  sym_desc_t                  desc_queue_r         [DESC_DEPTH];
+  logic      [DESC_PTR_W-1:0] desc_write_pointer_r;
+  logic      [DESC_PTR_W-1:0] desc_read_pointer_r;
   sym_desc_t                  head_desc;
   logic      [DESC_CNT_W-1:0] desc_count_r;
   logic      [DESC_CNT_W-1:0] desc_count_nxt;
@@ -65,11 +65,11 @@ module oui_fft_in
   smp_set_t                   set_r;
   logic                       set_full_r;
   logic                       set_last_r;
-  logic      [     ANT_W-1:0] ant_r;
+  logic      [     ANT_W-1:0] antenna_r;
   logic                       window_end;
 
   // flush
-  logic                       flush_act_r;
+  logic                       flush_active_r;
   logic      [   FRAME_W-1:0] flush_count_r;
 
   // push and flush outputs
@@ -85,8 +85,8 @@ module oui_fft_in
   assign fifo_empty = (count_r == '0);
 
   // compare the head set with the current window start
-  assign head_desc = desc_q_r[desc_rd_ptr_r];
-  assign lead = head_idx_r - head_desc.win;
+  assign head_desc = desc_queue_r[desc_read_pointer_r];
+  assign lead = head_index_r - head_desc.win;
   assign older = lead[SMP_IDX_W-1];
 
   // choose the head action
@@ -109,47 +109,47 @@ module oui_fft_in
   ) u_fifo_ram (
       .i_clk    (i_clk),
       .i_wr_en  (i_rot_valid && i_rst_n),
-      .i_wr_addr(wr_ptr_r),
+      .i_wr_addr(write_pointer_r),
       .i_wr_data(i_rot_data),
       .i_rd_en  (issue && i_rst_n),
-      .i_rd_addr(rd_ptr_r),
-      .o_rd_data(ram_rd_data)
+      .i_rd_addr(read_pointer_r),
+      .o_rd_data(ram_read_data)
   );
 
   // track FIFO pointers and the head index
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r   <= '0;
-      rd_ptr_r   <= '0;
+      write_pointer_r   <= '0;
+      read_pointer_r   <= '0;
       count_r    <= '0;
-      head_idx_r <= '0;
+      head_index_r <= '0;
     end else begin
-      if (i_rot_valid) wr_ptr_r <= wr_ptr_r + 1'b1;
-      if (pop || overwrite) rd_ptr_r <= rd_ptr_r + 1'b1;
+      if (i_rot_valid) write_pointer_r <= write_pointer_r + 1'b1;
+      if (pop || overwrite) read_pointer_r <= read_pointer_r + 1'b1;
       if (i_rot_valid && !pop && !fifo_full) count_r <= count_r + 1'b1;
       else if (!i_rot_valid && pop) count_r <= count_r - 1'b1;
-      if (pop || overwrite) head_idx_r <= head_idx_r + 1'b1;
-      else if (i_rot_valid && fifo_empty) head_idx_r <= i_rot_idx;
+      if (pop || overwrite) head_index_r <= head_index_r + 1'b1;
+      else if (i_rot_valid && fifo_empty) head_index_r <= i_rot_idx;
     end
   end
 
   // queue descriptors in a ring of two
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      desc_count_r  <= '0;
-      desc_ready_r  <= 1'b0;
-      desc_wr_ptr_r <= '0;
-      desc_rd_ptr_r <= '0;
+      desc_count_r <= '0;
+      desc_ready_r <= 1'b0;
+      desc_write_pointer_r <= '0;
+      desc_read_pointer_r <= '0;
     end else begin
       desc_count_r <= desc_count_nxt;
       desc_ready_r <= (desc_count_nxt < DESC_CNT_W'(DESC_DEPTH));
-      if (desc_take) desc_wr_ptr_r <= desc_wr_ptr_r + 1'b1;
-      if (desc_pop) desc_rd_ptr_r <= desc_rd_ptr_r + 1'b1;
+      if (desc_take) desc_write_pointer_r <= desc_write_pointer_r + 1'b1;
+      if (desc_pop) desc_read_pointer_r <= desc_read_pointer_r + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (desc_take) desc_q_r[desc_wr_ptr_r] <= i_desc;
+    if (desc_take) desc_queue_r[desc_write_pointer_r] <= i_desc;
     if (desc_pop) done_desc_r <= head_desc;
   end
 
@@ -167,7 +167,7 @@ module oui_fft_in
       if (issue) gap_r <= GAP_W'(NUM_ANT - 1);
       else if (gap_r != '0) gap_r <= gap_r - 1'b1;
       if (issue_last) flush_due_r <= 1'b1;
-      else if (flush_act_r && (flush_count_r == FRAME_W'(FRAME_LEN - 1))) flush_due_r <= 1'b0;
+      else if (flush_active_r && (flush_count_r == FRAME_W'(FRAME_LEN - 1))) flush_due_r <= 1'b0;
       ram_valid_r <= issue;
       ram_last_r  <= issue_last;
     end
@@ -175,40 +175,40 @@ module oui_fft_in
 
   // register the RAM word, then shift its antennas out
   always_ff @(posedge i_clk) begin
-    if (ram_valid_r) set_r <= smp_set_t'(ram_rd_data);
+    if (ram_valid_r) set_r <= smp_set_t'(ram_read_data);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       set_full_r <= 1'b0;
       set_last_r <= 1'b0;
-      ant_r      <= '0;
+      antenna_r  <= '0;
     end else begin
       if (ram_valid_r) begin
         set_full_r <= 1'b1;
         set_last_r <= ram_last_r;
-        ant_r      <= '0;
+        antenna_r  <= '0;
       end else if (set_full_r) begin
-        ant_r <= ant_r + 1'b1;
-        if (ant_r == ANT_W'(NUM_ANT - 1)) set_full_r <= 1'b0;
+        antenna_r <= antenna_r + 1'b1;
+        if (antenna_r == ANT_W'(NUM_ANT - 1)) set_full_r <= 1'b0;
       end
     end
   end
 
   // run the flush frame after the last value of a window
-  assign window_end = set_full_r && set_last_r && (ant_r == ANT_W'(NUM_ANT - 1));
+  assign window_end = set_full_r && set_last_r && (antenna_r == ANT_W'(NUM_ANT - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_act_r   <= 1'b0;
-      flush_count_r <= '0;
+      flush_active_r <= 1'b0;
+      flush_count_r  <= '0;
     end else begin
       if (window_end) begin
-        flush_act_r   <= 1'b1;
-        flush_count_r <= '0;
-      end else if (flush_act_r) begin
+        flush_active_r <= 1'b1;
+        flush_count_r  <= '0;
+      end else if (flush_active_r) begin
         flush_count_r <= flush_count_r + 1'b1;
-        if (flush_count_r == FRAME_W'(FRAME_LEN - 1)) flush_act_r <= 1'b0;
+        if (flush_count_r == FRAME_W'(FRAME_LEN - 1)) flush_active_r <= 1'b0;
       end
     end
   end
@@ -221,16 +221,16 @@ module oui_fft_in
       push_last_r   <= 1'b0;
       flush_valid_r <= 1'b0;
     end else begin
-      push_valid_r  <= set_full_r || flush_act_r;
+      push_valid_r  <= set_full_r || flush_active_r;
       push_real_r   <= set_full_r;
       push_last_r   <= window_end;
-      flush_valid_r <= flush_act_r && (flush_count_r == '0);
+      flush_valid_r <= flush_active_r && (flush_count_r == '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    push_data_r <= set_full_r ? set_r[ant_r] : '0;
-    if (flush_act_r && (flush_count_r == '0)) flush_desc_r <= done_desc_r;
+    push_data_r <= set_full_r ? set_r[antenna_r] : '0;
+    if (flush_active_r && (flush_count_r == '0)) flush_desc_r <= done_desc_r;
   end
 
   assign o_desc_ready  = desc_ready_r;
@@ -250,21 +250,21 @@ module oui_fft_in
   // every window starts on its own first sample
   a_window_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue && (set_count_r == '0)) |-> (head_idx_r == head_desc.win));
+    (issue && (set_count_r == '0)) |-> (head_index_r == head_desc.win));
 
   // sample indices are consecutive
-  a_idx_step :
+  a_index_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rot_valid && !fifo_empty) |-> (i_rot_idx == head_idx_r + SMP_IDX_W'(count_r)));
+    (i_rot_valid && !fifo_empty) |-> (i_rot_idx == head_index_r + SMP_IDX_W'(count_r)));
 
   // flush runs at one value per cycle
   a_flush_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (flush_act_r && (flush_count_r != FRAME_W'(FRAME_LEN - 1))) |=> flush_act_r);
+    (flush_active_r && (flush_count_r != FRAME_W'(FRAME_LEN - 1))) |=> flush_active_r);
 
   // no window value is pushed during a flush
   a_flush_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_full_r && flush_act_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_full_r && flush_active_r));
 
   // a waiting descriptor may be withdrawn but not changed
   a_desc_stable :

@@ -11,8 +11,8 @@ module oui_fft_out
     input  logic signed [FINAL_W-1:0] i_re,
     input  logic signed [FINAL_W-1:0] i_im,
     // symbol exponent and descriptor
-    input  logic                      i_expo_valid,
-    input  logic        [  EXP_W-1:0] i_expo,
+    input  logic                      i_exponent_valid,
+    input  logic        [  EXP_W-1:0] i_exponent,
     input  logic                      i_flush_valid,
     input  sym_desc_t                 i_flush_desc,
     // tone beats
@@ -28,12 +28,12 @@ module oui_fft_out
   // output frame count, odd frames are flush frames
   logic        [COUNT_W-1:0] count_r;
   logic                      real_frame;
-  logic        [  ANT_W-1:0] ant;
+  logic        [  ANT_W-1:0] antenna;
   logic        [  BIN_W-1:0] q;
 
   // symbol state
-  logic        [  EXP_W-1:0] expo_r;
-  logic                      expo_fresh_r;
+  logic        [  EXP_W-1:0] exponent_r;
+  logic                      exponent_fresh_r;
   sym_desc_t                 desc_r;
   logic                      desc_fresh_r;
 
@@ -46,14 +46,14 @@ module oui_fft_out
   logic signed [ROUND_W-1:0] half;
 
   // shift and clamp stage
-  logic                      sat_valid_r;
-  logic        [  ANT_W-1:0] sat_ant_r;
-  logic        [  BIN_W-1:0] sat_q_r;
-  tone_t                     sat_r;
-  logic signed [ROUND_W-1:0] shift_re;
-  logic signed [ROUND_W-1:0] shift_im;
+  logic                      clamped_valid_r;
+  logic        [  ANT_W-1:0] clamped_antenna_r;
+  logic        [  BIN_W-1:0] clamped_q_r;
+  tone_t                     clamped_r;
+  logic signed [ROUND_W-1:0] shifted_re;
+  logic signed [ROUND_W-1:0] shifted_im;
 
-  logic                      sym_end;
+  logic                      symbol_end;
 
   // beat
   logic                      tone_valid_r;
@@ -67,9 +67,9 @@ module oui_fft_out
   endfunction
 
   assign real_frame = !count_r[COUNT_W-1];
-  assign ant        = count_r[ANT_W-1:0];
+  assign antenna    = count_r[ANT_W-1:0];
   assign q          = count_r[FRAME_W-1:ANT_W];
-  assign half       = (expo_r == '0) ? '0 : ROUND_W'(1) <<< (expo_r - 1'b1);
+  assign half       = (exponent_r == '0) ? '0 : ROUND_W'(1) <<< (exponent_r - 1'b1);
 
   // count outputs, starting inside the flush frame before the first window
   always_ff @(posedge i_clk) begin
@@ -83,14 +83,14 @@ module oui_fft_out
   // hold the exponent and descriptor of the symbol
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      expo_r       <= '0;
-      expo_fresh_r <= 1'b0;
+      exponent_r       <= '0;
+      exponent_fresh_r <= 1'b0;
     end else begin
-      if (i_expo_valid) begin
-        expo_r       <= i_expo;
-        expo_fresh_r <= 1'b1;
-      end else if (sym_end) begin
-        expo_fresh_r <= 1'b0;
+      if (i_exponent_valid) begin
+        exponent_r       <= i_exponent;
+        exponent_fresh_r <= 1'b1;
+      end else if (symbol_end) begin
+        exponent_fresh_r <= 1'b0;
       end
     end
   end
@@ -118,31 +118,31 @@ module oui_fft_out
   end
 
   always_ff @(posedge i_clk) begin
-    rounded_antenna_r <= ant;
+    rounded_antenna_r <= antenna;
     rounded_q_r <= q;
     rounded_re_r <= ROUND_W'(i_re) + half;
     rounded_im_r <= ROUND_W'(i_im) + half;
   end
 
   // shift by the exponent and clamp
-  assign shift_re = rounded_re_r >>> expo_r;
-  assign shift_im = rounded_im_r >>> expo_r;
-  assign sym_end  = sat_valid_r && (sat_q_r == BIN_W'(FFT_N - 1))
-      && (sat_ant_r == ANT_W'(NUM_ANT - 1));
+  assign shifted_re = rounded_re_r >>> exponent_r;
+  assign shifted_im = rounded_im_r >>> exponent_r;
+  assign symbol_end  = clamped_valid_r && (clamped_q_r == BIN_W'(FFT_N - 1))
+      && (clamped_antenna_r == ANT_W'(NUM_ANT - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sat_valid_r <= 1'b0;
+      clamped_valid_r <= 1'b0;
     end else begin
-      sat_valid_r <= rounded_valid_r;
+      clamped_valid_r <= rounded_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sat_ant_r <= rounded_antenna_r;
-    sat_q_r   <= rounded_q_r;
-    sat_r.re  <= clamp_tone(shift_re);
-    sat_r.im  <= clamp_tone(shift_im);
+    clamped_antenna_r <= rounded_antenna_r;
+    clamped_q_r <= rounded_q_r;
+    clamped_r.re <= clamp_tone(shifted_re);
+    clamped_r.im <= clamp_tone(shifted_im);
   end
 
   // gather four antennas into one beat
@@ -150,18 +150,18 @@ module oui_fft_out
     if (!i_rst_n) begin
       tone_valid_r <= 1'b0;
     end else begin
-      tone_valid_r <= sat_valid_r && (sat_ant_r == ANT_W'(NUM_ANT - 1));
+      tone_valid_r <= clamped_valid_r && (clamped_antenna_r == ANT_W'(NUM_ANT - 1));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sat_valid_r) begin
-      tone_r.data[sat_ant_r] <= sat_r;
-      tone_r.desc            <= desc_r;
-      tone_r.expo            <= expo_r;
-      tone_r.bin             <= bitrev(sat_q_r);
-      tone_r.first           <= (sat_q_r == '0);
-      tone_r.last            <= (sat_q_r == BIN_W'(FFT_N - 1));
+    if (clamped_valid_r) begin
+      tone_r.data[clamped_antenna_r] <= clamped_r;
+      tone_r.desc                    <= desc_r;
+      tone_r.expo                    <= exponent_r;
+      tone_r.bin                     <= bitrev(clamped_q_r);
+      tone_r.first                   <= (clamped_q_r == '0);
+      tone_r.last                    <= (clamped_q_r == BIN_W'(FFT_N - 1));
     end
   end
 
@@ -170,19 +170,19 @@ module oui_fft_out
 
 `ifndef SYNTHESIS
   // the exponent is in place before the first tone is scaled
-  a_expo_ready :
+  a_exponent_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && real_frame && (q == '0) && (ant == '0)) |-> expo_fresh_r);
+    (i_valid && real_frame && (q == '0) && (antenna == '0)) |-> exponent_fresh_r);
 
   // the descriptor is in place before the first beat
   a_desc_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (sat_valid_r && (sat_q_r == '0) && (sat_ant_r == '0)) |-> desc_fresh_r);
+    (clamped_valid_r && (clamped_q_r == '0) && (clamped_antenna_r == '0)) |-> desc_fresh_r);
 
   // the exponent holds while a symbol is scaled
-  a_expo_hold :
+  a_exponent_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rounded_valid_r || sat_valid_r) |-> !i_expo_valid);
+    (rounded_valid_r || clamped_valid_r) |-> !i_exponent_valid);
 `endif
 
 endmodule

@@ -63,7 +63,7 @@ module oui_tbuf_fv
   assign ram_wr_addr = dut.u_tone_ram.i_wr_addr;
   assign state       = dut.state_r;
   assign held_desc   = dut.desc_r;
-  assign held_expo   = dut.expo_r;
+  assign held_expo   = dut.exponent_r;
 
   oui_tbuf_ref u_ref (
       .i_clk        (i_clk),
