@@ -530,7 +530,7 @@ Assertions
      - A symbol gives exactly ``Nss`` beats per data tone and one ``last``
    * - ``a_start_closed``, ``a_release_open``
      - One release per started symbol, and no start before it
-   * - ``a_sym_drained``
+   * - ``a_symbol_drained``
      - A symbol starts only once the beats of the previous one have left the pipeline
    * - ``a_qr_match``
      - The bank's stream count matches a data symbol's ``Nss``
@@ -538,7 +538,7 @@ Assertions
      - The tone buffer holds only header and data symbols
    * - ``a_no_pilot_read``
      - No pilot tone is read
-   * - ``a_rot_range``
+   * - ``a_rotation_range``
      - The rotated row fits in 21 bits
    * - ``a_sic_step``
      - The cancellation stages run in step with the row control

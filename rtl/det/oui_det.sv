@@ -33,15 +33,15 @@ module oui_det
     output logic       [MAX_STREAMS-1:0][ERR_OUT_W-1:0] o_err_energy
 );
 
-  localparam int ERROR_LAT = 3;
+  localparam int ERROR_LATENCY = 3;
 
   // taps of the row control and their cycle after the read
   localparam int TAP_READ = 0;
   localparam int TAP_PHASE = 1;
   localparam int TAP_Z = 2;
-  localparam int TAP_SC = 3;
+  localparam int TAP_ROTATION = 3;
   localparam int TAP_V = 4;
-  localparam int TAP_VC = 5;
+  localparam int TAP_CANCELLED = 5;
   localparam int TAP_LLR = 6;
   localparam int TAPS = 7;
   localparam int TAP_AT[TAPS] = '{RD_LAT, PHASE_IN_AT, Z_AT, SC_AT, V_AT, VC_AT, LLR_AT};
@@ -49,11 +49,11 @@ module oui_det
   // rows issued by the control
   logic                       row_valid;
   det_meta_t                  row_meta;
-  det_sym_t                   sym;
+  det_sym_t                   symbol;
 
   // row control down the pipeline
-  logic                       tap_valid     [         TAPS];
-  det_meta_t                  tap_meta      [         TAPS];
+  logic                       tap_valid       [         TAPS];
+  det_meta_t                  tap_meta        [         TAPS];
 
   // datapath
   logic                       z_valid;
@@ -62,40 +62,40 @@ module oui_det
   logic        [     D_W-1:0] level;
   logic        [     C_W-1:0] weight;
   logic        [     D_W-1:0] level_at_v;
-  det_coefs_t                 coefs;
+  det_coefs_t                 coefficients;
   logic        [STREAM_W-1:0] stream;
   logic        [STREAM_W-1:0] stream_at_g;
   logic        [STREAM_W-1:0] stream_at_llr;
-  logic                       sic_valid     [MAX_STREAMS+1];
-  logic        [STREAM_W-1:0] sic_row       [MAX_STREAMS+1];
-  logic signed [     V_W-1:0] sic_re        [MAX_STREAMS+1];
-  logic signed [     V_W-1:0] sic_im        [MAX_STREAMS+1];
-  logic        [     D_W-1:0] sic_d         [MAX_STREAMS+1];
-  det_coefs_t                 sic_coefs     [MAX_STREAMS+1];
-  logic signed [     V_W-1:0] vc_re;
-  logic signed [     V_W-1:0] vc_im;
+  logic                       sic_valid       [MAX_STREAMS+1];
+  logic        [STREAM_W-1:0] sic_row         [MAX_STREAMS+1];
+  logic signed [     V_W-1:0] sic_re          [MAX_STREAMS+1];
+  logic signed [     V_W-1:0] sic_im          [MAX_STREAMS+1];
+  logic        [     D_W-1:0] sic_level       [MAX_STREAMS+1];
+  det_coefs_t                 sic_coefficients[MAX_STREAMS+1];
+  logic signed [     V_W-1:0] cancelled_re;
+  logic signed [     V_W-1:0] cancelled_im;
   det_levels_t                levels;
   det_levels_t                levels_late;
   logic        [     C_W-1:0] weight_at_g;
   logic                       phase_valid;
-  logic signed [    SC_W-1:0] cos_val;
-  logic signed [    SC_W-1:0] sin_val;
+  logic signed [    SC_W-1:0] cosine;
+  logic signed [    SC_W-1:0] sine;
   logic                       v_valid;
   logic signed [     V_W-1:0] v_re;
   logic signed [     V_W-1:0] v_im;
-  logic signed [     G_W-1:0] g_re          [BITS_PER_AXIS];
-  logic signed [     G_W-1:0] g_im          [BITS_PER_AXIS];
-  logic                       neg_re;
-  logic                       neg_im;
-  logic signed [     E_W-1:0] err_re;
-  logic signed [     E_W-1:0] err_im;
-  logic signed [   LLR_W-1:0] llr_re        [BITS_PER_AXIS];
-  logic signed [   LLR_W-1:0] llr_im        [BITS_PER_AXIS];
+  logic signed [     G_W-1:0] g_re            [BITS_PER_AXIS];
+  logic signed [     G_W-1:0] g_im            [BITS_PER_AXIS];
+  logic                       negative_re;
+  logic                       negative_im;
+  logic signed [     E_W-1:0] error_re;
+  logic signed [     E_W-1:0] error_im;
+  logic signed [   LLR_W-1:0] llr_re          [BITS_PER_AXIS];
+  logic signed [   LLR_W-1:0] llr_im          [BITS_PER_AXIS];
   logic        [ERR_SQ_W-1:0] energy;
   logic        [ERR_SQ_W-1:0] energy_at_llr;
   logic                       bpsk;
 
-  oui_det_ctrl u_ctrl (
+  oui_det_ctrl u_control (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_tb_sym_valid(i_tb_sym_valid),
@@ -115,7 +115,7 @@ module oui_det
       .i_credit_ret  (i_credit_ret),
       .o_row_valid   (row_valid),
       .o_row_meta    (row_meta),
-      .o_sym         (sym)
+      .o_symbol      (symbol)
   );
 
   // carry the row control along the pipeline
@@ -149,22 +149,22 @@ module oui_det
 
   // form the row
   oui_det_row u_row (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (tap_valid[TAP_READ]),
-      .i_lead  (tap_meta[TAP_READ].lead),
-      .i_row   (tap_meta[TAP_READ].row),
-      .i_nss_m1(sym.nss_m1),
-      .i_modu  (sym.modu),
-      .i_tone  (i_tb_rd_data),
-      .i_qr    (i_qr_rd_data),
-      .o_valid (z_valid),
-      .o_z_re  (z_re),
-      .o_z_im  (z_im),
-      .o_d     (level),
-      .o_c     (weight),
-      .o_coefs (coefs),
-      .o_stream(stream)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (tap_valid[TAP_READ]),
+      .i_lead        (tap_meta[TAP_READ].lead),
+      .i_row         (tap_meta[TAP_READ].row),
+      .i_nss_m1      (symbol.nss_m1),
+      .i_modu        (symbol.modu),
+      .i_tone        (i_tb_rd_data),
+      .i_qr          (i_qr_rd_data),
+      .o_valid       (z_valid),
+      .o_z_re        (z_re),
+      .o_z_im        (z_im),
+      .o_d           (level),
+      .o_c           (weight),
+      .o_coefficients(coefficients),
+      .o_stream      (stream)
   );
 
   // look up the tracked phase of the tone
@@ -173,26 +173,26 @@ module oui_det
       .i_rst_n(i_rst_n),
       .i_valid(tap_valid[TAP_PHASE]),
       .i_tone (tap_meta[TAP_PHASE].tone),
-      .i_phase(sym.phase),
-      .i_slope(sym.slope),
+      .i_phase(symbol.phase),
+      .i_slope(symbol.slope),
       .o_valid(phase_valid),
-      .o_cos  (cos_val),
-      .o_sin  (sin_val)
+      .o_cos  (cosine),
+      .o_sin  (sine)
   );
 
   // align and rotate
   oui_det_rotate u_rotate (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (z_valid),
-      .i_z_re     (z_re),
-      .i_z_im     (z_im),
-      .i_expo_diff(sym.expo_diff),
-      .i_cos      (cos_val),
-      .i_sin      (sin_val),
-      .o_valid    (v_valid),
-      .o_v_re     (v_re),
-      .o_v_im     (v_im)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_valid              (z_valid),
+      .i_z_re               (z_re),
+      .i_z_im               (z_im),
+      .i_exponent_difference(symbol.expo_diff),
+      .i_cos                (cosine),
+      .i_sin                (sine),
+      .o_valid              (v_valid),
+      .o_v_re               (v_re),
+      .o_v_im               (v_im)
   );
 
   // hold the level spacing and the coefficients until v is ready
@@ -203,9 +203,9 @@ module oui_det
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(1'b0),
-      .i_data ({level, coefs}),
+      .i_data ({level, coefficients}),
       .o_valid(),
-      .o_data ({sic_d[0], sic_coefs[0]})
+      .o_data ({sic_level[0], sic_coefficients[0]})
   );
 
   oui_delay #(
@@ -240,32 +240,32 @@ module oui_det
 
   for (genvar i = 0; i < MAX_STREAMS; i++) begin : g_sic
     oui_det_sic u_sic (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_enable(i <= int'(sym.nss_m1)),
-        .i_layer (STREAM_W'(int'(sym.nss_m1) - i)),
-        .i_modu  (sym.modu),
-        .i_valid (sic_valid[i]),
-        .i_row   (sic_row[i]),
-        .i_v_re  (sic_re[i]),
-        .i_v_im  (sic_im[i]),
-        .i_d     (sic_d[i]),
-        .i_coefs (sic_coefs[i]),
-        .o_valid (sic_valid[i+1]),
-        .o_row   (sic_row[i+1]),
-        .o_v_re  (sic_re[i+1]),
-        .o_v_im  (sic_im[i+1]),
-        .o_d     (sic_d[i+1]),
-        .o_coefs (sic_coefs[i+1])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_enable      (i <= int'(symbol.nss_m1)),
+        .i_layer       (STREAM_W'(int'(symbol.nss_m1) - i)),
+        .i_modu        (symbol.modu),
+        .i_valid       (sic_valid[i]),
+        .i_row         (sic_row[i]),
+        .i_v_re        (sic_re[i]),
+        .i_v_im        (sic_im[i]),
+        .i_d           (sic_level[i]),
+        .i_coefficients(sic_coefficients[i]),
+        .o_valid       (sic_valid[i+1]),
+        .o_row         (sic_row[i+1]),
+        .o_v_re        (sic_re[i+1]),
+        .o_v_im        (sic_im[i+1]),
+        .o_d           (sic_level[i+1]),
+        .o_coefficients(sic_coefficients[i+1])
     );
   end
 
-  assign vc_re      = sic_re[MAX_STREAMS];
-  assign vc_im      = sic_im[MAX_STREAMS];
-  assign level_at_v = sic_d[MAX_STREAMS];
+  assign cancelled_re = sic_re[MAX_STREAMS];
+  assign cancelled_im = sic_im[MAX_STREAMS];
+  assign level_at_v   = sic_level[MAX_STREAMS];
 
   // compute the axis functions, with no Q level for BPSK
-  assign bpsk       = (sym.modu == MOD_BPSK);
+  assign bpsk         = (symbol.modu == MOD_BPSK);
 
   oui_det_levels u_levels (
       .i_clk        (i_clk),
@@ -276,66 +276,66 @@ module oui_det
 
   oui_det_axis u_axis_re (
       .i_clk        (i_clk),
-      .i_x          (vc_re),
+      .i_x          (cancelled_re),
       .i_levels     (levels),
       .i_levels_late(levels_late),
-      .i_modu       (sym.modu),
+      .i_modu       (symbol.modu),
       .i_no_level   (1'b0),
       .o_g          (g_re),
-      .o_neg        (neg_re),
-      .o_err        (err_re)
+      .o_negative   (negative_re),
+      .o_error      (error_re)
   );
 
   oui_det_axis u_axis_im (
       .i_clk        (i_clk),
-      .i_x          (vc_im),
+      .i_x          (cancelled_im),
       .i_levels     (levels),
       .i_levels_late(levels_late),
-      .i_modu       (sym.modu),
+      .i_modu       (symbol.modu),
       .i_no_level   (bpsk),
       .o_g          (g_im),
-      .o_neg        (neg_im),
-      .o_err        (err_im)
+      .o_negative   (negative_im),
+      .o_error      (error_im)
   );
 
   // weight each bit, the first bit of an axis is its sign bit
   for (genvar b = 0; b < BITS_PER_AXIS; b++) begin : g_bit
     oui_det_weight u_weight_re (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_g    (g_re[b]),
-        .i_neg  (neg_re),
-        .i_odd  (b == 0),
-        .i_c    (weight_at_g),
-        .i_shift(sym.weight_shift),
-        .i_scale(sym.llr_scale),
-        .o_llr  (llr_re[b])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_g       (g_re[b]),
+        .i_negative(negative_re),
+        .i_odd     (b == 0),
+        .i_c       (weight_at_g),
+        .i_shift   (symbol.weight_shift),
+        .i_scale   (symbol.llr_scale),
+        .o_llr     (llr_re[b])
     );
 
     oui_det_weight u_weight_im (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_g    (g_im[b]),
-        .i_neg  (neg_im),
-        .i_odd  (b == 0),
-        .i_c    (weight_at_g),
-        .i_shift(sym.weight_shift),
-        .i_scale(sym.llr_scale),
-        .o_llr  (llr_im[b])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_g       (g_im[b]),
+        .i_negative(negative_im),
+        .i_odd     (b == 0),
+        .i_c       (weight_at_g),
+        .i_shift   (symbol.weight_shift),
+        .i_scale   (symbol.llr_scale),
+        .o_llr     (llr_im[b])
     );
   end
 
   // measure the error against the decisions
   oui_det_error u_error (
       .i_clk   (i_clk),
-      .i_err_re(err_re),
-      .i_err_im(err_im),
+      .i_error_re(error_re),
+      .i_error_im(error_im),
       .o_energy(energy)
   );
 
   oui_delay #(
       .WIDTH(ERR_SQ_W),
-      .DEPTH(WEIGHT_LAT - ERROR_LAT)
+      .DEPTH(WEIGHT_LAT - ERROR_LATENCY)
   ) u_energy_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -351,7 +351,7 @@ module oui_det
       .i_valid     (tap_valid[TAP_LLR]),
       .i_meta      (tap_meta[TAP_LLR]),
       .i_stream    (stream_at_llr),
-      .i_sym       (sym),
+      .i_symbol    (symbol),
       .i_llr_re    (llr_re),
       .i_llr_im    (llr_im),
       .i_energy    (energy_at_llr),
@@ -363,7 +363,7 @@ module oui_det
 
   // the last stage passes coefficients and rows that nothing reads
   logic unused_sic;
-  assign unused_sic = ^{sic_coefs[MAX_STREAMS], sic_row[MAX_STREAMS]};
+  assign unused_sic = ^{sic_coefficients[MAX_STREAMS], sic_row[MAX_STREAMS]};
 
 `ifndef SYNTHESIS
   // datapath valids line up with the row control
@@ -371,14 +371,14 @@ module oui_det
   assert property (@(posedge i_clk) disable iff (!i_rst_n) z_valid == tap_valid[TAP_Z]);
 
   a_phase_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_valid == tap_valid[TAP_SC]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_valid == tap_valid[TAP_ROTATION]);
 
   a_v_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) v_valid == tap_valid[TAP_V]);
 
   a_sic_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sic_valid[MAX_STREAMS] == tap_valid[TAP_VC]);
+      sic_valid[MAX_STREAMS] == tap_valid[TAP_CANCELLED]);
 
   // a symbol starts only once the previous one has left the pipeline
   int rows_in_flight_r;
@@ -388,23 +388,23 @@ module oui_det
     else rows_in_flight_r <= rows_in_flight_r + int'(row_valid) - int'(tap_valid[TAP_LLR]);
   end
 
-  a_sym_drained :
+  a_symbol_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      sym
+      symbol
   ) |-> (rows_in_flight_r == 0));
 
   // every symbol ends with exactly one last beat
-  logic [$clog2(MAX_STREAMS*USED_40+1)-1:0] beat_cnt_r;
+  logic [$clog2(MAX_STREAMS*USED_40+1)-1:0] beat_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) beat_cnt_r <= '0;
-    else if (o_llr_valid) beat_cnt_r <= o_llr.last ? '0 : beat_cnt_r + 1'b1;
+    if (!i_rst_n) beat_count_r <= '0;
+    else if (o_llr_valid) beat_count_r <= o_llr.last ? '0 : beat_count_r + 1'b1;
   end
 
   a_beats_per_symbol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_llr_valid && o_llr.last |->
-      (int'(beat_cnt_r) + 1 == (int'(sym.nss_m1) + 1) * (sym.bw40 ? DATA_40 : DATA_20)));
+      (int'(beat_count_r) + 1 == (int'(symbol.nss_m1) + 1) * (symbol.bw40 ? DATA_40 : DATA_20)));
 `endif
 
 endmodule

@@ -5,16 +5,16 @@ module oui_det_error
   import oui_det_pkg::*;
 (
     input  logic                       i_clk,
-    input  logic signed [     E_W-1:0] i_err_re,
-    input  logic signed [     E_W-1:0] i_err_im,
+    input  logic signed [     E_W-1:0] i_error_re,
+    input  logic signed [     E_W-1:0] i_error_im,
     output logic        [ERR_SQ_W-1:0] o_energy
 );
 
-  localparam logic signed [E_W-1:0] ERR_MAX = E_W'((1 << (ERR_W - 1)) - 1);
-  localparam logic signed [E_W-1:0] ERR_MIN = -E_W'(1 << (ERR_W - 1));
+  localparam logic signed [E_W-1:0] ERROR_MAX = E_W'((1 << (ERR_W - 1)) - 1);
+  localparam logic signed [E_W-1:0] ERROR_MIN = -E_W'(1 << (ERR_W - 1));
 
-  logic signed [     E_W-1:0] round_re;
-  logic signed [     E_W-1:0] round_im;
+  logic signed [     E_W-1:0] rounded_re;
+  logic signed [     E_W-1:0] rounded_im;
   logic signed [   ERR_W-1:0] short_re_r;
   logic signed [   ERR_W-1:0] short_im_r;
   logic        [ERR_SQ_W-2:0] square_re_r;
@@ -22,16 +22,16 @@ module oui_det_error
   logic        [ERR_SQ_W-1:0] energy_r;
 
   // drop four bits and saturate
-  assign round_re = (i_err_re + E_W'(1 << (ERR_SHIFT - 1))) >>> ERR_SHIFT;
-  assign round_im = (i_err_im + E_W'(1 << (ERR_SHIFT - 1))) >>> ERR_SHIFT;
+  assign rounded_re = (i_error_re + E_W'(1 << (ERR_SHIFT - 1))) >>> ERR_SHIFT;
+  assign rounded_im = (i_error_im + E_W'(1 << (ERR_SHIFT - 1))) >>> ERR_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    if (round_re > ERR_MAX) short_re_r <= ERR_W'(ERR_MAX);
-    else if (round_re < ERR_MIN) short_re_r <= ERR_W'(ERR_MIN);
-    else short_re_r <= ERR_W'(round_re);
-    if (round_im > ERR_MAX) short_im_r <= ERR_W'(ERR_MAX);
-    else if (round_im < ERR_MIN) short_im_r <= ERR_W'(ERR_MIN);
-    else short_im_r <= ERR_W'(round_im);
+    if (rounded_re > ERROR_MAX) short_re_r <= ERR_W'(ERROR_MAX);
+    else if (rounded_re < ERROR_MIN) short_re_r <= ERR_W'(ERROR_MIN);
+    else short_re_r <= ERR_W'(rounded_re);
+    if (rounded_im > ERROR_MAX) short_im_r <= ERR_W'(ERROR_MAX);
+    else if (rounded_im < ERROR_MIN) short_im_r <= ERR_W'(ERROR_MIN);
+    else short_im_r <= ERR_W'(rounded_im);
   end
 
   // square and add

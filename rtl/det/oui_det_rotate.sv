@@ -9,7 +9,7 @@ module oui_det_rotate
     input  logic                     i_valid,
     input  logic signed [   Z_W-1:0] i_z_re,
     input  logic signed [   Z_W-1:0] i_z_im,
-    input  logic signed [DIFF_W-1:0] i_expo_diff,
+    input  logic signed [DIFF_W-1:0] i_exponent_difference,
     input  logic signed [  SC_W-1:0] i_cos,
     input  logic signed [  SC_W-1:0] i_sin,
     output logic                     o_valid,
@@ -21,26 +21,26 @@ module oui_det_rotate
   localparam int SHIFTED_W = Z_W + (1 << (DIFF_W - 1));
   localparam logic signed [SHIFTED_W-1:0] ZA_MAX = SHIFTED_W'((1 << (ZA_W - 1)) - 1);
   localparam logic signed [SHIFTED_W-1:0] ZA_MIN = -SHIFTED_W'(1 << (ZA_W - 1));
-  localparam int MUL_W = ZA_W + SC_W;
+  localparam int PRODUCT_W = ZA_W + SC_W;
 
   logic        [  ROT_LAT-1:0] valid_r;
 
-  logic                        up_r;
-  logic signed [SHIFTED_W-1:0] shift_re_r;
-  logic signed [SHIFTED_W-1:0] shift_im_r;
+  logic                        shift_up_r;
+  logic signed [SHIFTED_W-1:0] shifted_re_r;
+  logic signed [SHIFTED_W-1:0] shifted_im_r;
   logic signed [     ZA_W-1:0] za_re_r;
   logic signed [     ZA_W-1:0] za_im_r;
-  logic signed [    MUL_W-1:0] re_cos;
-  logic signed [    MUL_W-1:0] im_sin;
-  logic signed [    MUL_W-1:0] re_sin;
-  logic signed [    MUL_W-1:0] im_cos;
-  logic signed [    ROT_W-1:0] rot_re_r;
-  logic signed [    ROT_W-1:0] rot_im_r;
-  logic signed [    ROT_W-1:0] rot_round_re;
-  logic signed [    ROT_W-1:0] rot_round_im;
+  logic signed [PRODUCT_W-1:0] re_cos;
+  logic signed [PRODUCT_W-1:0] im_sin;
+  logic signed [PRODUCT_W-1:0] re_sin;
+  logic signed [PRODUCT_W-1:0] im_cos;
+  logic signed [    ROT_W-1:0] rotated_re_r;
+  logic signed [    ROT_W-1:0] rotated_im_r;
+  logic signed [    ROT_W-1:0] rounded_re;
+  logic signed [    ROT_W-1:0] rounded_im;
   logic signed [      V_W-1:0] v_re_r;
   logic signed [      V_W-1:0] v_im_r;
-  logic        [   DIFF_W-2:0] down_by;
+  logic        [   DIFF_W-2:0] down_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
@@ -48,31 +48,31 @@ module oui_det_rotate
   end
 
   // shift up, or down by one less than needed to keep the rounding bit
-  assign down_by = (DIFF_W - 1)'(-i_expo_diff - DIFF_W'(1));
+  assign down_shift = (DIFF_W - 1)'(-i_exponent_difference - DIFF_W'(1));
 
   always_ff @(posedge i_clk) begin
-    up_r <= (i_expo_diff >= 0);
-    if (i_expo_diff >= 0) begin
-      shift_re_r <= SHIFTED_W'(i_z_re) <<< $unsigned(i_expo_diff);
-      shift_im_r <= SHIFTED_W'(i_z_im) <<< $unsigned(i_expo_diff);
+    shift_up_r <= (i_exponent_difference >= 0);
+    if (i_exponent_difference >= 0) begin
+      shifted_re_r <= SHIFTED_W'(i_z_re) <<< $unsigned(i_exponent_difference);
+      shifted_im_r <= SHIFTED_W'(i_z_im) <<< $unsigned(i_exponent_difference);
     end else begin
-      shift_re_r <= SHIFTED_W'(i_z_re) >>> down_by;
-      shift_im_r <= SHIFTED_W'(i_z_im) >>> down_by;
+      shifted_re_r <= SHIFTED_W'(i_z_re) >>> down_shift;
+      shifted_im_r <= SHIFTED_W'(i_z_im) >>> down_shift;
     end
   end
 
   // saturate the upward shift, round the downward one
   always_ff @(posedge i_clk) begin
-    if (up_r) begin
-      if (shift_re_r > ZA_MAX) za_re_r <= ZA_W'(ZA_MAX);
-      else if (shift_re_r < ZA_MIN) za_re_r <= ZA_W'(ZA_MIN);
-      else za_re_r <= ZA_W'(shift_re_r);
-      if (shift_im_r > ZA_MAX) za_im_r <= ZA_W'(ZA_MAX);
-      else if (shift_im_r < ZA_MIN) za_im_r <= ZA_W'(ZA_MIN);
-      else za_im_r <= ZA_W'(shift_im_r);
+    if (shift_up_r) begin
+      if (shifted_re_r > ZA_MAX) za_re_r <= ZA_W'(ZA_MAX);
+      else if (shifted_re_r < ZA_MIN) za_re_r <= ZA_W'(ZA_MIN);
+      else za_re_r <= ZA_W'(shifted_re_r);
+      if (shifted_im_r > ZA_MAX) za_im_r <= ZA_W'(ZA_MAX);
+      else if (shifted_im_r < ZA_MIN) za_im_r <= ZA_W'(ZA_MIN);
+      else za_im_r <= ZA_W'(shifted_im_r);
     end else begin
-      za_re_r <= ZA_W'((shift_re_r + SHIFTED_W'(1)) >>> 1);
-      za_im_r <= ZA_W'((shift_im_r + SHIFTED_W'(1)) >>> 1);
+      za_re_r <= ZA_W'((shifted_re_r + SHIFTED_W'(1)) >>> 1);
+      za_im_r <= ZA_W'((shifted_im_r + SHIFTED_W'(1)) >>> 1);
     end
   end
 
@@ -119,17 +119,17 @@ module oui_det_rotate
 
   // rotate by the conjugate of the tone phase
   always_ff @(posedge i_clk) begin
-    rot_re_r <= ROT_W'(re_cos) + ROT_W'(im_sin);
-    rot_im_r <= ROT_W'(im_cos) - ROT_W'(re_sin);
+    rotated_re_r <= ROT_W'(re_cos) + ROT_W'(im_sin);
+    rotated_im_r <= ROT_W'(im_cos) - ROT_W'(re_sin);
   end
 
   // round away the sine fraction
-  assign rot_round_re = (rot_re_r + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
-  assign rot_round_im = (rot_im_r + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
+  assign rounded_re = (rotated_re_r + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
+  assign rounded_im = (rotated_im_r + ROT_W'(1 << (SC_FRAC - 1))) >>> SC_FRAC;
 
   always_ff @(posedge i_clk) begin
-    v_re_r <= V_W'(rot_round_re);
-    v_im_r <= V_W'(rot_round_im);
+    v_re_r <= V_W'(rounded_re);
+    v_im_r <= V_W'(rounded_im);
   end
 
   assign o_valid = valid_r[ROT_LAT-1];
@@ -138,10 +138,10 @@ module oui_det_rotate
 
 `ifndef SYNTHESIS
   // a rotation never grows past the width of v
-  a_rot_range :
+  a_rotation_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[ROT_LAT-2] |-> (rot_round_re == ROT_W'(V_W'(rot_round_re)))
-                 && (rot_round_im == ROT_W'(V_W'(rot_round_im))));
+      valid_r[ROT_LAT-2] |-> (rounded_re == ROT_W'(V_W'(rounded_re)))
+                 && (rounded_im == ROT_W'(V_W'(rounded_im))));
 `endif
 
 endmodule

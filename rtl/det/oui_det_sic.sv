@@ -14,37 +14,37 @@ module oui_det_sic
     input  logic signed [     V_W-1:0] i_v_re,
     input  logic signed [     V_W-1:0] i_v_im,
     input  logic        [     D_W-1:0] i_d,
-    input  det_coefs_t                 i_coefs,
+    input  det_coefs_t                 i_coefficients,
     output logic                       o_valid,
     output logic        [STREAM_W-1:0] o_row,
     output logic signed [     V_W-1:0] o_v_re,
     output logic signed [     V_W-1:0] o_v_im,
     output logic        [     D_W-1:0] o_d,
-    output det_coefs_t                 o_coefs
+    output det_coefs_t                 o_coefficients
 );
 
   typedef logic [LEVEL_W-1:0] level_t;
-  typedef logic signed [3:0] lev_t;
+  typedef logic signed [3:0] decision_t;
 
   localparam logic signed [CANCEL_W-1:0] V_MAX = CANCEL_W'((1 << (V_W - 1)) - 1);
   localparam logic signed [CANCEL_W-1:0] V_MIN = -CANCEL_W'(1 << (V_W - 1));
 
   // stage 1, magnitudes of the own row and the coefficient of this layer
   logic                       own_r;
-  logic        [   MAG_W-1:0] mag_re_r;
-  logic        [   MAG_W-1:0] mag_im_r;
-  logic                       neg_re_r;
-  logic                       neg_im_r;
+  logic        [   MAG_W-1:0] magnitude_re_r;
+  logic        [   MAG_W-1:0] magnitude_im_r;
+  logic                       negative_re_r;
+  logic                       negative_im_r;
   level_t                     d2_r;
   level_t                     d4_r;
   level_t                     d6_r;
-  det_coef_t                  coef_1_r;
+  det_coef_t                  coefficient_r;
 
   // stage 2, decision of the own row and products for the other rows
-  lev_t                       lev_re_r;
-  lev_t                       lev_im_r;
-  lev_t                       lev_re_nxt;
-  lev_t                       lev_im_nxt;
+  decision_t                  decision_re_r;
+  decision_t                  decision_im_r;
+  decision_t                  decision_re_nxt;
+  decision_t                  decision_im_nxt;
   logic signed [  TERM_W-1:0] re_by_re_r;
   logic signed [  TERM_W-1:0] im_by_im_r;
   logic signed [  TERM_W-1:0] re_by_im_r;
@@ -57,20 +57,21 @@ module oui_det_sic
   logic signed [CANCEL_W-1:0] term_im_r;
 
   // stage 4, cancelled row
-  logic signed [CANCEL_W-1:0] diff_re;
-  logic signed [CANCEL_W-1:0] diff_im;
+  logic signed [CANCEL_W-1:0] difference_re;
+  logic signed [CANCEL_W-1:0] difference_im;
   logic signed [     V_W-1:0] v_re_4_r;
   logic signed [     V_W-1:0] v_im_4_r;
 
   // level magnitude of one axis
-  function automatic lev_t level(mod_e modu, logic above2, logic above4, logic above6, logic neg);
-    logic [2:0] mag;
+  function automatic decision_t level(mod_e modu, logic above2, logic above4, logic above6,
+                                      logic negative);
+    logic [2:0] magnitude;
     case (modu)
-      MOD_QAM16: mag = above2 ? 3'd3 : 3'd1;
-      MOD_QAM64: mag = above6 ? 3'd7 : above4 ? 3'd5 : above2 ? 3'd3 : 3'd1;
-      default:   mag = 3'd1;
+      MOD_QAM16: magnitude = above2 ? 3'd3 : 3'd1;
+      MOD_QAM64: magnitude = above6 ? 3'd7 : above4 ? 3'd5 : above2 ? 3'd3 : 3'd1;
+      default:   magnitude = 3'd1;
     endcase
-    return neg ? -lev_t'({1'b0, mag}) : lev_t'({1'b0, mag});
+    return negative ? -decision_t'({1'b0, magnitude}) : decision_t'({1'b0, magnitude});
   endfunction
 
   // carry the row, its level spacing and the coefficients past the stage
@@ -81,9 +82,9 @@ module oui_det_sic
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
-      .i_data ({i_row, i_d, i_coefs}),
+      .i_data ({i_row, i_d, i_coefficients}),
       .o_valid(o_valid),
-      .o_data ({o_row, o_d, o_coefs})
+      .o_data ({o_row, o_d, o_coefficients})
   );
 
   // hold the row until the cancellation term is ready
@@ -101,49 +102,49 @@ module oui_det_sic
 
   // take the magnitudes and the breakpoints of the own row
   always_ff @(posedge i_clk) begin
-    own_r    <= i_valid && i_enable && (i_row == i_layer);
-    neg_re_r <= (i_v_re < 0);
-    neg_im_r <= (i_v_im < 0);
-    mag_re_r <= (i_v_re < 0) ? MAG_W'(-i_v_re) : MAG_W'(i_v_re);
-    mag_im_r <= (i_v_im < 0) ? MAG_W'(-i_v_im) : MAG_W'(i_v_im);
-    d2_r     <= level_t'(i_d) << 1;
-    d4_r     <= level_t'(i_d) << 2;
-    d6_r     <= (level_t'(i_d) << 2) + (level_t'(i_d) << 1);
-    coef_1_r <= i_enable ? i_coefs[i_layer] : '0;
+    own_r          <= i_valid && i_enable && (i_row == i_layer);
+    negative_re_r  <= (i_v_re < 0);
+    negative_im_r  <= (i_v_im < 0);
+    magnitude_re_r <= (i_v_re < 0) ? MAG_W'(-i_v_re) : MAG_W'(i_v_re);
+    magnitude_im_r <= (i_v_im < 0) ? MAG_W'(-i_v_im) : MAG_W'(i_v_im);
+    d2_r           <= level_t'(i_d) << 1;
+    d4_r           <= level_t'(i_d) << 2;
+    d6_r           <= (level_t'(i_d) << 2) + (level_t'(i_d) << 1);
+    coefficient_r  <= i_enable ? i_coefficients[i_layer] : '0;
   end
 
   // decide the own row and hold the decision for the rows below it
-  assign lev_re_nxt = level(
+  assign decision_re_nxt = level(
       i_modu,
-      level_t'(mag_re_r) > d2_r,
-      level_t'(mag_re_r) > d4_r,
-      level_t'(mag_re_r) > d6_r,
-      neg_re_r
+      level_t'(magnitude_re_r) > d2_r,
+      level_t'(magnitude_re_r) > d4_r,
+      level_t'(magnitude_re_r) > d6_r,
+      negative_re_r
   );
-  assign lev_im_nxt = (i_modu == MOD_BPSK) ? lev_t'(0) : level(
+  assign decision_im_nxt = (i_modu == MOD_BPSK) ? decision_t'(0) : level(
       i_modu,
-      level_t'(mag_im_r) > d2_r,
-      level_t'(mag_im_r) > d4_r,
-      level_t'(mag_im_r) > d6_r,
-      neg_im_r
+      level_t'(magnitude_im_r) > d2_r,
+      level_t'(magnitude_im_r) > d4_r,
+      level_t'(magnitude_im_r) > d6_r,
+      negative_im_r
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lev_re_r <= '0;
-      lev_im_r <= '0;
+      decision_re_r <= '0;
+      decision_im_r <= '0;
     end else if (own_r) begin
-      lev_re_r <= lev_re_nxt;
-      lev_im_r <= lev_im_nxt;
+      decision_re_r <= decision_re_nxt;
+      decision_im_r <= decision_im_nxt;
     end
   end
 
   // multiply the coefficient by the decided levels
   always_ff @(posedge i_clk) begin
-    re_by_re_r <= coef_1_r.re * lev_re_r;
-    im_by_im_r <= coef_1_r.im * lev_im_r;
-    re_by_im_r <= coef_1_r.re * lev_im_r;
-    im_by_re_r <= coef_1_r.im * lev_re_r;
+    re_by_re_r <= coefficient_r.re * decision_re_r;
+    im_by_im_r <= coefficient_r.im * decision_im_r;
+    re_by_im_r <= coefficient_r.re * decision_im_r;
+    im_by_re_r <= coefficient_r.im * decision_re_r;
   end
 
   // form the complex cancellation term
@@ -153,16 +154,16 @@ module oui_det_sic
   end
 
   // cancel and saturate
-  assign diff_re = CANCEL_W'(v_re_3) - term_re_r;
-  assign diff_im = CANCEL_W'(v_im_3) - term_im_r;
+  assign difference_re = CANCEL_W'(v_re_3) - term_re_r;
+  assign difference_im = CANCEL_W'(v_im_3) - term_im_r;
 
   always_ff @(posedge i_clk) begin
-    if (diff_re > V_MAX) v_re_4_r <= V_W'(V_MAX);
-    else if (diff_re < V_MIN) v_re_4_r <= V_W'(V_MIN);
-    else v_re_4_r <= V_W'(diff_re);
-    if (diff_im > V_MAX) v_im_4_r <= V_W'(V_MAX);
-    else if (diff_im < V_MIN) v_im_4_r <= V_W'(V_MIN);
-    else v_im_4_r <= V_W'(diff_im);
+    if (difference_re > V_MAX) v_re_4_r <= V_W'(V_MAX);
+    else if (difference_re < V_MIN) v_re_4_r <= V_W'(V_MIN);
+    else v_re_4_r <= V_W'(difference_re);
+    if (difference_im > V_MAX) v_im_4_r <= V_W'(V_MAX);
+    else if (difference_im < V_MIN) v_im_4_r <= V_W'(V_MIN);
+    else v_im_4_r <= V_W'(difference_im);
   end
 
   assign o_v_re = v_re_4_r;

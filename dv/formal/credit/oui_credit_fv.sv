@@ -58,7 +58,7 @@ module oui_credit_fv
       .i_credit_ret  (i_credit_ret),
       .o_row_valid   (row_valid),
       .o_row_meta    (row_meta),
-      .o_sym         (sym)
+      .o_symbol      (sym)
   );
 
   // credit counter and tone entry seen through the hierarchy

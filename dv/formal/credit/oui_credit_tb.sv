@@ -58,7 +58,7 @@ module oui_credit_tb
       .i_credit_ret  (credit_ret),
       .o_row_valid   (row_valid),
       .o_row_meta    (row_meta),
-      .o_sym         (sym)
+      .o_symbol      (sym)
   );
 
   oui_credit_ref u_ref (
