@@ -39,13 +39,13 @@ module oui_chest
 );
 
   localparam int ACC_WORD_W = $bits(acc_word_t);
-  localparam int STORE_ADDR_W = $clog2(MAX_USED);
+  localparam int STORE_ADDRESS_W = $clog2(MAX_USED);
 
   // input register
   logic                          in_valid_r;
   tone_beat_t                    in_r;
   logic                          pending_first_r;
-  logic        [   USED_IDX_W:0] used_cnt_r;
+  logic        [   USED_IDX_W:0] used_count_r;
   logic                          in_train;
   logic        [   USED_IDX_W:0] in_used;
   logic                          in_first;
@@ -54,83 +54,83 @@ module oui_chest
   beat_t                         push_beat;
 
   // queue and update
-  logic                          q_valid;
-  logic                          q_ready;
-  beat_t                         q_beat;
+  logic                          queue_valid;
+  logic                          queue_ready;
+  beat_t                         queue_beat;
   logic                          fine_armed_r;
-  logic                          rot_ready_r;
+  logic                          rotation_ready_r;
   logic                          cordic_start;
   logic                          cordic_done;
-  logic signed [       CS_W-1:0] rot_cos;
-  logic signed [       CS_W-1:0] rot_sin;
-  logic                          upd_rd_en;
-  logic        [ USED_IDX_W-1:0] upd_rd_tone;
-  logic                          upd_wr_en;
-  logic        [ USED_IDX_W-1:0] upd_wr_tone;
-  acc_word_t                     upd_wr_data;
+  logic signed [       CS_W-1:0] rotation_cos;
+  logic signed [       CS_W-1:0] rotation_sin;
+  logic                          update_read_enable;
+  logic        [ USED_IDX_W-1:0] update_read_tone;
+  logic                          update_write_enable;
+  logic        [ USED_IDX_W-1:0] update_write_tone;
+  acc_word_t                     update_write_data;
   logic                          done_valid;
   beat_info_t                    done_info;
-  logic        [      EXP_W-1:0] done_expo;
-  logic                          diff_valid;
-  diff_word_t                    diff;
+  logic        [      EXP_W-1:0] done_exponent;
+  logic                          difference_valid;
+  diff_word_t                    difference;
 
   // H store port
   logic                          left_r;
   logic                          right_r;
   logic        [ USED_IDX_W-1:0] sqrd_tone_r;
   logic                          port_free;
-  logic                          pil_rd;
-  logic                          ram_rd_en;
-  logic        [ USED_IDX_W-1:0] ram_rd_tone;
+  logic                          pilot_read;
+  logic                          ram_read_enable;
+  logic        [ USED_IDX_W-1:0] ram_read_tone;
   logic                          path_valid;
   rd_role_e                      path_role;
-  acc_word_t                     ram_rd_data;
-  logic        [ ACC_WORD_W-1:0] ram_rd_bits;
+  acc_word_t                     ram_read_data;
+  logic        [ ACC_WORD_W-1:0] ram_read_bits;
 
   // pass state
   logic                          pass_valid_r;
   train_done_t                   pass_r;
   logic                          pass_mtf_r;
-  logic        [      EXP_W-1:0] pass_expo_r;
+  logic        [      EXP_W-1:0] pass_exponent_r;
   logic                          pass_bw40_r;
   logic                          pass_smooth_r;
   logic        [    FLOOR_W-1:0] pass_floor_r;
-  logic        [   USED_IDX_W:0] ready_cnt_r;
+  logic        [   USED_IDX_W:0] ready_count_r;
   logic                          train_seen_r;
   train_done_t                   train_r;
   logic                          mtf_begun_r;
-  logic                          cur_valid_r;
-  logic        [            1:0] cur_idx_r;
-  logic        [      POS_W-1:0] cur_pos_r;
-  logic                          cur_done_r;
-  logic        [      EXP_W-1:0] cur_expo_r;
-  logic                          cur_bw40_r;
-  logic                          cur_smooth_r;
+  logic                          current_valid_r;
+  logic        [            1:0] current_index_r;
+  logic        [      POS_W-1:0] current_position_r;
+  logic                          current_done_r;
+  logic        [      EXP_W-1:0] current_exponent_r;
+  logic                          current_bw40_r;
+  logic                          current_smooth_r;
   logic                          ltf_event;
-  logic                          mtf_last_sym;
+  logic                          mtf_last_symbol;
   logic                          mtf_begin;
   logic                          mtf_active;
   logic                          mtf_event;
-  logic        [      POS_W-1:0] prev_pos_r;
+  logic        [      POS_W-1:0] previous_position_r;
   logic                          ltf_begin;
   logic                          sigma_final;
-  logic                          pil_start;
-  logic                          pil_busy_r;
-  logic        [PILOT_IDX_W-1:0] pil_idx_r;
-  logic                          pil_valid_path;
-  logic        [PILOT_IDX_W-1:0] pil_idx_path;
-  h_word_t                       pil_h_path;
-  logic                          pil_valid_r;
-  pilot_h_t                      pil_r;
+  logic                          pilot_start;
+  logic                          pilot_busy_r;
+  logic        [PILOT_IDX_W-1:0] pilot_index_r;
+  logic                          pilot_valid_path;
+  logic        [PILOT_IDX_W-1:0] pilot_index_path;
+  h_word_t                       pilot_h_path;
+  logic                          pilot_valid_r;
+  pilot_h_t                      pilot_r;
   logic                          noise_valid;
   logic        [   USED_IDX_W:0] done_used;
   logic        [   SIGMA2_W-1:0] noise_sigma2;
 
-  // ready count of a tone plan after beat position pos
+  // ready count of a tone plan after beat position position
   function automatic logic [USED_IDX_W:0] ready_count(logic bw40, logic smooth,
-                                                      logic [POS_W-1:0] pos);
-    if (bw40) return smooth ? READY_CNT_40_SM[pos] : READY_CNT_40[pos];
-    return smooth ? READY_CNT_20_SM[pos] : READY_CNT_20[pos];
+                                                      logic [POS_W-1:0] position);
+    if (bw40) return smooth ? READY_CNT_40_SM[position] : READY_CNT_40[position];
+    return smooth ? READY_CNT_20_SM[position] : READY_CNT_20[position];
   endfunction
 
   // register the tone stream
@@ -163,7 +163,7 @@ module oui_chest
     push_beat.info.mtf = (in_r.desc.kind == SYM_MTF);
     push_beat.info.idx = in_r.desc.idx[1:0];
     push_beat.info.first = in_first;
-    push_beat.info.last = ((in_first ? '0 : used_cnt_r) == used_count(in_r.desc.ctx.bw40) - 1'b1);
+    push_beat.info.last = ((in_first ? '0 : used_count_r) == used_count(in_r.desc.ctx.bw40) - 1'b1);
     push_beat.info.expo = in_r.expo;
     push_beat.info.bin = in_r.bin;
     push_beat.info.tone = in_used[USED_IDX_W-1:0];
@@ -173,20 +173,20 @@ module oui_chest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_first_r <= 1'b0;
-      used_cnt_r      <= '0;
+      used_count_r    <= '0;
     end else if (in_valid_r && in_train) begin
       if (push) begin
         pending_first_r <= 1'b0;
-        used_cnt_r      <= (in_first ? '0 : used_cnt_r) + 1'b1;
+        used_count_r    <= (in_first ? '0 : used_count_r) + 1'b1;
       end else if (in_r.first) begin
         pending_first_r <= 1'b1;
-        used_cnt_r      <= '0;
+        used_count_r    <= '0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) prev_pos_r <= bin_pos(in_r.bin);
+    if (push) previous_position_r <= bin_pos(in_r.bin);
   end
 
   oui_chest_queue u_queue (
@@ -195,9 +195,9 @@ module oui_chest
       .i_flush    (flush),
       .i_push     (push),
       .i_push_beat(push_beat),
-      .o_valid    (q_valid),
-      .i_ready    (q_ready),
-      .o_beat     (q_beat)
+      .o_valid    (queue_valid),
+      .i_ready    (queue_ready),
+      .o_beat     (queue_beat)
   );
 
   // start the rotation factor of long symbol 1
@@ -206,13 +206,13 @@ module oui_chest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fine_armed_r <= 1'b0;
-      rot_ready_r  <= 1'b0;
+      rotation_ready_r <= 1'b0;
     end else if (flush) begin
       fine_armed_r <= 1'b1;
-      rot_ready_r  <= 1'b0;
+      rotation_ready_r <= 1'b0;
     end else begin
       if (cordic_start) fine_armed_r <= 1'b0;
-      if (cordic_done) rot_ready_r <= 1'b1;
+      if (cordic_done) rotation_ready_r <= 1'b1;
     end
   end
 
@@ -222,8 +222,8 @@ module oui_chest
       .i_start(cordic_start),
       .i_angle(i_fine_angle),
       .o_done (cordic_done),
-      .o_cos  (rot_cos),
-      .o_sin  (rot_sin)
+      .o_cos  (rotation_cos),
+      .o_sin  (rotation_sin)
   );
 
   // give the read port to oui_sqrd, then the update, then the pilots
@@ -241,55 +241,55 @@ module oui_chest
     if (i_h_rd_en) sqrd_tone_r <= i_h_rd_tone;
   end
 
-  assign port_free = !i_h_rd_en && !left_r && !right_r;
-  assign pil_rd    = pil_busy_r && port_free && !upd_rd_en;
+  assign port_free  = !i_h_rd_en && !left_r && !right_r;
+  assign pilot_read = pilot_busy_r && port_free && !update_read_enable;
 
   always_comb begin
-    ram_rd_en   = 1'b1;
-    ram_rd_tone = upd_rd_tone;
-    path_valid  = 1'b0;
-    path_role   = ROLE_CENTER;
+    ram_read_enable = 1'b1;
+    ram_read_tone = update_read_tone;
+    path_valid = 1'b0;
+    path_role = ROLE_CENTER;
     if (i_h_rd_en) begin
-      ram_rd_tone = i_h_rd_tone;
-      path_valid  = 1'b1;
+      ram_read_tone = i_h_rd_tone;
+      path_valid = 1'b1;
     end else if (left_r) begin
-      ram_rd_tone = has_left(pass_bw40_r, sqrd_tone_r) ? sqrd_tone_r - 1'b1 : sqrd_tone_r;
-      path_valid  = 1'b1;
-      path_role   = ROLE_LEFT;
+      ram_read_tone = has_left(pass_bw40_r, sqrd_tone_r) ? sqrd_tone_r - 1'b1 : sqrd_tone_r;
+      path_valid = 1'b1;
+      path_role = ROLE_LEFT;
     end else if (right_r) begin
-      ram_rd_tone = has_right(pass_bw40_r, sqrd_tone_r) ? sqrd_tone_r + 1'b1 : sqrd_tone_r;
-      path_valid  = 1'b1;
-      path_role   = ROLE_RIGHT;
-    end else if (pil_rd) begin
-      ram_rd_tone = pilot_tone(pass_bw40_r, pil_idx_r);
-      path_valid  = 1'b1;
-      path_role   = ROLE_PILOT;
-    end else if (!upd_rd_en) begin
-      ram_rd_en = 1'b0;
+      ram_read_tone = has_right(pass_bw40_r, sqrd_tone_r) ? sqrd_tone_r + 1'b1 : sqrd_tone_r;
+      path_valid = 1'b1;
+      path_role = ROLE_RIGHT;
+    end else if (pilot_read) begin
+      ram_read_tone = pilot_tone(pass_bw40_r, pilot_index_r);
+      path_valid = 1'b1;
+      path_role = ROLE_PILOT;
+    end else if (!update_read_enable) begin
+      ram_read_enable = 1'b0;
     end
   end
 
   oui_chest_update u_update (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_beat_valid(q_valid),
-      .o_beat_ready(q_ready),
-      .i_beat      (q_beat),
-      .i_port_free (port_free),
-      .i_rot_ready (rot_ready_r),
-      .i_cos       (rot_cos),
-      .i_sin       (rot_sin),
-      .o_rd_en     (upd_rd_en),
-      .o_rd_tone   (upd_rd_tone),
-      .i_rd_data   (ram_rd_data),
-      .o_wr_en     (upd_wr_en),
-      .o_wr_tone   (upd_wr_tone),
-      .o_wr_data   (upd_wr_data),
-      .o_done_valid(done_valid),
-      .o_done_info (done_info),
-      .o_done_expo (done_expo),
-      .o_diff_valid(diff_valid),
-      .o_diff      (diff)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_beat_valid      (queue_valid),
+      .o_beat_ready      (queue_ready),
+      .i_beat            (queue_beat),
+      .i_port_free       (port_free),
+      .i_rotation_ready  (rotation_ready_r),
+      .i_cos             (rotation_cos),
+      .i_sin             (rotation_sin),
+      .o_read_enable     (update_read_enable),
+      .o_read_tone       (update_read_tone),
+      .i_read_data       (ram_read_data),
+      .o_write_enable    (update_write_enable),
+      .o_write_tone      (update_write_tone),
+      .o_write_data      (update_write_data),
+      .o_done_valid      (done_valid),
+      .o_done_info       (done_info),
+      .o_done_exponent   (done_exponent),
+      .o_difference_valid(difference_valid),
+      .o_difference      (difference)
   );
 
   // Gate the RAM enables with the reset, so that state left over from before reset never
@@ -299,30 +299,30 @@ module oui_chest
       .WIDTH(ACC_WORD_W)
   ) u_store (
       .i_clk    (i_clk),
-      .i_wr_en  (upd_wr_en && i_rst_n),
-      .i_wr_addr(STORE_ADDR_W'(upd_wr_tone)),
-      .i_wr_data(upd_wr_data),
-      .i_rd_en  (ram_rd_en && i_rst_n),
-      .i_rd_addr(STORE_ADDR_W'(ram_rd_tone)),
-      .o_rd_data(ram_rd_bits)
+      .i_wr_en  (update_write_enable && i_rst_n),
+      .i_wr_addr(STORE_ADDRESS_W'(update_write_tone)),
+      .i_wr_data(update_write_data),
+      .i_rd_en  (ram_read_enable && i_rst_n),
+      .i_rd_addr(STORE_ADDRESS_W'(ram_read_tone)),
+      .o_rd_data(ram_read_bits)
   );
 
-  assign ram_rd_data = acc_word_t'(ram_rd_bits);
+  assign ram_read_data = acc_word_t'(ram_read_bits);
 
   oui_chest_read u_read (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rd_valid (path_valid),
-      .i_rd_role  (path_role),
-      .i_rd_tone  (ram_rd_tone),
-      .i_rd_pilot (pil_idx_r),
-      .i_ram_data (ram_rd_data),
-      .i_shift    (SHIFT_W'(pass_r.n_ltf_log2)),
-      .i_smooth   (pass_smooth_r),
-      .o_h_data   (o_h_rd_data),
-      .o_pil_valid(pil_valid_path),
-      .o_pil_idx  (pil_idx_path),
-      .o_pil_h    (pil_h_path)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_read_valid (path_valid),
+      .i_read_role  (path_role),
+      .i_read_tone  (ram_read_tone),
+      .i_read_pilot (pilot_index_r),
+      .i_ram_data   (ram_read_data),
+      .i_shift      (SHIFT_W'(pass_r.n_ltf_log2)),
+      .i_smooth     (pass_smooth_r),
+      .o_h_data     (o_h_rd_data),
+      .o_pilot_valid(pilot_valid_path),
+      .o_pilot_index(pilot_index_path),
+      .o_pilot_h    (pilot_h_path)
   );
 
   // derive pass events from written beats
@@ -330,29 +330,30 @@ module oui_chest
   assign ltf_event = done_valid && !done_info.mtf && (done_info.idx == 2'd1);
   assign ltf_begin = ltf_event && done_info.first;
   assign sigma_final = ltf_event && done_info.last;
-  assign mtf_last_sym = cur_valid_r && (cur_idx_r == 2'((1 << train_r.n_ltf_log2) - 1));
-  assign mtf_begin = train_seen_r && !mtf_begun_r && mtf_last_sym;
+  assign mtf_last_symbol = current_valid_r
+                         && (current_index_r == 2'((1 << train_r.n_ltf_log2) - 1));
+  assign mtf_begin = train_seen_r && !mtf_begun_r && mtf_last_symbol;
   assign mtf_active = mtf_begun_r || mtf_begin;
   assign mtf_event    = done_valid && done_info.mtf && train_seen_r &&
                         (done_info.idx == 2'((1 << train_r.n_ltf_log2) - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      train_seen_r <= 1'b0;
-      train_r      <= '0;
-      mtf_begun_r  <= 1'b0;
-      cur_valid_r  <= 1'b0;
-      cur_idx_r    <= '0;
-      cur_pos_r    <= '0;
-      cur_done_r   <= 1'b0;
-      cur_expo_r   <= '0;
-      cur_bw40_r   <= 1'b0;
-      cur_smooth_r <= 1'b0;
+      train_seen_r       <= 1'b0;
+      train_r            <= '0;
+      mtf_begun_r        <= 1'b0;
+      current_valid_r    <= 1'b0;
+      current_index_r    <= '0;
+      current_position_r <= '0;
+      current_done_r     <= 1'b0;
+      current_exponent_r <= '0;
+      current_bw40_r     <= 1'b0;
+      current_smooth_r   <= 1'b0;
     end else begin
       if (done_valid && done_info.first && !done_info.mtf && (done_info.idx == 2'd0)) begin
         train_seen_r <= 1'b0;
-        mtf_begun_r  <= 1'b0;
-        cur_valid_r  <= 1'b0;
+        mtf_begun_r <= 1'b0;
+        current_valid_r <= 1'b0;
       end else begin
         if (i_train_valid) begin
           train_seen_r <= 1'b1;
@@ -360,13 +361,13 @@ module oui_chest
         end
         if (mtf_begin) mtf_begun_r <= 1'b1;
         if (done_valid && done_info.mtf) begin
-          cur_valid_r <= 1'b1;
-          cur_idx_r <= done_info.idx;
-          cur_pos_r <= bin_pos(done_info.bin);
-          cur_done_r <= done_info.last;
-          cur_expo_r <= done_expo;
-          cur_bw40_r <= done_info.bw40;
-          cur_smooth_r <= done_info.smooth;
+          current_valid_r <= 1'b1;
+          current_index_r <= done_info.idx;
+          current_position_r <= bin_pos(done_info.bin);
+          current_done_r <= done_info.last;
+          current_exponent_r <= done_exponent;
+          current_bw40_r <= done_info.bw40;
+          current_smooth_r <= done_info.smooth;
         end
       end
     end
@@ -375,14 +376,14 @@ module oui_chest
   // track the pass and its ready count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass_valid_r  <= 1'b0;
-      pass_r        <= '0;
-      pass_mtf_r    <= 1'b0;
-      pass_expo_r   <= '0;
-      pass_bw40_r   <= 1'b0;
-      pass_smooth_r <= 1'b0;
-      pass_floor_r  <= '0;
-      ready_cnt_r   <= '0;
+      pass_valid_r    <= 1'b0;
+      pass_r          <= '0;
+      pass_mtf_r      <= 1'b0;
+      pass_exponent_r <= '0;
+      pass_bw40_r     <= 1'b0;
+      pass_smooth_r   <= 1'b0;
+      pass_floor_r    <= '0;
+      ready_count_r   <= '0;
     end else begin
       pass_valid_r <= ltf_begin || mtf_begin;
       if (ltf_begin) begin
@@ -391,74 +392,74 @@ module oui_chest
         pass_r.nss_m1     <= '0;
         pass_r.qr_bank    <= done_info.qr_bank;
         pass_mtf_r        <= 1'b0;
-        pass_expo_r       <= done_expo;
+        pass_exponent_r   <= done_exponent;
         pass_bw40_r       <= done_info.bw40;
         pass_smooth_r     <= done_info.smooth;
         pass_floor_r      <= done_info.sigma2_floor;
       end else if (mtf_begin) begin
-        pass_r        <= train_r;
-        pass_mtf_r    <= 1'b1;
-        pass_expo_r   <= cur_expo_r;
-        pass_bw40_r   <= cur_bw40_r;
-        pass_smooth_r <= cur_smooth_r;
+        pass_r          <= train_r;
+        pass_mtf_r      <= 1'b1;
+        pass_exponent_r <= current_exponent_r;
+        pass_bw40_r     <= current_bw40_r;
+        pass_smooth_r   <= current_smooth_r;
       end
 
       // a beat written in the cycle the data pass begins is the newer one
       if (ltf_event || (mtf_active && mtf_event)) begin
-        ready_cnt_r <= ready_count(done_info.bw40, done_info.smooth, bin_pos(done_info.bin));
+        ready_count_r <= ready_count(done_info.bw40, done_info.smooth, bin_pos(done_info.bin));
       end else if (mtf_begin) begin
-        ready_cnt_r <= cur_done_r ? used_count(cur_bw40_r) :
-            ready_count(cur_bw40_r, cur_smooth_r, cur_pos_r);
+        ready_count_r <= current_done_r ? used_count(current_bw40_r) :
+            ready_count(current_bw40_r, current_smooth_r, current_position_r);
       end
     end
   end
 
   // sweep the pilots once a pass is written
-  assign pil_start = sigma_final || (mtf_begin && cur_done_r) ||
+  assign pilot_start = sigma_final || (mtf_begin && current_done_r) ||
                      (mtf_active && mtf_event && done_info.last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pil_busy_r <= 1'b0;
-      pil_idx_r  <= '0;
-    end else if (pil_start) begin
-      pil_busy_r <= 1'b1;
-      pil_idx_r  <= '0;
-    end else if (pil_rd) begin
-      pil_idx_r <= pil_idx_r + 1'b1;
-      if (pil_idx_r == (pass_bw40_r ? PILOT_IDX_W'(PILOTS_40 - 1) : PILOT_IDX_W'(PILOTS_20 - 1))) begin
-        pil_busy_r <= 1'b0;
+      pilot_busy_r  <= 1'b0;
+      pilot_index_r <= '0;
+    end else if (pilot_start) begin
+      pilot_busy_r  <= 1'b1;
+      pilot_index_r <= '0;
+    end else if (pilot_read) begin
+      pilot_index_r <= pilot_index_r + 1'b1;
+      if (pilot_index_r == (pass_bw40_r ? PILOT_IDX_W'(PILOTS_40 - 1) : PILOT_IDX_W'(PILOTS_20 - 1))) begin
+        pilot_busy_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pil_valid_r <= 1'b0;
-      pil_r       <= '0;
+      pilot_valid_r <= 1'b0;
+      pilot_r       <= '0;
     end else begin
-      pil_valid_r <= pil_valid_path;
-      if (pil_valid_path) begin
-        pil_r.mtf   <= pass_mtf_r;
-        pil_r.tag   <= pass_r.tag;
-        pil_r.pilot <= pil_idx_path;
-        pil_r.expo  <= pass_expo_r;
-        pil_r.h     <= pil_h_path;
+      pilot_valid_r <= pilot_valid_path;
+      if (pilot_valid_path) begin
+        pilot_r.mtf   <= pass_mtf_r;
+        pilot_r.tag   <= pass_r.tag;
+        pilot_r.pilot <= pilot_index_path;
+        pilot_r.expo  <= pass_exponent_r;
+        pilot_r.h     <= pilot_h_path;
       end
     end
   end
 
   // estimate the noise variance
   oui_chest_noise u_noise (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (flush),
-      .i_diff_valid(diff_valid),
-      .i_diff      (diff),
-      .i_final     (sigma_final),
-      .i_bw40      (pass_bw40_r),
-      .o_valid     (noise_valid),
-      .o_sigma2    (noise_sigma2)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (flush),
+      .i_difference_valid(difference_valid),
+      .i_difference      (difference),
+      .i_final           (sigma_final),
+      .i_bw40            (pass_bw40_r),
+      .o_valid           (noise_valid),
+      .o_sigma2          (noise_sigma2)
   );
 
   always_ff @(posedge i_clk) begin
@@ -471,7 +472,7 @@ module oui_chest
       o_sigma2_valid <= noise_valid;
       if (noise_valid) begin
         o_sigma2       <= noise_sigma2;
-        o_sigma2_expo  <= pass_expo_r;
+        o_sigma2_expo  <= pass_exponent_r;
         o_sigma2_floor <= pass_floor_r;
       end
     end
@@ -480,12 +481,12 @@ module oui_chest
   assign o_pass_valid  = pass_valid_r;
   assign o_pass        = pass_r;
   assign o_pass_mtf    = pass_mtf_r;
-  assign o_pass_expo   = pass_expo_r;
+  assign o_pass_expo   = pass_exponent_r;
   assign o_pass_bw40   = pass_bw40_r;
   assign o_pass_smooth = pass_smooth_r;
-  assign o_ready_cnt   = ready_cnt_r;
-  assign o_pil_valid   = pil_valid_r;
-  assign o_pil         = pil_r;
+  assign o_ready_cnt   = ready_count_r;
+  assign o_pil_valid   = pilot_valid_r;
+  assign o_pil         = pilot_r;
 
 `ifndef SYNTHESIS
   // oui_sqrd reads at most once every four cycles
@@ -494,39 +495,41 @@ module oui_chest
 
   // only final tones are read
   a_read_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_h_rd_en |-> (ready_cnt_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_h_rd_en |-> (ready_count_r != '0));
 
   // training beats arrive in bit-reversed bin order
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push && !in_first) |-> (bin_pos(
       in_r.bin
-  ) > prev_pos_r));
+  ) > previous_position_r));
 
   // every used tone of a training symbol arrives
   a_symbol_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (in_valid_r && in_train && in_r.last) |=> (used_cnt_r == used_count(
+      (in_valid_r && in_train && in_r.last) |=> (used_count_r == used_count(
       in_r.desc.ctx.bw40
   )));
 
   // writes stay within the tone plan, at an exponent no finer than the symbol's
   a_write_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_valid |-> ({1'b0, done_info.tone} < done_used) && (done_expo >= done_info.expo));
+      done_valid |-> ({1'b0, done_info.tone} < done_used) && (done_exponent >= done_info.expo));
 
   // store addresses fit the build before they are cut to the RAM width
   a_store_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (upd_wr_en |-> (int'(upd_wr_tone) < MAX_USED)) and
-      (ram_rd_en |-> (int'(ram_rd_tone) < MAX_USED)));
+      (update_write_enable |-> (int'(update_write_tone) < MAX_USED)) and
+      (ram_read_enable |-> (int'(ram_read_tone) < MAX_USED)));
 
   // the count stays within the tone plan
   a_ready_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_cnt_r <= used_count(pass_bw40_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_count_r <= used_count(
+      pass_bw40_r
+  ));
 
   // the pilot sweep ends before the next one starts
   a_pilot_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pil_start |-> !pil_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_start |-> !pilot_busy_r);
 `endif
 
 endmodule

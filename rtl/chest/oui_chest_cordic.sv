@@ -39,7 +39,7 @@ module oui_chest_cordic
 
   logic                     busy_r;
   logic        [STEP_W-1:0] step_r;
-  logic                     neg_r;
+  logic                     negate_r;
   logic signed [  XY_W-1:0] x_r;
   logic signed [  XY_W-1:0] y_r;
   logic signed [   Z_W-1:0] z_r;
@@ -51,8 +51,8 @@ module oui_chest_cordic
   logic signed [  XY_W-1:0] y_shift;
   logic signed [   Z_W-1:0] z_step;
   logic                     fold;
-  logic signed [    XY_W:0] x_round;
-  logic signed [    XY_W:0] y_round;
+  logic signed [    XY_W:0] x_rounded;
+  logic signed [    XY_W:0] y_rounded;
 
   // fold the angle into the right half plane
   assign fold = i_angle[ANGLE_W-1] ^ i_angle[ANGLE_W-2];
@@ -66,14 +66,14 @@ module oui_chest_cordic
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       step_r <= '0;
-      neg_r  <= 1'b0;
+      negate_r  <= 1'b0;
       x_r    <= '0;
       y_r    <= '0;
       z_r    <= '0;
     end else if (i_start) begin
       busy_r <= 1'b1;
       step_r <= '0;
-      neg_r  <= fold;
+      negate_r  <= fold;
       x_r    <= X_START;
       y_r    <= '0;
       z_r    <= fold ? Z_W'($signed(i_angle ^ {1'b1, {(ANGLE_W - 1) {1'b0}}}))
@@ -94,8 +94,8 @@ module oui_chest_cordic
   end
 
   // round to Q1.14 and undo the fold
-  assign x_round = ((XY_W + 1)'(x_r) + (XY_W + 1)'(2)) >>> 2;
-  assign y_round = ((XY_W + 1)'(y_r) + (XY_W + 1)'(2)) >>> 2;
+  assign x_rounded = ((XY_W + 1)'(x_r) + (XY_W + 1)'(2)) >>> 2;
+  assign y_rounded = ((XY_W + 1)'(y_r) + (XY_W + 1)'(2)) >>> 2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -107,8 +107,8 @@ module oui_chest_cordic
       finish_r <= busy_r && (step_r == STEP_W'(STEPS - 1));
       done_r   <= finish_r;
       if (finish_r) begin
-        cos_r <= neg_r ? CS_W'(-x_round) : CS_W'(x_round);
-        sin_r <= neg_r ? CS_W'(-y_round) : CS_W'(y_round);
+        cos_r <= negate_r ? CS_W'(-x_rounded) : CS_W'(x_rounded);
+        sin_r <= negate_r ? CS_W'(-y_rounded) : CS_W'(y_rounded);
       end
     end
   end

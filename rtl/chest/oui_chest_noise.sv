@@ -7,8 +7,8 @@ module oui_chest_noise
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_clear,
-    input  logic                      i_diff_valid,
-    input  diff_word_t                i_diff,
+    input  logic                      i_difference_valid,
+    input  diff_word_t                i_difference,
     input  logic                      i_final,
     input  logic                      i_bw40,
     output logic                      o_valid,
@@ -32,33 +32,33 @@ module oui_chest_noise
 
   logic [          NUM_ANT-1:0][          1:0][        LOW_W-1:0] low;
   logic [          NUM_ANT-1:0][          1:0][       HIGH_W-1:0] high;
-  logic [          NUM_ANT-1:0][          1:0][ LOW_SQUARE_W-1:0] low_sq_r;
-  logic [          NUM_ANT-1:0][          1:0][HIGH_SQUARE_W-1:0] high_sq_r;
+  logic [          NUM_ANT-1:0][          1:0][ LOW_SQUARE_W-1:0] low_square_r;
+  logic [          NUM_ANT-1:0][          1:0][HIGH_SQUARE_W-1:0] high_square_r;
   logic [          NUM_ANT-1:0][          1:0][      CROSS_W-1:0] cross_r;
-  logic [          NUM_ANT-1:0][          1:0][     SQUARE_W-1:0] sq_r;
-  logic [          NUM_ANT-1:0][   PAIR_W-1:0]                    ant_r;
+  logic [          NUM_ANT-1:0][          1:0][     SQUARE_W-1:0] square_r;
+  logic [          NUM_ANT-1:0][   PAIR_W-1:0]                    antenna_r;
   logic [                  1:0][   QUAD_W-1:0]                    half_r;
   logic [           BEAT_W-1:0]                                   beat_r;
   logic [       SUM_STAGES-1:0]                                   valid_r;
   logic [          NOISE_W-1:0]                                   sum_r;
   logic [         SUM_STAGES:0]                                   final_r;
   logic [                  2:0][PRODUCT_W-1:0]                    part_r;
-  logic [         MIDDLE_W-1:0]                                   mid_r;
+  logic [         MIDDLE_W-1:0]                                   middle_r;
   logic [        PRODUCT_W-1:0]                                   top_r;
   logic [FULL_W-NORM_SHIFT-1:0]                                   full_r;
-  logic [                  2:0]                                   norm_valid_r;
+  logic [                  2:0]                                   normalized_valid_r;
   logic                                                           valid_out_r;
   logic [         SIGMA2_W-1:0]                                   sigma2_r;
-  logic [           NORM_W-1:0]                                   norm;
+  logic [           NORM_W-1:0]                                   normalizer;
   logic [FULL_W-NORM_SHIFT-1:0]                                   scaled;
 
   // split every component into its unsigned low and signed high part
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      low[a][0]  = i_diff[a].re[LOW_W-1:0];
-      low[a][1]  = i_diff[a].im[LOW_W-1:0];
-      high[a][0] = i_diff[a].re[DIFF_W-1:LOW_W];
-      high[a][1] = i_diff[a].im[DIFF_W-1:LOW_W];
+      low[a][0]  = i_difference[a].re[LOW_W-1:0];
+      low[a][1]  = i_difference[a].im[LOW_W-1:0];
+      high[a][0] = i_difference[a].re[DIFF_W-1:LOW_W];
+      high[a][1] = i_difference[a].im[DIFF_W-1:LOW_W];
     end
   end
 
@@ -66,9 +66,9 @@ module oui_chest_noise
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int c = 0; c < 2; c++) begin
-        low_sq_r[a][c]  <= low[a][c] * low[a][c];
-        high_sq_r[a][c] <= HIGH_SQUARE_W'($signed(high[a][c]) * $signed(high[a][c]));
-        cross_r[a][c]   <= CROSS_W'($signed(high[a][c]) * $signed({1'b0, low[a][c]}));
+        low_square_r[a][c] <= low[a][c] * low[a][c];
+        high_square_r[a][c] <= HIGH_SQUARE_W'($signed(high[a][c]) * $signed(high[a][c]));
+        cross_r[a][c] <= CROSS_W'($signed(high[a][c]) * $signed({1'b0, low[a][c]}));
       end
     end
   end
@@ -77,7 +77,7 @@ module oui_chest_noise
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int c = 0; c < 2; c++) begin
-        sq_r[a][c] <= {high_sq_r[a][c], low_sq_r[a][c]} +
+        square_r[a][c] <= {high_square_r[a][c], low_square_r[a][c]} +
             (SQUARE_W'($signed(cross_r[a][c])) << (LOW_W + 1));
       end
     end
@@ -85,8 +85,9 @@ module oui_chest_noise
 
   // add them up over the beat
   always_ff @(posedge i_clk) begin
-    for (int a = 0; a < NUM_ANT; a++) ant_r[a] <= PAIR_W'(sq_r[a][0]) + PAIR_W'(sq_r[a][1]);
-    for (int h = 0; h < 2; h++) half_r[h] <= QUAD_W'(ant_r[2*h]) + QUAD_W'(ant_r[2*h+1]);
+    for (int a = 0; a < NUM_ANT; a++)
+    antenna_r[a] <= PAIR_W'(square_r[a][0]) + PAIR_W'(square_r[a][1]);
+    for (int h = 0; h < 2; h++) half_r[h] <= QUAD_W'(antenna_r[2*h]) + QUAD_W'(antenna_r[2*h+1]);
     beat_r <= BEAT_W'(half_r[0]) + BEAT_W'(half_r[1]);
   end
 
@@ -96,7 +97,7 @@ module oui_chest_noise
       final_r <= '0;
       sum_r   <= '0;
     end else begin
-      valid_r <= {valid_r[SUM_STAGES-2:0], i_diff_valid};
+      valid_r <= {valid_r[SUM_STAGES-2:0], i_difference_valid};
       final_r <= {final_r[SUM_STAGES-1:0], i_final};
       if (i_clear) sum_r <= '0;
       else if (valid_r[SUM_STAGES-1]) sum_r <= sum_r + NOISE_W'(beat_r);
@@ -105,17 +106,17 @@ module oui_chest_noise
 
   // Normalize by a constant in three partial products. The rounding bit sits below the
   // shifted top product, so it is merged into that operand.
-  assign norm = i_bw40 ? NORM_40 : NORM_20;
+  assign normalizer = i_bw40 ? NORM_40 : NORM_20;
 
   always_ff @(posedge i_clk) begin
     if (final_r[SUM_STAGES]) begin
       for (int p = 0; p < 3; p++) begin
-        part_r[p] <= PRODUCT_W'(PART_W'(sum_r >> (PART_W * p))) * PRODUCT_W'(norm);
+        part_r[p] <= PRODUCT_W'(PART_W'(sum_r >> (PART_W * p))) * PRODUCT_W'(normalizer);
       end
     end
-    mid_r <= MIDDLE_W'(part_r[0]) + (MIDDLE_W'(part_r[1]) << PART_W);
+    middle_r <= MIDDLE_W'(part_r[0]) + (MIDDLE_W'(part_r[1]) << PART_W);
     top_r <= part_r[2];
-    full_r <= (FULL_W - NORM_SHIFT)'((FULL_W'(mid_r) + ((FULL_W'(top_r) << (2 * PART_W)) |
+    full_r <= (FULL_W - NORM_SHIFT)'((FULL_W'(middle_r) + ((FULL_W'(top_r) << (2 * PART_W)) |
                                                        FULL_W'(1 << (NORM_SHIFT - 1)))) >> NORM_SHIFT);
   end
 
@@ -123,13 +124,13 @@ module oui_chest_noise
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      norm_valid_r <= '0;
-      valid_out_r  <= 1'b0;
-      sigma2_r     <= '0;
+      normalized_valid_r <= '0;
+      valid_out_r        <= 1'b0;
+      sigma2_r           <= '0;
     end else begin
-      norm_valid_r <= {norm_valid_r[1:0], final_r[SUM_STAGES]};
-      valid_out_r  <= norm_valid_r[2];
-      if (norm_valid_r[2]) begin
+      normalized_valid_r <= {normalized_valid_r[1:0], final_r[SUM_STAGES]};
+      valid_out_r <= normalized_valid_r[2];
+      if (normalized_valid_r[2]) begin
         sigma2_r <= (scaled > (FULL_W - NORM_SHIFT)'({SIGMA2_W{1'b1}})) ? {SIGMA2_W{1'b1}}
                                                                          : SIGMA2_W'(scaled);
       end
@@ -143,7 +144,7 @@ module oui_chest_noise
   // the sum is final before it is normalized
   a_final_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      final_r[SUM_STAGES] |-> (valid_r == '0) && !i_diff_valid);
+      final_r[SUM_STAGES] |-> (valid_r == '0) && !i_difference_valid);
 `endif
 
 endmodule

@@ -17,28 +17,28 @@ module oui_chest_queue
   localparam int BEAT_W = $bits(beat_t);
   localparam int SKID_DEPTH = 3;
   localparam int SKID_COUNT_W = 2;
-  localparam int PTR_W = QUEUE_ADDR_W + 1;
+  localparam int POINTER_W = QUEUE_ADDR_W + 1;
 
-  logic  [       PTR_W-1:0] wr_ptr_r;
-  logic  [       PTR_W-1:0] rd_ptr_r;
-  logic                     rd_valid_r;
-  logic  [SKID_COUNT_W-1:0] skid_cnt_r;
-  beat_t                    skid_r       [SKID_DEPTH];
+  logic  [   POINTER_W-1:0] write_pointer_r;
+  logic  [   POINTER_W-1:0] read_pointer_r;
+  logic                     read_valid_r;
+  logic  [SKID_COUNT_W-1:0] skid_count_r;
+  beat_t                    skid_r          [SKID_DEPTH];
   logic                     ram_empty;
-  logic                     ram_rd_en;
-  logic  [      BEAT_W-1:0] ram_rd_data;
+  logic                     ram_read_enable;
+  logic  [      BEAT_W-1:0] ram_read_data;
   logic                     pop;
-  logic  [QUEUE_ADDR_W-1:0] wr_addr;
-  logic  [SKID_COUNT_W-1:0] skid_cnt_nxt;
+  logic  [QUEUE_ADDR_W-1:0] write_address;
+  logic  [SKID_COUNT_W-1:0] skid_count_nxt;
 
-  assign ram_empty = (wr_ptr_r == rd_ptr_r);
+  assign ram_empty = (write_pointer_r == read_pointer_r);
   assign pop = o_valid && i_ready && !i_flush;
 
   // fetch while the skid buffer has room for every read in flight
-  assign ram_rd_en = !i_flush && !ram_empty &&
-                     ((SKID_COUNT_W + 1)'(skid_cnt_r) + (SKID_COUNT_W + 1)'(rd_valid_r) <= 1);
+  assign ram_read_enable = !i_flush && !ram_empty &&
+                     ((SKID_COUNT_W + 1)'(skid_count_r) + (SKID_COUNT_W + 1)'(read_valid_r) <= 1);
 
-  assign wr_addr = i_flush ? '0 : wr_ptr_r[QUEUE_ADDR_W-1:0];
+  assign write_address = i_flush ? '0 : write_pointer_r[QUEUE_ADDR_W-1:0];
 
   // Gate the RAM enables with the reset, so that state left over from before reset never
   // reaches the RAM.
@@ -48,42 +48,42 @@ module oui_chest_queue
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (i_push && i_rst_n),
-      .i_wr_addr(wr_addr),
+      .i_wr_addr(write_address),
       .i_wr_data(i_push_beat),
-      .i_rd_en  (ram_rd_en && i_rst_n),
-      .i_rd_addr(rd_ptr_r[QUEUE_ADDR_W-1:0]),
-      .o_rd_data(ram_rd_data)
+      .i_rd_en  (ram_read_enable && i_rst_n),
+      .i_rd_addr(read_pointer_r[QUEUE_ADDR_W-1:0]),
+      .o_rd_data(ram_read_data)
   );
 
   // pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r   <= '0;
-      rd_ptr_r   <= '0;
-      rd_valid_r <= 1'b0;
+      write_pointer_r <= '0;
+      read_pointer_r <= '0;
+      read_valid_r <= 1'b0;
     end else if (i_flush) begin
-      wr_ptr_r   <= PTR_W'(i_push);
-      rd_ptr_r   <= '0;
-      rd_valid_r <= 1'b0;
+      write_pointer_r <= POINTER_W'(i_push);
+      read_pointer_r <= '0;
+      read_valid_r <= 1'b0;
     end else begin
-      if (i_push) wr_ptr_r <= wr_ptr_r + 1'b1;
-      if (ram_rd_en) rd_ptr_r <= rd_ptr_r + 1'b1;
-      rd_valid_r <= ram_rd_en;
+      if (i_push) write_pointer_r <= write_pointer_r + 1'b1;
+      if (ram_read_enable) read_pointer_r <= read_pointer_r + 1'b1;
+      read_valid_r <= ram_read_enable;
     end
   end
 
   // skid buffer, head at entry 0
   always_comb begin
-    skid_cnt_nxt = skid_cnt_r;
-    if (pop) skid_cnt_nxt = skid_cnt_nxt - 1'b1;
-    if (rd_valid_r) skid_cnt_nxt = skid_cnt_nxt + 1'b1;
+    skid_count_nxt = skid_count_r;
+    if (pop) skid_count_nxt = skid_count_nxt - 1'b1;
+    if (read_valid_r) skid_count_nxt = skid_count_nxt + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      skid_cnt_r <= '0;
+      skid_count_r <= '0;
     end else begin
-      skid_cnt_r <= skid_cnt_nxt;
+      skid_count_r <= skid_count_nxt;
     end
   end
 
@@ -93,24 +93,24 @@ module oui_chest_queue
         if (i < SKID_DEPTH - 1) skid_r[i] <= skid_r[i+1];
       end
     end
-    if (rd_valid_r) begin
-      skid_r[int'(skid_cnt_r)-int'(pop)] <= beat_t'(ram_rd_data);
+    if (read_valid_r) begin
+      skid_r[int'(skid_count_r)-int'(pop)] <= beat_t'(ram_read_data);
     end
   end
 
-  assign o_valid = (skid_cnt_r != '0);
+  assign o_valid = (skid_count_r != '0);
   assign o_beat  = skid_r[0];
 
 `ifndef SYNTHESIS
   // the queue never overflows
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_push && !i_flush) |-> ((wr_ptr_r - rd_ptr_r) < PTR_W'(QUEUE_DEPTH)));
+      (i_push && !i_flush) |-> ((write_pointer_r - read_pointer_r) < POINTER_W'(QUEUE_DEPTH)));
 
   // a fetched beat always finds room
   a_skid_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      rd_valid_r |-> (int'(skid_cnt_r) - int'(pop) < SKID_DEPTH));
+      read_valid_r |-> (int'(skid_count_r) - int'(pop) < SKID_DEPTH));
 `endif
 
 endmodule

@@ -7,19 +7,19 @@ module oui_chest_read
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     // read issued to the H store this cycle
-    input  logic                        i_rd_valid,
-    input  rd_role_e                    i_rd_role,
-    input  logic      [ USED_IDX_W-1:0] i_rd_tone,
-    input  logic      [PILOT_IDX_W-1:0] i_rd_pilot,
+    input  logic                        i_read_valid,
+    input  rd_role_e                    i_read_role,
+    input  logic      [ USED_IDX_W-1:0] i_read_tone,
+    input  logic      [PILOT_IDX_W-1:0] i_read_pilot,
     input  acc_word_t                   i_ram_data,
     // pass settings
     input  logic      [    SHIFT_W-1:0] i_shift,
     input  logic                        i_smooth,
     // results
     output h_word_t                     o_h_data,
-    output logic                        o_pil_valid,
-    output logic      [PILOT_IDX_W-1:0] o_pil_idx,
-    output h_word_t                     o_pil_h
+    output logic                        o_pilot_valid,
+    output logic      [PILOT_IDX_W-1:0] o_pilot_index,
+    output h_word_t                     o_pilot_h
 );
 
   localparam int WIDE_W = ACC_W + 1;
@@ -37,20 +37,20 @@ module oui_chest_read
     logic [PILOT_IDX_W-1:0] pilot;
   } tag_t;
 
-  logic                         valid_r      [0:3];
-  tag_t                         tag_r        [0:3];
+  logic                         valid_r        [0:3];
+  tag_t                         tag_r          [0:3];
   acc_word_t                    word0_r;
   wide_word_t                   word1_r;
   h_word_t                      word2_r;
   h_word_t                      center_r;
   h_word_t                      left_r;
-  logic       [            1:0] center_dly_r;
+  logic       [            1:0] center_delay_r;
   sum_word_t                    side_r;
   h_word_t                      center3_r;
   h_word_t                      out_r;
-  logic                         pil_valid_r;
-  logic       [PILOT_IDX_W-1:0] pil_idx_r;
-  h_word_t                      pil_h_r;
+  logic                         pilot_valid_r;
+  logic       [PILOT_IDX_W-1:0] pilot_index_r;
+  h_word_t                      pilot_h_r;
 
   // tag and valid pipeline
   always_ff @(posedge i_clk) begin
@@ -60,8 +60,8 @@ module oui_chest_read
         tag_r[i]   <= '0;
       end
     end else begin
-      valid_r[0] <= i_rd_valid;
-      tag_r[0]   <= '{role: i_rd_role, tone: i_rd_tone, pilot: i_rd_pilot};
+      valid_r[0] <= i_read_valid;
+      tag_r[0]   <= '{role: i_read_role, tone: i_read_tone, pilot: i_read_pilot};
       for (int i = 1; i <= 3; i++) begin
         valid_r[i] <= valid_r[i-1];
         tag_r[i]   <= tag_r[i-1];
@@ -106,9 +106,9 @@ module oui_chest_read
   // collect the centre and its neighbours
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      center_dly_r <= '0;
+      center_delay_r <= '0;
     end else begin
-      center_dly_r <= {center_dly_r[0], valid_r[3] && (tag_r[3].role == ROLE_CENTER)};
+      center_delay_r <= {center_delay_r[0], valid_r[3] && (tag_r[3].role == ROLE_CENTER)};
     end
   end
 
@@ -119,7 +119,7 @@ module oui_chest_read
 
   // smooth, a missing neighbour having been read as the centre
   always_ff @(posedge i_clk) begin
-    if (center_dly_r[1]) begin
+    if (center_delay_r[1]) begin
       for (int s = 0; s < H_COLS; s++) begin
         for (int a = 0; a < NUM_ANT; a++) begin
           if (i_smooth) begin
@@ -147,34 +147,34 @@ module oui_chest_read
   // pass pilot entries unsmoothed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pil_valid_r <= 1'b0;
-      pil_idx_r   <= '0;
+      pilot_valid_r <= 1'b0;
+      pilot_index_r <= '0;
     end else begin
-      pil_valid_r <= valid_r[3] && (tag_r[3].role == ROLE_PILOT);
-      pil_idx_r   <= tag_r[3].pilot;
+      pilot_valid_r <= valid_r[3] && (tag_r[3].role == ROLE_PILOT);
+      pilot_index_r <= tag_r[3].pilot;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[3] && (tag_r[3].role == ROLE_PILOT)) pil_h_r <= word2_r;
+    if (valid_r[3] && (tag_r[3].role == ROLE_PILOT)) pilot_h_r <= word2_r;
   end
 
-  assign o_h_data    = out_r;
-  assign o_pil_valid = pil_valid_r;
-  assign o_pil_idx   = pil_idx_r;
-  assign o_pil_h     = pil_h_r;
+  assign o_h_data      = out_r;
+  assign o_pilot_valid = pilot_valid_r;
+  assign o_pilot_index = pilot_index_r;
+  assign o_pilot_h     = pilot_h_r;
 
 `ifndef SYNTHESIS
   // neighbours follow their centre on consecutive cycles
   a_left_after_center :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rd_valid && (i_rd_role == ROLE_LEFT)) |-> $past(
-      i_rd_valid && (i_rd_role == ROLE_CENTER)
+      (i_read_valid && (i_read_role == ROLE_LEFT)) |-> $past(
+      i_read_valid && (i_read_role == ROLE_CENTER)
   ));
   a_right_after_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rd_valid && (i_rd_role == ROLE_RIGHT)) |-> $past(
-      i_rd_valid && (i_rd_role == ROLE_LEFT)
+      (i_read_valid && (i_read_role == ROLE_RIGHT)) |-> $past(
+      i_read_valid && (i_read_role == ROLE_LEFT)
   ));
 `endif
 

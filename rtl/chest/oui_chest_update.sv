@@ -12,25 +12,25 @@ module oui_chest_update
     input  beat_t                        i_beat,
     // arbitration and rotation
     input  logic                         i_port_free,
-    input  logic                         i_rot_ready,
+    input  logic                         i_rotation_ready,
     input  logic signed [      CS_W-1:0] i_cos,
     input  logic signed [      CS_W-1:0] i_sin,
     // H store
-    output logic                         o_rd_en,
-    output logic        [USED_IDX_W-1:0] o_rd_tone,
-    input  acc_word_t                    i_rd_data,
-    output logic                         o_wr_en,
-    output logic        [USED_IDX_W-1:0] o_wr_tone,
-    output acc_word_t                    o_wr_data,
+    output logic                         o_read_enable,
+    output logic        [USED_IDX_W-1:0] o_read_tone,
+    input  acc_word_t                    i_read_data,
+    output logic                         o_write_enable,
+    output logic        [USED_IDX_W-1:0] o_write_tone,
+    output acc_word_t                    o_write_data,
     // written beat and estimate exponent
     output logic                         o_done_valid,
     output beat_info_t                   o_done_info,
-    output logic        [     EXP_W-1:0] o_done_expo,
-    output logic                         o_diff_valid,
-    output diff_word_t                   o_diff
+    output logic        [     EXP_W-1:0] o_done_exponent,
+    output logic                         o_difference_valid,
+    output diff_word_t                   o_difference
 );
 
-  localparam int CMUL_PRODUCT_W = TONE_W + CS_W + 1;
+  localparam int ROTATION_PRODUCT_W = TONE_W + CS_W + 1;
   localparam int WIDE_W = ACC_W + 1;
   localparam int STAGES = 6;
 
@@ -42,76 +42,77 @@ module oui_chest_update
     logic [SHIFT_W-1:0] d_old;
     logic [SHIFT_W-1:0] d_new;
     logic [EXP_W-1:0]   expo;
-  } ctrl_t;
+  } control_t;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
-  typedef wide_t [NUM_ANT-1:0][1:0] wide_ant_t;
-  typedef wide_t [H_COLS-1:0][NUM_ANT-1:0][1:0] wide_col_t;
+  typedef wide_t [NUM_ANT-1:0][1:0] wide_antenna_t;
+  typedef wide_t [H_COLS-1:0][NUM_ANT-1:0][1:0] wide_column_t;
 
-  logic                                          accept;
-  logic                                          is_ltf2;
-  ctrl_t                                         ctrl_in;
-  logic        [  EXP_W-1:0]                     ltf_e1_r;
-  logic        [  EXP_W-1:0]                     est_e_r;
-  logic        [  EXP_W-1:0]                     new_e;
-  logic                                          valid_r      [1:STAGES];
-  ctrl_t                                         ctrl_r       [1:STAGES];
-  tone_word_t                                    y1_r;
-  tone_word_t                                    y2_r;
-  acc_word_t                                     acc_r;
-  wide_ant_t                                     z3_r;
-  wide_col_t                                     old3_r;
-  wide_ant_t                                     b4_r;
-  wide_col_t                                     old4_r;
-  wide_col_t                                     add5_r;
-  wide_col_t                                     old5_r;
-  wide_ant_t                                     b5_r;
-  acc_word_t                                     sum6_r;
-  diff_word_t                                    diff6_r;
-  logic                                          cm_valid;
-  logic        [NUM_ANT-1:0]                     cm_valid_ant;
-  logic signed [NUM_ANT-1:0][CMUL_PRODUCT_W-1:0] cm_re;
-  logic signed [NUM_ANT-1:0][CMUL_PRODUCT_W-1:0] cm_im;
+  logic                                                accept;
+  logic                                                is_ltf2;
+  control_t                                            control_in;
+  logic          [  EXP_W-1:0]                         ltf_exponent_r;
+  logic          [  EXP_W-1:0]                         estimate_exponent_r;
+  logic          [  EXP_W-1:0]                         new_exponent;
+  logic                                                valid_r               [1:STAGES];
+  control_t                                            control_r             [1:STAGES];
+  tone_word_t                                          y1_r;
+  tone_word_t                                          y2_r;
+  acc_word_t                                           stored_r;
+  wide_antenna_t                                       z3_r;
+  wide_column_t                                        old3_r;
+  wide_antenna_t                                       b4_r;
+  wide_column_t                                        old4_r;
+  wide_column_t                                        add5_r;
+  wide_column_t                                        old5_r;
+  wide_antenna_t                                       b5_r;
+  acc_word_t                                           sum6_r;
+  diff_word_t                                          difference6_r;
+  logic                                                rotated_valid;
+  logic          [NUM_ANT-1:0]                         rotated_valid_antenna;
+  logic signed   [NUM_ANT-1:0][ROTATION_PRODUCT_W-1:0] rotated_re;
+  logic signed   [NUM_ANT-1:0][ROTATION_PRODUCT_W-1:0] rotated_im;
 
   // accept a beat when the port is free and a rotation, if needed, is ready
-  assign is_ltf2      = !i_beat.info.mtf && (i_beat.info.idx == 2'd1);
-  assign accept       = i_beat_valid && i_port_free && (!is_ltf2 || i_rot_ready);
-  assign o_beat_ready = i_port_free && (!is_ltf2 || i_rot_ready);
-  assign o_rd_en      = accept;
-  assign o_rd_tone    = i_beat.info.tone;
+  assign is_ltf2       = !i_beat.info.mtf && (i_beat.info.idx == 2'd1);
+  assign accept        = i_beat_valid && i_port_free && (!is_ltf2 || i_rotation_ready);
+  assign o_beat_ready  = i_port_free && (!is_ltf2 || i_rotation_ready);
+  assign o_read_enable = accept;
+  assign o_read_tone   = i_beat.info.tone;
 
   // fix the symbol exponents at its first beat
   always_comb begin
-    ctrl_in          = '0;
-    ctrl_in.info     = i_beat.info;
-    ctrl_in.ltf2     = is_ltf2;
-    ctrl_in.keep_old = (i_beat.info.idx != 2'd0);
-    new_e            = i_beat.info.expo;
+    control_in          = '0;
+    control_in.info     = i_beat.info;
+    control_in.ltf2     = is_ltf2;
+    control_in.keep_old = (i_beat.info.idx != 2'd0);
+    new_exponent        = i_beat.info.expo;
     if (i_beat.info.idx != 2'd0) begin
       if (is_ltf2) begin
-        new_e         = (ltf_e1_r > i_beat.info.expo) ? ltf_e1_r : i_beat.info.expo;
-        ctrl_in.d_old = new_e - ltf_e1_r;
+        new_exponent     = (ltf_exponent_r > i_beat.info.expo) ? ltf_exponent_r : i_beat.info.expo;
+        control_in.d_old = new_exponent - ltf_exponent_r;
       end else begin
-        new_e         = (est_e_r > i_beat.info.expo) ? est_e_r : i_beat.info.expo;
-        ctrl_in.d_old = new_e - est_e_r;
+        new_exponent     = (estimate_exponent_r > i_beat.info.expo) ? estimate_exponent_r
+                                                                     : i_beat.info.expo;
+        control_in.d_old = new_exponent - estimate_exponent_r;
       end
-      ctrl_in.d_new = new_e - i_beat.info.expo;
+      control_in.d_new = new_exponent - i_beat.info.expo;
     end
     if (!i_beat.info.first) begin
-      new_e         = est_e_r;
-      ctrl_in.d_old = ctrl_r[1].d_old;
-      ctrl_in.d_new = ctrl_r[1].d_new;
+      new_exponent     = estimate_exponent_r;
+      control_in.d_old = control_r[1].d_old;
+      control_in.d_new = control_r[1].d_new;
     end
-    ctrl_in.expo = new_e;
+    control_in.expo = new_exponent;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ltf_e1_r <= '0;
-      est_e_r  <= '0;
+      ltf_exponent_r <= '0;
+      estimate_exponent_r <= '0;
     end else if (accept && i_beat.info.first) begin
-      est_e_r <= new_e;
-      if (!i_beat.info.mtf && (i_beat.info.idx == 2'd0)) ltf_e1_r <= i_beat.info.expo;
+      estimate_exponent_r <= new_exponent;
+      if (!i_beat.info.mtf && (i_beat.info.idx == 2'd0)) ltf_exponent_r <= i_beat.info.expo;
     end
   end
 
@@ -128,15 +129,15 @@ module oui_chest_update
   // control pipeline, whose first stage keeps the shifts of the last accepted beat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 1; i <= STAGES; i++) ctrl_r[i] <= '0;
+      for (int i = 1; i <= STAGES; i++) control_r[i] <= '0;
     end else begin
-      if (accept) ctrl_r[1] <= ctrl_in;
-      for (int i = 2; i <= STAGES; i++) ctrl_r[i] <= ctrl_r[i-1];
+      if (accept) control_r[1] <= control_in;
+      for (int i = 2; i <= STAGES; i++) control_r[i] <= control_r[i-1];
     end
   end
 
   // rotate the second long symbol onto the first
-  for (genvar a = 0; a < NUM_ANT; a++) begin : g_rot
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_rotate
     oui_cmul #(
         .A_W(TONE_W),
         .B_W(CS_W)
@@ -149,28 +150,28 @@ module oui_chest_update
         .i_b_re  (i_cos),
         .i_b_im  (i_sin),
         .i_conj_b(1'b1),
-        .o_valid (cm_valid_ant[a]),
-        .o_p_re  (cm_re[a]),
-        .o_p_im  (cm_im[a])
+        .o_valid (rotated_valid_antenna[a]),
+        .o_p_re  (rotated_re[a]),
+        .o_p_im  (rotated_im[a])
     );
   end
 
-  assign cm_valid = &cm_valid_ant;
+  assign rotated_valid = &rotated_valid_antenna;
 
   // stage 1 and 2, beat data and RAM word
   always_ff @(posedge i_clk) begin
     if (accept) y1_r <= i_beat.data;
     if (valid_r[1]) y2_r <= y1_r;
-    if (valid_r[1]) acc_r <= i_rd_data;
+    if (valid_r[1]) stored_r <= i_read_data;
   end
 
   // stage 3, round the rotation and align the stored value
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        if (ctrl_r[2].ltf2) begin
-          z3_r[a][0] <= WIDE_W'((cm_re[a] + CMUL_PRODUCT_W'(1 <<< 13)) >>> 14);
-          z3_r[a][1] <= WIDE_W'((cm_im[a] + CMUL_PRODUCT_W'(1 <<< 13)) >>> 14);
+        if (control_r[2].ltf2) begin
+          z3_r[a][0] <= WIDE_W'((rotated_re[a] + ROTATION_PRODUCT_W'(1 <<< 13)) >>> 14);
+          z3_r[a][1] <= WIDE_W'((rotated_im[a] + ROTATION_PRODUCT_W'(1 <<< 13)) >>> 14);
         end else begin
           z3_r[a][0] <= WIDE_W'(y2_r[a].re);
           z3_r[a][1] <= WIDE_W'(y2_r[a].im);
@@ -178,8 +179,8 @@ module oui_chest_update
       end
       for (int s = 0; s < H_COLS; s++) begin
         for (int a = 0; a < NUM_ANT; a++) begin
-          old3_r[s][a][0] <= round_shift(WIDE_W'(acc_r[s][a].re), ctrl_r[2].d_old);
-          old3_r[s][a][1] <= round_shift(WIDE_W'(acc_r[s][a].im), ctrl_r[2].d_old);
+          old3_r[s][a][0] <= round_shift(WIDE_W'(stored_r[s][a].re), control_r[2].d_old);
+          old3_r[s][a][1] <= round_shift(WIDE_W'(stored_r[s][a].im), control_r[2].d_old);
         end
       end
     end
@@ -189,7 +190,7 @@ module oui_chest_update
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        for (int c = 0; c < 2; c++) b4_r[a][c] <= round_shift(z3_r[a][c], ctrl_r[3].d_new);
+        for (int c = 0; c < 2; c++) b4_r[a][c] <= round_shift(z3_r[a][c], control_r[3].d_new);
       end
       old4_r <= old3_r;
     end
@@ -201,12 +202,13 @@ module oui_chest_update
       for (int s = 0; s < H_COLS; s++) begin
         for (int a = 0; a < NUM_ANT; a++) begin
           for (int c = 0; c < 2; c++) begin
-            if (ctrl_r[4].info.mtf) begin
-              add5_r[s][a][c] <= COVER_NEG[4*s+int'(ctrl_r[4].info.idx)] ? -b4_r[a][c] : b4_r[a][c];
+            if (control_r[4].info.mtf) begin
+              add5_r[s][a][c] <= COVER_NEG[4*s+int'(control_r[4].info.idx)] ? -b4_r[a][c]
+                                                                            : b4_r[a][c];
             end else begin
               add5_r[s][a][c] <= (s == 0) ? b4_r[a][c] : '0;
             end
-            old5_r[s][a][c] <= (ctrl_r[4].keep_old && (ctrl_r[4].info.mtf || (s == 0)))
+            old5_r[s][a][c] <= (control_r[4].keep_old && (control_r[4].info.mtf || (s == 0)))
                              ? old4_r[s][a][c] : '0;
           end
         end
@@ -229,25 +231,25 @@ module oui_chest_update
         end
       end
       for (int a = 0; a < NUM_ANT; a++) begin
-        diff6_r[a].re <= DIFF_W'(old5_r[0][a][0] - b5_r[a][0]);
-        diff6_r[a].im <= DIFF_W'(old5_r[0][a][1] - b5_r[a][1]);
+        difference6_r[a].re <= DIFF_W'(old5_r[0][a][0] - b5_r[a][0]);
+        difference6_r[a].im <= DIFF_W'(old5_r[0][a][1] - b5_r[a][1]);
       end
     end
   end
 
-  assign o_wr_en      = valid_r[STAGES];
-  assign o_wr_tone    = ctrl_r[STAGES].info.tone;
-  assign o_wr_data    = sum6_r;
-  assign o_done_valid = valid_r[STAGES];
-  assign o_done_info  = ctrl_r[STAGES].info;
-  assign o_done_expo  = ctrl_r[STAGES].expo;
-  assign o_diff_valid = valid_r[STAGES] && ctrl_r[STAGES].ltf2;
-  assign o_diff       = diff6_r;
+  assign o_write_enable     = valid_r[STAGES];
+  assign o_write_tone       = control_r[STAGES].info.tone;
+  assign o_write_data       = sum6_r;
+  assign o_done_valid       = valid_r[STAGES];
+  assign o_done_info        = control_r[STAGES].info;
+  assign o_done_exponent    = control_r[STAGES].expo;
+  assign o_difference_valid = valid_r[STAGES] && control_r[STAGES].ltf2;
+  assign o_difference       = difference6_r;
 
 `ifndef SYNTHESIS
   // the rotation result lines up with its beat
-  a_rot_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] == cm_valid);
+  a_rotation_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] == rotated_valid);
 
   // a beat never enters on a busy port
   a_port_free :
