@@ -516,7 +516,7 @@ module oui_chest
       done_valid |-> ({1'b0, done_info.tone} < done_used) && (done_exponent >= done_info.expo));
 
   // store addresses fit the build before they are cut to the RAM width
-  a_store_addr :
+  a_store_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (update_write_enable |-> (int'(update_write_tone) < MAX_USED)) and
       (ram_read_enable |-> (int'(ram_read_tone) < MAX_USED)));
