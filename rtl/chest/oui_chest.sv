@@ -126,7 +126,7 @@ module oui_chest
   logic        [   USED_IDX_W:0] done_used;
   logic        [   SIGMA2_W-1:0] noise_sigma2;
 
-  // ready count of a tone plan after beat position position
+  // ready count of a tone plan after a beat position
   function automatic logic [USED_IDX_W:0] ready_count(logic bw40, logic smooth,
                                                       logic [POS_W-1:0] position);
     if (bw40) return smooth ? READY_CNT_40_SM[position] : READY_CNT_40[position];
