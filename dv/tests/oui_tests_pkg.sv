@@ -1175,6 +1175,7 @@ package oui_tests_pkg;
   `include "oui_tests_race.svh"
   `include "oui_tests_review.svh"
   `include "oui_tests_hunt.svh"
+  `include "oui_tests_release.svh"
 
   // create a test by name
   function automatic oui_test create(string name);
@@ -1222,6 +1223,15 @@ package oui_tests_pkg;
     oui_test_hunt_hdr_window hunt_hdr_window;
     oui_test_hunt_strobe hunt_strobe;
     oui_test_hunt_apb hunt_apb;
+    oui_test_release_cfg_det release_cfg_det;
+    oui_test_release_aborts release_aborts;
+    oui_test_release_restart_abort release_restart_abort;
+    oui_test_release_ovf_restart release_ovf_restart;
+    oui_test_release_stall_edge release_stall_edge;
+    oui_test_release_reset1 release_reset1;
+    oui_test_release_enable release_enable;
+    oui_test_release_len release_len;
+    oui_test_release_stream_end release_stream_end;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1398,6 +1408,42 @@ package oui_tests_pkg;
       "hunt_apb": begin
         hunt_apb = new;
         return hunt_apb;
+      end
+      "release_cfg_det": begin
+        release_cfg_det = new;
+        return release_cfg_det;
+      end
+      "release_aborts": begin
+        release_aborts = new;
+        return release_aborts;
+      end
+      "release_restart_abort": begin
+        release_restart_abort = new;
+        return release_restart_abort;
+      end
+      "release_ovf_restart": begin
+        release_ovf_restart = new;
+        return release_ovf_restart;
+      end
+      "release_stall_edge": begin
+        release_stall_edge = new;
+        return release_stall_edge;
+      end
+      "release_reset1": begin
+        release_reset1 = new;
+        return release_reset1;
+      end
+      "release_enable": begin
+        release_enable = new;
+        return release_enable;
+      end
+      "release_stream_end": begin
+        release_stream_end = new;
+        return release_stream_end;
+      end
+      "release_len": begin
+        release_len = new;
+        return release_len;
       end
       default: return null;
     endcase
