@@ -261,16 +261,17 @@ class oui_release_test extends oui_hunt_test;
   endtask
 endclass
 
-// A copied field written with its access cycle +at cycles from the detection of packet 0,
-// counted from the cycle of o_det_valid that the model predicts. The packet takes the new
-// value when the write takes effect before that cycle.
+// A copied field (+field: 0 LLR_SCALE, 1 CTRL.BW40) written with its access cycle +at cycles
+// from the detection of packet 0, counted from the cycle of o_det_valid that the model
+// predicts. The packet takes the new value when the write takes effect before that cycle.
 class oui_test_release_cfg_det extends oui_release_test;
   int lag = -1;
-  int new_scale;
-  int old_scale;
+  oui_regs::field_e field;
+  int new_value;
+  int old_value;
   longint det_cycle = -1;
   longint access_cycle = -1;
-  int desc_scale = -1;
+  int desc_value = -1;
 
   function new();
     super.new("release_cfg_det");
@@ -278,10 +279,13 @@ class oui_test_release_cfg_det extends oui_release_test;
 
   virtual function void configure(oui_env env);
     oui_pkt_item pkt;
-    pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM16, 2);
+    // a low SNR keeps the LLRs of a small scale inside the six-bit range
+    pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 2);
+    pkt.snr_x100 = 1500;
     pkt.gap = 1500;
     env.add_packet(pkt);
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM64, 2);
+    pkt.snr_x100 = 1500;
     pkt.gap = 800;
     env.add_packet(pkt);
   endfunction
@@ -300,11 +304,12 @@ class oui_test_release_cfg_det extends oui_release_test;
 
   // take the context of packet 0's long symbol 0
   task watch_desc(oui_env env);
-    while (desc_scale < 0 && !env.wd.fired) begin
+    while (desc_value < 0 && !env.wd.fired) begin
       env.wait_cycles(1);
       if (env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_LTF &&
           env.probe.desc.ctx.tag == 0)
-        desc_scale = int'(env.probe.desc.ctx.llr_scale);
+        desc_value = (field == oui_regs::F_BW40) ? int'(env.probe.desc.ctx.bw40) :
+            int'(env.probe.desc.ctx.llr_scale);
     end
   endtask
 
@@ -312,20 +317,21 @@ class oui_test_release_cfg_det extends oui_release_test;
     int at;
     oui_apb_op op;
     start_release(env);
+    at = env.cfg.arg_int("at", -1);
+    field = (env.cfg.arg_int("field", 0) == 1) ? oui_regs::F_BW40 : oui_regs::F_LLR_SCALE;
+    old_value = env.regs.value[field];
+    new_value = (field == oui_regs::F_BW40) ? 1 - old_value : env.cfg.arg_int("scale", 1);
     fork
       watch_desc(env);
     join_none
-    at = env.cfg.arg_int("at", -1);
-    old_scale = env.regs.value[oui_regs::F_LLR_SCALE];
-    new_scale = env.cfg.arg_int("scale", 2);
     calibrate(env);
 
     // wait for the model's detection, which names the DUT's cycle
     while (env.chk[REC_DET].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
     det_cycle = env.chk[REC_DET].expected_cycle(env.chk[REC_DET].ref_q[0]);
     access_cycle = det_cycle + at;
-    oui_log::info($sformatf("detection due at cycle %0d, LLR_SCALE write with access cycle %0d",
-                            det_cycle, access_cycle));
+    oui_log::info($sformatf("detection due at cycle %0d, write of %0d with access cycle %0d",
+                            det_cycle, new_value, access_cycle));
     if (env.sys.cycle > access_cycle - 1 - lag) begin
       oui_log::error($sformatf("access cycle %0d cannot be placed from cycle %0d", access_cycle,
                                env.sys.cycle));
@@ -334,26 +340,29 @@ class oui_test_release_cfg_det extends oui_release_test;
     while (env.sys.cycle < access_cycle - 1 - lag && !env.wd.fired) env.wait_cycles(1);
     op = new;
     op.write = 1;
-    op.addr = oui_regs::LLR_SCALE;
-    op.data = 32'(new_scale);
+    op.addr = env.regs.addr[field];
+    op.data = env.regs.word_with(field, new_value);
     env.apb.op_q.push_back(op);
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
     if (op.done_cycle != access_cycle)
-      oui_log::error($sformatf("LLR_SCALE write had its access cycle in %0d, planned %0d",
-                               op.done_cycle, access_cycle));
+      oui_log::error($sformatf("write had its access cycle in %0d, planned %0d", op.done_cycle,
+                               access_cycle));
   endtask
 
   // the context follows the write by the cycle of o_det_valid (doc/ctl.rst)
   virtual task check(oui_env env);
     int want;
-    want = (access_cycle < det_cycle) ? new_scale : old_scale;
-    if (desc_scale != want)
+    want = (access_cycle < det_cycle) ? new_value : old_value;
+    if (desc_value != want)
       oui_log::error($sformatf(
-                     "seed %0d: packet 0 carries LLR scale %0d, the write's access cycle is %0d from o_det_valid, so expected %0d",
-                     env.cfg.seed, desc_scale, access_cycle - det_cycle, want));
+                     "seed %0d: packet 0 carries %0d, the write's access cycle is %0d from o_det_valid, so expected %0d",
+                     env.cfg.seed, desc_value, access_cycle - det_cycle, want));
     else
-      oui_log::info($sformatf("packet 0 carries LLR scale %0d with the write at %0d from o_det_valid",
-                              desc_scale, access_cycle - det_cycle));
+      oui_log::info($sformatf("packet 0 carries %0d with the write at %0d from o_det_valid",
+                              desc_value, access_cycle - det_cycle));
+    if (field == oui_regs::F_LLR_SCALE && env.sb.n_llr_mid == 0)
+      oui_log::error("no LLR inside the six-bit range was compared");
+    if (env.model.n_pkt_end[PKT_OK] < 1) oui_log::error("no packet completed");
     check_release(env);
   endtask
 endclass
@@ -933,11 +942,14 @@ class oui_test_release_stream_end extends oui_release_test;
     int key;
     start_release(env);
 
-    // the model names the last sample when it issues the last data descriptor
+    // take the last sample from the model's record of the last data descriptor
     while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA &&
              env.probe.desc.last && env.probe.desc.ctx.tag == 1) && !env.wd.fired)
       env.wait_cycles(1);
     key = make_key(1, 0, env.pkts[1].len - 1);
+
+    // the DUT presents a descriptor a sample ahead of the model's issue
+    for (int i = 0; i < 40 && !env.lat.last_smp.exists(key); i++) env.wait_cycles(1);
     if (!env.lat.last_smp.exists(key)) begin
       oui_log::error("no model record of the last data symbol");
       return;
