@@ -1232,6 +1232,7 @@ package oui_tests_pkg;
     oui_test_release_enable release_enable;
     oui_test_release_len release_len;
     oui_test_release_stream_end release_stream_end;
+    oui_test_release_drop_clear release_drop_clear;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1436,6 +1437,10 @@ package oui_tests_pkg;
       "release_enable": begin
         release_enable = new;
         return release_enable;
+      end
+      "release_drop_clear": begin
+        release_drop_clear = new;
+        return release_drop_clear;
       end
       "release_stream_end": begin
         release_stream_end = new;

@@ -494,7 +494,8 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
   task watch_restart(oui_env env);
     while (restart_cycle < 0 && !env.wd.fired) begin
       env.wait_cycles(1);
-      if (env.probe.restart_valid) restart_cycle = env.sys.cycle;
+      // a net read at the negedge belongs to the cycle that the next edge ends
+      if (env.probe.restart_valid) restart_cycle = env.sys.cycle + 1;
     end
   endtask
 
@@ -515,10 +516,10 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
                   env.model.n_pkt_end[PKT_OK], env.model.n_pkt_end[PKT_PREEMPTED],
                   env.model.n_pkt_end[PKT_HDR_INVALID], env.model.n_pkt_end[PKT_UNSUPPORTED],
                   restart_cycle, planned));
-    // the restart shows on the probe in the strobe cycle of its set
-    if (env.cfg.arg_int("ret_off", 0) >= 1 && restart_cycle != planned)
+    // the restart comes with o_in_valid of its set, IN_LAT = 1 cycle after the strobe
+    if (env.cfg.arg_int("ret_off", 0) >= 1 && restart_cycle != planned + 1)
       oui_log::error($sformatf("restart at cycle %0d, the test places it at %0d", restart_cycle,
-                               planned));
+                               planned + 1));
     if (ends != env.pkts.size() || env.model.n_pkt_end[PKT_OK] != 1)
       oui_log::error($sformatf("%0d packet ends for %0d packets, %0d completed, expected one",
                                ends, env.pkts.size(), env.model.n_pkt_end[PKT_OK]));
@@ -969,6 +970,143 @@ class oui_test_release_stream_end extends oui_release_test;
                                env.pkts[1].len));
     if (env.drv.n_accepted != env.drv.total)
       oui_log::error($sformatf("%0d sets accepted, %0d played", env.drv.n_accepted, env.drv.total));
+    check_release(env);
+  endtask
+endclass
+
+// CNT_CLEAR of DROP_CNT with its access cycle +at cycles from a tone buffer drop. TREADY is
+// held low from the first data symbol of a four-stream packet, so a symbol is dropped in
+// every symbol period, and the clear is placed on the third drop by the period of the first
+// two. The counts follow the register races of doc/interface.rst.
+class oui_test_release_drop_clear extends oui_release_test;
+  int lag = -1;
+  longint drops[$];
+  longint access_cycle = -1;
+
+  function new();
+    super.new("release_drop_clear");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    oui_pkt_item pkt;
+    env.cfg.expect_complete = -2;
+    env.cfg.check_latency = 0;
+    env.cfg.allow_drop = 1;
+    env.cfg.drain_cycles = 30000;
+    pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 14);
+    env.add_packet(pkt);
+    pkt = make_pkt(BW_MAX, 0, 1, MOD_QPSK, 2);
+    pkt.gap = 1500;
+    env.add_packet(pkt);
+  endfunction
+
+  task watch_drops(oui_env env);
+    forever begin
+      env.wait_cycles(1);
+      // a net read at the negedge belongs to the cycle that the next edge ends
+      if (env.probe.tb_drop) drops.push_back(env.sys.cycle + 1);
+    end
+  endtask
+
+  task place(oui_env env, bit write, bit [11:0] addr, bit [31:0] data, longint s,
+             output oui_apb_op op);
+    while (env.sys.cycle < s - lag && !env.wd.fired) env.wait_cycles(1);
+    if (env.sys.cycle != s - lag)
+      oui_log::error($sformatf("APB access for setup cycle %0d queued late, at %0d", s,
+                               env.sys.cycle));
+    op = new;
+    op.write = write;
+    op.addr = addr;
+    op.data = data;
+    env.apb.op_q.push_back(op);
+  endtask
+
+  task wait_op(oui_env env, oui_apb_op op, longint s);
+    while (!op.done && !env.wd.fired) env.wait_cycles(1);
+    if (op.aborted || op.slverr) oui_log::error("APB access failed");
+    if (op.done_cycle - 1 != s)
+      oui_log::error($sformatf("APB setup cycle %0d, planned %0d", op.done_cycle - 1, s));
+  endtask
+
+  function string relative(longint delta);
+    if (delta == 0) return "A";
+    return $sformatf("A%0s%0d", (delta > 0) ? "+" : "-", (delta > 0) ? delta : -delta);
+  endfunction
+
+  function int drops_from(longint first, longint last);
+    int n;
+    n = 0;
+    foreach (drops[i]) if (drops[i] >= first && drops[i] <= last) n++;
+    return n;
+  endfunction
+
+  virtual task body(oui_env env);
+    oui_apb_op op;
+    oui_apb_op read_op;
+    oui_apb_op late_op;
+    longint queued;
+    longint predicted;
+    longint late_s;
+    start_release(env);
+    fork
+      watch_drops(env);
+    join_none
+
+    // measure the driver's pickup lag
+    env.wait_cycles(4);
+    queued = env.sys.cycle;
+    op = env.apb.read(oui_regs::ID);
+    while (!op.done && !env.wd.fired) env.wait_cycles(1);
+    lag = int'(op.done_cycle - 1 - queued);
+
+    // hold TREADY and time the first two drops
+    while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
+           !env.wd.fired)
+      env.wait_cycles(1);
+    env.mon.hold = 1;
+    while (drops.size() < 2 && !env.wd.fired) env.wait_cycles(1);
+    predicted = drops[1] + (drops[1] - drops[0]);
+    access_cycle = predicted + env.cfg.arg_int("at", 0);
+    oui_log::info($sformatf("drops at cycles %0d and %0d, the next due at %0d, clear in %0d",
+                            drops[0], drops[1], predicted, access_cycle));
+
+    // clear DROP_CNT with access cycle A, then read it with setup cycle A + 1
+    place(env, 1, oui_regs::CNT_CLEAR, 32'h1, access_cycle - 1, op);
+    read_op = env.apb.read(oui_regs::DROP_CNT);
+    wait_op(env, op, access_cycle - 1);
+    wait_op(env, read_op, access_cycle + 1);
+    env.wait_cycles(10);
+    late_s = env.sys.cycle + 4;
+    place(env, 0, oui_regs::DROP_CNT, 0, late_s, late_op);
+    wait_op(env, late_op, late_s);
+
+    // check an increment in A counts after the clear and one in A + 1 shows from A + 2
+    if (drops.size() < 3 || drops[2] != predicted)
+      oui_log::error($sformatf("third drop at cycle %0d, the test placed the clear for %0d",
+                               (drops.size() > 2) ? drops[2] : -1, predicted));
+    if (read_op.rdata[15:0] != 16'(drops_from(access_cycle, access_cycle)))
+      oui_log::error($sformatf("DROP_CNT %0d in cycle A+1 with the drop in %0s",
+                               read_op.rdata[15:0], relative(predicted - access_cycle)));
+    if (late_op.rdata[15:0] != 16'(drops_from(access_cycle, late_s - 1)))
+      oui_log::error($sformatf("DROP_CNT %0d later, %0d drops from cycle A to the read",
+                               late_op.rdata[15:0], drops_from(access_cycle, late_s - 1)));
+    else
+      oui_log::info($sformatf("DROP_CNT %0d in A+1 and %0d later with the drop in %0s",
+                              read_op.rdata[15:0], late_op.rdata[15:0],
+                              relative(predicted - access_cycle)));
+    while (env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired) env.wait_cycles(1);
+    env.mon.hold = 0;
+  endtask
+
+  // the final check compares DROP_CNT with the drops after the clear
+  virtual task check(oui_env env);
+    int cleared;
+    cleared = drops_from(0, access_cycle - 1);
+    oui_log::info($sformatf("%0d drops in all, %0d cleared", drops.size(), cleared));
+    env.n_tb_drop -= cleared;
+    env.sb.n_dropped -= cleared;
+    if (env.model.n_pkt_end[PKT_OK] != 2)
+      oui_log::error($sformatf("%0d packets completed, expected 2", env.model.n_pkt_end[PKT_OK]));
     check_release(env);
   endtask
 endclass
