@@ -29,7 +29,8 @@ class oui_release_test extends oui_hunt_test;
   function new(string name);
     super.new(name);
     for (int k = -58; k <= 58; k++)
-    if (!(k inside {-1, 0, 1, -53, -25, -11, 11, 25, 53}) && (k <= -2 || k >= 2)) tones_40.push_back(k);
+      if (!(k inside {-1, 0, 1, -53, -25, -11, 11, 25, 53}) && (k <= -2 || k >= 2))
+        tones_40.push_back(k);
     for (int k = -28; k <= 28; k++) if (!(k inside {0, -21, -7, 7, 21})) tones_20.push_back(k);
   endfunction
 
@@ -62,20 +63,28 @@ class oui_release_test extends oui_hunt_test;
     else begin
       int max_abs;
       max_abs = 0;
-      foreach (blk_tone[i]) if (blk_tone[i] > max_abs || -blk_tone[i] > max_abs)
+      foreach (blk_tone[i])
+      if (blk_tone[i] > max_abs || -blk_tone[i] > max_abs)
         max_abs = (blk_tone[i] < 0) ? -blk_tone[i] : blk_tone[i];
       if (max_abs > 28) want = tones_40;
       else want = tones_20;
       if (n != want.size() * nss)
-        layout_error(env, $sformatf(
-                     "%0s: TLAST on beat %0d, expected %0d tones of %0d streams", name, n,
-                     want.size(), nss));
+        layout_error(
+            env, $sformatf(
+            "%0s: TLAST on beat %0d, expected %0d tones of %0d streams", name, n, want.size(), nss
+            ));
       else
         foreach (blk_tone[i])
         if (blk_tone[i] != want[i/nss] || blk_stream[i] != i % nss) begin
           layout_error(env, $sformatf(
-                       "%0s beat %0d: tone %0d stream %0d, expected tone %0d stream %0d", name, i,
-                       blk_tone[i], blk_stream[i], want[i/nss], i % nss));
+                       "%0s beat %0d: tone %0d stream %0d, expected tone %0d stream %0d",
+                       name,
+                       i,
+                       blk_tone[i],
+                       blk_stream[i],
+                       want[i/nss],
+                       i % nss
+                       ));
           break;
         end
     end
@@ -91,14 +100,14 @@ class oui_release_test extends oui_hunt_test;
         layout_error(env, $sformatf("%0s: no header symbol 0 of this tag before it", name));
     end else if (!hdr) begin
       if (sym <= last_data[tag])
-        layout_error(env, $sformatf("%0s after data symbol %0d: repeated or out of order", name,
-                                    last_data[tag]));
+        layout_error(env, $sformatf(
+                     "%0s after data symbol %0d: repeated or out of order", name, last_data[tag]));
       else if (sym != last_data[tag] + 1 && !env.cfg.allow_drop)
-        layout_error(env, $sformatf("%0s after data symbol %0d: a block is missing", name,
-                                    last_data[tag]));
+        layout_error(env, $sformatf(
+                     "%0s after data symbol %0d: a block is missing", name, last_data[tag]));
       if (pkt_nss[$] != 0 && pkt_nss[$] != nss)
-        layout_error(env, $sformatf("%0s: %0d streams, the packet's blocks had %0d", name, nss,
-                                    pkt_nss[$]));
+        layout_error(env, $sformatf(
+                     "%0s: %0d streams, the packet's blocks had %0d", name, nss, pkt_nss[$]));
       last_data[tag] = sym;
       pkt_nss[$] = nss;
       pkt_data_blocks[$]++;
@@ -124,13 +133,21 @@ class oui_release_test extends oui_hunt_test;
         blk_stream.delete();
       end
       if (beat_key(env.llr_vif.tuser) != blk_key)
-        layout_error(env, $sformatf("%0s became %0s within a block", key_name(blk_key), key_name(
-                     beat_key(env.llr_vif.tuser))));
+        layout_error(env, $sformatf(
+                     "%0s became %0s within a block",
+                     key_name(
+                         blk_key
+                     ),
+                     key_name(
+                         beat_key(env.llr_vif.tuser)
+                     )
+                     ));
       blk_tone.push_back(user_tone(env.llr_vif.tuser));
       blk_stream.push_back(user_stream(env.llr_vif.tuser));
       if (env.llr_vif.tlast) close_block(env);
       else if (blk_tone.size() > 108 * MAX_STREAMS) begin
-        layout_error(env, $sformatf("%0s: no TLAST after %0d beats", key_name(blk_key), blk_tone.size()));
+        layout_error(env, $sformatf(
+                     "%0s: no TLAST after %0d beats", key_name(blk_key), blk_tone.size()));
         open = 0;
       end
     end
@@ -183,11 +200,20 @@ class oui_release_test extends oui_hunt_test;
       if (op.aborted || reset_mark != env.reset_end_cycle) continue;
       n_irq_checked++;
       if (!op.rdata[b])
-        oui_log::error($sformatf("seed %0d: IRQ_STATUS %02h after an end of cause %0d, bit %0d clear",
-                                 env.cfg.seed, op.rdata[6:0], cause, b));
+        oui_log::error($sformatf(
+                       "seed %0d: IRQ_STATUS %02h after an end of cause %0d, bit %0d clear",
+                       env.cfg.seed,
+                       op.rdata[6:0],
+                       cause,
+                       b
+                       ));
       if (env.sys.irq !== 1'b1)
-        oui_log::error($sformatf("seed %0d: o_irq %0b with IRQ_STATUS %02h and every bit enabled",
-                                 env.cfg.seed, env.sys.irq, op.rdata[6:0]));
+        oui_log::error($sformatf(
+                       "seed %0d: o_irq %0b with IRQ_STATUS %02h and every bit enabled",
+                       env.cfg.seed,
+                       env.sys.irq,
+                       op.rdata[6:0]
+                       ));
 
       // clear the bit, then it reads clear unless another end of its class came
       prior = ends_of_class(env, b);
@@ -201,8 +227,9 @@ class oui_release_test extends oui_hunt_test;
       if (op.aborted || reset_mark != env.reset_end_cycle) continue;
       if (ends_of_class(env, b) != prior) irq_unsure[b] = 1;
       else if (op.rdata[b])
-        oui_log::error($sformatf("seed %0d: IRQ_STATUS %02h after a W1C of bit %0d", env.cfg.seed,
-                                 op.rdata[6:0], b));
+        oui_log::error(
+            $sformatf(
+            "seed %0d: IRQ_STATUS %02h after a W1C of bit %0d", env.cfg.seed, op.rdata[6:0], b));
       // an end that the model has seen and the DUT not yet can still set the bit
       env.wait_cycles(40);
       if (ends_of_class(env, b) != irq_base[b]) irq_unsure[b] = 1;
@@ -226,10 +253,11 @@ class oui_release_test extends oui_hunt_test;
     bit [31:0] irq;
     bit [31:0] status;
     oui_apb_op op;
-    if (open) layout_error(env, $sformatf("%0s has no TLAST at the end of the run", key_name(blk_key)));
+    if (open)
+      layout_error(env, $sformatf("%0s has no TLAST at the end of the run", key_name(blk_key)));
     if (n_port_beats != env.mon.n_beats)
-      oui_log::error($sformatf("port watch took %0d beats, the monitor %0d", n_port_beats,
-                               env.mon.n_beats));
+      oui_log::error($sformatf(
+                     "port watch took %0d beats, the monitor %0d", n_port_beats, env.mon.n_beats));
     env.read_reg(oui_regs::IRQ_STATUS, irq);
     env.read_reg(oui_regs::STATUS, status);
     for (int b = 0; b < 3; b++) begin
@@ -237,8 +265,14 @@ class oui_release_test extends oui_hunt_test;
       want = ends_of_class(env, b) > irq_base[b];
       if (irq_unsure[b]) continue;
       if (irq[b] != want)
-        oui_log::error($sformatf("IRQ_STATUS %02h at the end: bit %0d, %0d ends since its last clear",
-                                 irq[6:0], b, ends_of_class(env, b) - irq_base[b]));
+        oui_log::error($sformatf(
+                       "IRQ_STATUS %02h at the end: bit %0d, %0d ends since its last clear",
+                       irq[6:0],
+                       b,
+                       ends_of_class(
+                           env, b
+                       ) - irq_base[b]
+                       ));
     end
     if (status[3:0] != 4'b0000)
       oui_log::error($sformatf("STATUS %01h after the drain, expected idle", status[3:0]));
@@ -250,10 +284,16 @@ class oui_release_test extends oui_hunt_test;
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
     env.wait_cycles(3);
     if (env.sys.irq !== (irq[6:0] != 0))
-      oui_log::error($sformatf("o_irq %0b with IRQ_STATUS %02h fully enabled", env.sys.irq, irq[6:0]));
+      oui_log::error($sformatf("o_irq %0b with IRQ_STATUS %02h fully enabled", env.sys.irq, irq[6:0]
+                     ));
     oui_log::info($sformatf(
                   "port: %0d beats in %0d blocks, %0d packets with header symbol 0, %0d IRQ checks, %0d ends in LAST_PKT",
-                  n_port_beats, n_port_blocks, pkt_tag.size(), n_irq_checked, ends_checked));
+                  n_port_beats,
+                  n_port_blocks,
+                  pkt_tag.size(),
+                  n_irq_checked,
+                  ends_checked
+                  ));
   endtask
 
   virtual task check(oui_env env);
@@ -330,11 +370,16 @@ class oui_test_release_cfg_det extends oui_release_test;
     while (env.chk[REC_DET].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
     det_cycle = env.chk[REC_DET].expected_cycle(env.chk[REC_DET].ref_q[0]);
     access_cycle = det_cycle + at;
-    oui_log::info($sformatf("detection due at cycle %0d, write of %0d with access cycle %0d",
-                            det_cycle, new_value, access_cycle));
+    oui_log::info($sformatf(
+                  "detection due at cycle %0d, write of %0d with access cycle %0d",
+                  det_cycle,
+                  new_value,
+                  access_cycle
+                  ));
     if (env.sys.cycle > access_cycle - 1 - lag) begin
-      oui_log::error($sformatf("access cycle %0d cannot be placed from cycle %0d", access_cycle,
-                               env.sys.cycle));
+      oui_log::error($sformatf(
+                     "access cycle %0d cannot be placed from cycle %0d", access_cycle, env.sys.cycle
+                     ));
       return;
     end
     while (env.sys.cycle < access_cycle - 1 - lag && !env.wd.fired) env.wait_cycles(1);
@@ -345,8 +390,8 @@ class oui_test_release_cfg_det extends oui_release_test;
     env.apb.op_q.push_back(op);
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
     if (op.done_cycle != access_cycle)
-      oui_log::error($sformatf("write had its access cycle in %0d, planned %0d", op.done_cycle,
-                               access_cycle));
+      oui_log::error(
+          $sformatf("write had its access cycle in %0d, planned %0d", op.done_cycle, access_cycle));
   endtask
 
   // the context follows the write by the cycle of o_det_valid (doc/ctl.rst)
@@ -356,10 +401,17 @@ class oui_test_release_cfg_det extends oui_release_test;
     if (desc_value != want)
       oui_log::error($sformatf(
                      "seed %0d: packet 0 carries %0d, the write's access cycle is %0d from o_det_valid, so expected %0d",
-                     env.cfg.seed, desc_value, access_cycle - det_cycle, want));
+                     env.cfg.seed,
+                     desc_value,
+                     access_cycle - det_cycle,
+                     want
+                     ));
     else
-      oui_log::info($sformatf("packet 0 carries %0d with the write at %0d from o_det_valid",
-                              desc_value, access_cycle - det_cycle));
+      oui_log::info($sformatf(
+                    "packet 0 carries %0d with the write at %0d from o_det_valid",
+                    desc_value,
+                    access_cycle - det_cycle
+                    ));
     if (field == oui_regs::F_LLR_SCALE && env.sb.n_llr_mid == 0)
       oui_log::error("no LLR inside the six-bit range was compared");
     if (env.model.n_pkt_end[PKT_OK] < 1) oui_log::error("no packet completed");
@@ -394,7 +446,7 @@ class oui_test_release_aborts extends oui_release_test;
       pkt.gap = (i == 0) ? 600 : env.cfg.arg_int("gap", 16);
       if (i > 0 && over > 0) pkt.overlap = over;
       pkt.hdr_delay = (chain[i] == "I") ? 1 : 8;
-      pkt.hdr_bad = chain[i] == "I";
+      pkt.hdr_bad   = chain[i] == "I";
       if (chain[i] == "T") pkt.hdr_timing = HDR_NEVER;
       env.add_packet(pkt);
       if (chain[i] == "U") oui_dpi_scn_hdr_plan(i, HDR_PLAN_UNSUPPORTED);
@@ -430,7 +482,7 @@ class oui_test_release_aborts extends oui_release_test;
 
   virtual task check(oui_env env);
     int want[6];
-    int got[6];
+    int got [6];
     want = '{0, 0, 0, 0, 0, 0};
     for (int i = 0; i < chain.len(); i++)
       case (chain[i])
@@ -443,13 +495,25 @@ class oui_test_release_aborts extends oui_release_test;
     if (env.cfg.arg_int("over", 0) == 0 && got != want)
       oui_log::error($sformatf(
                      "model ends %0d completed, %0d invalid, %0d unsupported, %0d timeouts, %0d pre-empted, %0d false alarms; chain %0s",
-                     got[PKT_OK], got[PKT_HDR_INVALID], got[PKT_UNSUPPORTED], got[PKT_HDR_TIMEOUT],
-                     got[PKT_PREEMPTED], got[PKT_FALSE_ALARM], chain));
+                     got[PKT_OK],
+                     got[PKT_HDR_INVALID],
+                     got[PKT_UNSUPPORTED],
+                     got[PKT_HDR_TIMEOUT],
+                     got[PKT_PREEMPTED],
+                     got[PKT_FALSE_ALARM],
+                     chain
+                     ));
     else
       oui_log::info($sformatf(
                     "model ends %0d completed, %0d invalid, %0d unsupported, %0d timeouts, %0d pre-empted, %0d false alarms; chain %0s",
-                    got[PKT_OK], got[PKT_HDR_INVALID], got[PKT_UNSUPPORTED], got[PKT_HDR_TIMEOUT],
-                    got[PKT_PREEMPTED], got[PKT_FALSE_ALARM], chain));
+                    got[PKT_OK],
+                    got[PKT_HDR_INVALID],
+                    got[PKT_UNSUPPORTED],
+                    got[PKT_HDR_TIMEOUT],
+                    got[PKT_PREEMPTED],
+                    got[PKT_FALSE_ALARM],
+                    chain
+                    ));
     if (chain[chain.len()-1] == "A" && got[PKT_OK] == 0)
       oui_log::error("the last packet of the chain did not complete");
     if (env.chk[REC_DESC].n_match == 0) oui_log::error("no descriptor was compared");
@@ -466,7 +530,7 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
 
   function new();
     super.new();
-    name = "release_restart_abort";
+    name   = "release_restart_abort";
     layout = new("release_restart_abort");
   endfunction
 
@@ -487,8 +551,14 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
     planned = env.timeline.cycle_of(ret_set - 1) + SMP_PERIOD;
     ret.at = planned + off;
     env.hdr.ret_q.push_back(ret);
-    oui_log::info($sformatf("header of tag 0 (ok %0d nss %0d) returned at cycle %0d, %0d after the strobe of set %0d",
-                            ret.ok, ret.nss, ret.at, off, ret_set));
+    oui_log::info($sformatf(
+                  "header of tag 0 (ok %0d nss %0d) returned at cycle %0d, %0d after the strobe of set %0d",
+                  ret.ok,
+                  ret.nss,
+                  ret.at,
+                  off,
+                  ret_set
+                  ));
   endtask
 
   task watch_restart(oui_env env);
@@ -513,21 +583,32 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
     foreach (env.model.n_pkt_end[c]) ends += env.model.n_pkt_end[c];
     oui_log::info($sformatf(
                   "model ends: %0d completed, %0d pre-empted, %0d invalid, %0d unsupported; restart seen at cycle %0d, strobe of the set at %0d",
-                  env.model.n_pkt_end[PKT_OK], env.model.n_pkt_end[PKT_PREEMPTED],
-                  env.model.n_pkt_end[PKT_HDR_INVALID], env.model.n_pkt_end[PKT_UNSUPPORTED],
-                  restart_cycle, planned));
+                  env.model.n_pkt_end[PKT_OK],
+                  env.model.n_pkt_end[PKT_PREEMPTED],
+                  env.model.n_pkt_end[PKT_HDR_INVALID],
+                  env.model.n_pkt_end[PKT_UNSUPPORTED],
+                  restart_cycle,
+                  planned
+                  ));
     // the restart comes with o_in_valid of its set, IN_LAT = 1 cycle after the strobe
     if (env.cfg.arg_int("ret_off", 0) >= 1 && restart_cycle != planned + 1)
-      oui_log::error($sformatf("restart at cycle %0d, the test places it at %0d", restart_cycle,
-                               planned + 1));
+      oui_log::error(
+          $sformatf("restart at cycle %0d, the test places it at %0d", restart_cycle, planned + 1));
     if (ends != env.pkts.size() || env.model.n_pkt_end[PKT_OK] != 1)
-      oui_log::error($sformatf("%0d packet ends for %0d packets, %0d completed, expected one",
-                               ends, env.pkts.size(), env.model.n_pkt_end[PKT_OK]));
+      oui_log::error($sformatf(
+                     "%0d packet ends for %0d packets, %0d completed, expected one",
+                     ends,
+                     env.pkts.size(),
+                     env.model.n_pkt_end[PKT_OK]
+                     ));
     // a header outcome on the restart's set ends the packet first, and the restart still runs
     if (env.chk[REC_RESTART].n_match < env.model.n_pkt_end[PKT_PREEMPTED] ||
         env.chk[REC_RESTART].n_match > env.model.n_pkt_end[PKT_PREEMPTED] + 1)
-      oui_log::error($sformatf("%0d restart events matched, %0d packets pre-empted",
-                               env.chk[REC_RESTART].n_match, env.model.n_pkt_end[PKT_PREEMPTED]));
+      oui_log::error($sformatf(
+                     "%0d restart events matched, %0d packets pre-empted",
+                     env.chk[REC_RESTART].n_match,
+                     env.model.n_pkt_end[PKT_PREEMPTED]
+                     ));
     layout.check_release(env);
   endtask
 endclass
@@ -577,13 +658,19 @@ class oui_test_release_ovf_restart extends oui_release_test;
       if (env.probe.tb_drop) begin
         n_drops_before++;
         if (first_drop_set < 0) first_drop_set = env.timeline.count() - 1;
-        oui_log::info($sformatf("tone buffer drop at cycle %0d, newest set %0d", env.sys.cycle,
-                                env.timeline.count() - 1));
+        oui_log::info(
+            $sformatf(
+            "tone buffer drop at cycle %0d, newest set %0d", env.sys.cycle, env.timeline.count() - 1
+            ));
       end
     end
     restart_set = env.timeline.count() - 1;
-    oui_log::info($sformatf("restart at cycle %0d, newest set %0d, %0d drops before it",
-                            env.sys.cycle, restart_set, n_drops_before));
+    oui_log::info($sformatf(
+                  "restart at cycle %0d, newest set %0d, %0d drops before it",
+                  env.sys.cycle,
+                  restart_set,
+                  n_drops_before
+                  ));
     env.wait_cycles(env.cfg.arg_int("release", 1));
     env.mon.hold = 0;
     oui_log::info("TREADY released");
@@ -593,14 +680,21 @@ class oui_test_release_ovf_restart extends oui_release_test;
     int window;
     window = env.cfg.arg_int("window", -1);
     if (window >= 0 && (first_drop_set < 0 || restart_set - first_drop_set > window))
-      oui_log::error($sformatf("first drop at set %0d, restart at set %0d: not within %0d sets",
-                               first_drop_set, restart_set, window));
+      oui_log::error($sformatf(
+                     "first drop at set %0d, restart at set %0d: not within %0d sets",
+                     first_drop_set,
+                     restart_set,
+                     window
+                     ));
     if (env.model.n_pkt_end[PKT_PREEMPTED] < 1 && window >= 0)
       oui_log::error("packet 0 was not pre-empted");
     if (env.model.n_pkt_end[PKT_OK] < 1) oui_log::error("no packet completed after the restart");
     if (env.chk[REC_RESTART].n_match != env.model.n_pkt_end[PKT_PREEMPTED])
-      oui_log::error($sformatf("%0d restart events matched, %0d packets pre-empted",
-                               env.chk[REC_RESTART].n_match, env.model.n_pkt_end[PKT_PREEMPTED]));
+      oui_log::error($sformatf(
+                     "%0d restart events matched, %0d packets pre-empted",
+                     env.chk[REC_RESTART].n_match,
+                     env.model.n_pkt_end[PKT_PREEMPTED]
+                     ));
     check_release(env);
   endtask
 endclass
@@ -634,8 +728,13 @@ class oui_test_release_stall_edge extends oui_release_test;
     if (!env.llr_vif.tvalid) return 0;
     key = beat_key(env.llr_vif.tuser);
     if (at == 0)
-      return env.llr_vif.tlast && !key_hdr(key) && key_tag(key) == 0 &&
-          key_sym(key) == env.pkts[0].len - 1;
+      return env.llr_vif.tlast && !key_hdr(
+          key
+      ) && key_tag(
+          key
+      ) == 0 && key_sym(
+          key
+      ) == env.pkts[0].len - 1;
     return key_hdr(key) && key_tag(key) == 1 && key_sym(key) == 0;
   endfunction
 
@@ -645,8 +744,13 @@ class oui_test_release_stall_edge extends oui_release_test;
     start_release(env);
     while (!at_beat(env, at) && !env.wd.fired) env.wait_cycles(1);
     env.mon.hold = 1;
-    oui_log::info($sformatf("TREADY held low at cycle %0d with %0s presented", env.sys.cycle,
-                            key_name(beat_key(env.llr_vif.tuser))));
+    oui_log::info($sformatf(
+                  "TREADY held low at cycle %0d with %0s presented",
+                  env.sys.cycle,
+                  key_name(
+                      beat_key(env.llr_vif.tuser)
+                  )
+                  ));
     env.wait_cycles(env.cfg.arg_int("hold", 20000));
     env.mon.hold = 0;
     oui_log::info($sformatf("TREADY released at cycle %0d", env.sys.cycle));
@@ -654,12 +758,14 @@ class oui_test_release_stall_edge extends oui_release_test;
 
   virtual task check(oui_env env);
     if (env.model.n_pkt_end[PKT_OK] < 2)
-      oui_log::error($sformatf("%0d packets completed, packets 0 and 2 must",
-                               env.model.n_pkt_end[PKT_OK]));
+      oui_log::error($sformatf(
+                     "%0d packets completed, packets 0 and 2 must", env.model.n_pkt_end[PKT_OK]));
     if (pkt_data_blocks.size() == 0 || pkt_data_blocks[0] != env.pkts[0].len)
-      oui_log::error($sformatf("packet 0 gave %0d data blocks, its length is %0d",
-                               (pkt_data_blocks.size() > 0) ? pkt_data_blocks[0] : 0,
-                               env.pkts[0].len));
+      oui_log::error($sformatf(
+                     "packet 0 gave %0d data blocks, its length is %0d",
+                     (pkt_data_blocks.size() > 0) ? pkt_data_blocks[0] : 0,
+                     env.pkts[0].len
+                     ));
     check_release(env);
   endtask
 endclass
@@ -712,7 +818,7 @@ class oui_test_release_reset1 extends oui_release_test;
       2: begin
         while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
                !env.wd.fired)
-          env.wait_cycles(1);
+        env.wait_cycles(1);
         env.mon.hold = 1;
         while (!env.probe.tb_drop && !env.wd.fired) env.wait_cycles(1);
       end
@@ -728,8 +834,14 @@ class oui_test_release_reset1 extends oui_release_test;
       end
     endcase
     env.wait_cycles(env.cfg.arg_int("offset", 0));
-    oui_log::info($sformatf("reset of one cycle at cycle %0d, point %0d offset %0d", env.sys.cycle,
-                            point, env.cfg.arg_int("offset", 0)));
+    oui_log::info($sformatf(
+                  "reset of one cycle at cycle %0d, point %0d offset %0d",
+                  env.sys.cycle,
+                  point,
+                  env.cfg.arg_int(
+                      "offset", 0
+                  )
+                  ));
     env.mon.hold = 0;
     completed = env.model.n_pkt_end[PKT_OK];
     env.reset_pulse(1, 1);
@@ -740,11 +852,17 @@ class oui_test_release_reset1 extends oui_release_test;
     env.sb.n_dropped = 0;
     while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired) env.wait_cycles(1);
     if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
-      oui_log::error($sformatf("APB read of CTRL in the first cycle after reset: %08h, expected %08h",
-                               env.touch_read.rdata, ctrl_reset));
+      oui_log::error($sformatf(
+                     "APB read of CTRL in the first cycle after reset: %08h, expected %08h",
+                     env.touch_read.rdata,
+                     ctrl_reset
+                     ));
     if (env.touch_read.done_cycle != env.reset_end_cycle + 1)
-      oui_log::error($sformatf("APB read after reset completed at cycle %0d, expected %0d",
-                               env.touch_read.done_cycle, env.reset_end_cycle + 1));
+      oui_log::error($sformatf(
+                     "APB read after reset completed at cycle %0d, expected %0d",
+                     env.touch_read.done_cycle,
+                     env.reset_end_cycle + 1
+                     ));
     if (env.timeline.cycle_of(0) != env.reset_end_cycle + 1)
       oui_log::error("sample in the first cycle after reset was not taken");
     while (env.model.n_pkt_end[PKT_OK] == completed && !env.wd.fired) env.wait_cycles(100);
@@ -792,8 +910,8 @@ class oui_test_release_enable extends oui_release_test;
     oui_apb_op op;
     op = env.apb.write(env.regs.addr[f], env.regs.word_with(f, value));
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
-    oui_log::info($sformatf("register %03h written with %08h at cycle %0d", op.addr, op.data,
-                            op.done_cycle));
+    oui_log::info($sformatf(
+                  "register %03h written with %08h at cycle %0d", op.addr, op.data, op.done_cycle));
   endtask
 
   // no detection from a sample searched while ENABLE is low (doc/sync.rst), which shows on
@@ -804,8 +922,12 @@ class oui_test_release_enable extends oui_release_test;
       if (env.probe.det_valid && off_from >= 0 && env.sys.cycle > off_from + 23 &&
           (off_to < 0 || env.sys.cycle <= off_to + 21)) begin
         n_det_off++;
-        oui_log::error($sformatf("seed %0d: detection at cycle %0d with ENABLE low from cycle %0d",
-                                 env.cfg.seed, env.sys.cycle, off_from));
+        oui_log::error($sformatf(
+                       "seed %0d: detection at cycle %0d with ENABLE low from cycle %0d",
+                       env.cfg.seed,
+                       env.sys.cycle,
+                       off_from
+                       ));
       end
     end
   endtask
@@ -854,19 +976,24 @@ class oui_test_release_enable extends oui_release_test;
   virtual task check(oui_env env);
     int mode;
     mode = env.cfg.arg_int("mode", 0);
-    oui_log::info($sformatf("model ends: %0d completed, %0d pre-empted, %0d timeouts, %0d false alarms",
-                            env.model.n_pkt_end[PKT_OK], env.model.n_pkt_end[PKT_PREEMPTED],
-                            env.model.n_pkt_end[PKT_HDR_TIMEOUT],
-                            env.model.n_pkt_end[PKT_FALSE_ALARM]));
+    oui_log::info($sformatf(
+                  "model ends: %0d completed, %0d pre-empted, %0d timeouts, %0d false alarms",
+                  env.model.n_pkt_end[PKT_OK],
+                  env.model.n_pkt_end[PKT_PREEMPTED],
+                  env.model.n_pkt_end[PKT_HDR_TIMEOUT],
+                  env.model.n_pkt_end[PKT_FALSE_ALARM]
+                  ));
     // a running packet is not a search, so packet 0 completes, and so does the last packet
     if (mode == 0 && env.model.n_pkt_end[PKT_OK] != 3)
       oui_log::error($sformatf("%0d packets completed, expected 3", env.model.n_pkt_end[PKT_OK]));
     if (mode == 2 && env.model.n_pkt_end[PKT_OK] != 2)
-      oui_log::error($sformatf("%0d packets completed, expected packets 0 and 2",
-                               env.model.n_pkt_end[PKT_OK]));
+      oui_log::error($sformatf(
+                     "%0d packets completed, expected packets 0 and 2", env.model.n_pkt_end[PKT_OK]
+                     ));
     if (mode == 3 && (env.model.n_pkt_end[PKT_PREEMPTED] != 0 || env.chk[REC_RESTART].n_match != 0))
-      oui_log::error($sformatf("%0d packets pre-empted with the restart off",
-                               env.model.n_pkt_end[PKT_PREEMPTED]));
+      oui_log::error(
+          $sformatf(
+          "%0d packets pre-empted with the restart off", env.model.n_pkt_end[PKT_PREEMPTED]));
     if (env.model.n_pkt_end[PKT_OK] < 1 || n_det_off != 0)
       oui_log::error("the last packet must complete, and nothing may be detected with ENABLE low");
     check_release(env);
@@ -902,18 +1029,28 @@ class oui_test_release_len extends oui_release_test;
     nss = env.cfg.arg_int("nss", 1);
     if (nss > MAX_STREAMS) begin
       if (env.model.n_pkt_end[PKT_UNSUPPORTED] != 3)
-        oui_log::error($sformatf("%0d packets of %0d streams ended as unsupported, expected 3",
-                                 env.model.n_pkt_end[PKT_UNSUPPORTED], nss));
+        oui_log::error($sformatf(
+                       "%0d packets of %0d streams ended as unsupported, expected 3",
+                       env.model.n_pkt_end[PKT_UNSUPPORTED],
+                       nss
+                       ));
       foreach (pkt_data_blocks[i])
       if (pkt_data_blocks[i] != 0)
-        oui_log::error($sformatf("unsupported packet %0d gave %0d data blocks", i, pkt_data_blocks[i]));
+        oui_log::error($sformatf(
+                       "unsupported packet %0d gave %0d data blocks", i, pkt_data_blocks[i]));
     end else begin
       if (pkt_data_blocks.size() != 3)
         oui_log::error($sformatf("%0d packets on the port, expected 3", pkt_data_blocks.size()));
       foreach (pkt_data_blocks[i])
       if (i < 3 && (pkt_data_blocks[i] != env.pkts[i].len || pkt_nss[i] != nss))
-        oui_log::error($sformatf("packet %0d gave %0d data blocks of %0d streams, sent %0d of %0d",
-                                 i, pkt_data_blocks[i], pkt_nss[i], env.pkts[i].len, nss));
+        oui_log::error($sformatf(
+                       "packet %0d gave %0d data blocks of %0d streams, sent %0d of %0d",
+                       i,
+                       pkt_data_blocks[i],
+                       pkt_nss[i],
+                       env.pkts[i].len,
+                       nss
+                       ));
     end
     check_release(env);
   endtask
@@ -933,8 +1070,16 @@ class oui_test_release_stream_end extends oui_release_test;
     env.cfg.check_latency = 0;
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
     env.add_packet(pkt);
-    pkt = make_pkt(BW_MAX, env.cfg.arg_int("gi_short", 1) != 0, MAX_STREAMS, MOD_QAM64,
-                   env.cfg.arg_int("len", 2));
+    pkt = make_pkt(
+        BW_MAX,
+        env.cfg.arg_int(
+            "gi_short", 1
+        ) != 0,
+        MAX_STREAMS,
+        MOD_QAM64,
+        env.cfg.arg_int(
+            "len", 2)
+    );
     pkt.gap = 300;
     env.add_packet(pkt);
   endfunction
@@ -957,17 +1102,21 @@ class oui_test_release_stream_end extends oui_release_test;
     end
     last_smp = env.lat.last_smp[key];
     env.drv.total = int'(env.timeline.stream_of(last_smp)) + 1 + env.cfg.arg_int("after", 0);
-    oui_log::info($sformatf("last data sample is set %0d, the stream stops after set %0d",
-                            last_smp, env.drv.total - 1));
+    oui_log::info(
+        $sformatf(
+        "last data sample is set %0d, the stream stops after set %0d", last_smp, env.drv.total - 1
+        ));
   endtask
 
   virtual task check(oui_env env);
     if (env.model.n_pkt_end[PKT_OK] != 2)
       oui_log::error($sformatf("%0d packets completed, expected 2", env.model.n_pkt_end[PKT_OK]));
     if (pkt_data_blocks.size() != 2 || pkt_data_blocks[1] != env.pkts[1].len)
-      oui_log::error($sformatf("the last packet gave %0d data blocks, its length is %0d",
-                               (pkt_data_blocks.size() == 2) ? pkt_data_blocks[1] : -1,
-                               env.pkts[1].len));
+      oui_log::error($sformatf(
+                     "the last packet gave %0d data blocks, its length is %0d",
+                     (pkt_data_blocks.size() == 2) ? pkt_data_blocks[1] : -1,
+                     env.pkts[1].len
+                     ));
     if (env.drv.n_accepted != env.drv.total)
       oui_log::error($sformatf("%0d sets accepted, %0d played", env.drv.n_accepted, env.drv.total));
     check_release(env);
@@ -1012,8 +1161,8 @@ class oui_test_release_drop_clear extends oui_release_test;
              output oui_apb_op op);
     while (env.sys.cycle < s - lag && !env.wd.fired) env.wait_cycles(1);
     if (env.sys.cycle != s - lag)
-      oui_log::error($sformatf("APB access for setup cycle %0d queued late, at %0d", s,
-                               env.sys.cycle));
+      oui_log::error($sformatf(
+                     "APB access for setup cycle %0d queued late, at %0d", s, env.sys.cycle));
     op = new;
     op.write = write;
     op.addr = addr;
@@ -1067,8 +1216,13 @@ class oui_test_release_drop_clear extends oui_release_test;
     while (drops.size() < 2 && !env.wd.fired) env.wait_cycles(1);
     predicted = drops[1] + (drops[1] - drops[0]);
     access_cycle = predicted + env.cfg.arg_int("at", 0);
-    oui_log::info($sformatf("drops at cycles %0d and %0d, the next due at %0d, clear in %0d",
-                            drops[0], drops[1], predicted, access_cycle));
+    oui_log::info($sformatf(
+                  "drops at cycles %0d and %0d, the next due at %0d, clear in %0d",
+                  drops[0],
+                  drops[1],
+                  predicted,
+                  access_cycle
+                  ));
 
     // clear DROP_CNT with access cycle A, then read it with setup cycle A + 1
     place(env, 1, oui_regs::CNT_CLEAR, 32'h1, access_cycle - 1, op);
@@ -1082,18 +1236,36 @@ class oui_test_release_drop_clear extends oui_release_test;
 
     // check an increment in A counts after the clear and one in A + 1 shows from A + 2
     if (drops.size() < 3 || drops[2] != predicted)
-      oui_log::error($sformatf("third drop at cycle %0d, the test placed the clear for %0d",
-                               (drops.size() > 2) ? drops[2] : -1, predicted));
+      oui_log::error($sformatf(
+                     "third drop at cycle %0d, the test placed the clear for %0d",
+                     (drops.size() > 2) ? drops[2] : -1,
+                     predicted
+                     ));
     if (read_op.rdata[15:0] != 16'(drops_from(access_cycle, access_cycle)))
-      oui_log::error($sformatf("DROP_CNT %0d in cycle A+1 with the drop in %0s",
-                               read_op.rdata[15:0], relative(predicted - access_cycle)));
+      oui_log::error($sformatf(
+                     "DROP_CNT %0d in cycle A+1 with the drop in %0s",
+                     read_op.rdata[15:0],
+                     relative(
+                         predicted - access_cycle
+                     )
+                     ));
     if (late_op.rdata[15:0] != 16'(drops_from(access_cycle, late_s - 1)))
-      oui_log::error($sformatf("DROP_CNT %0d later, %0d drops from cycle A to the read",
-                               late_op.rdata[15:0], drops_from(access_cycle, late_s - 1)));
+      oui_log::error($sformatf(
+                     "DROP_CNT %0d later, %0d drops from cycle A to the read",
+                     late_op.rdata[15:0],
+                     drops_from(
+                         access_cycle, late_s - 1
+                     )
+                     ));
     else
-      oui_log::info($sformatf("DROP_CNT %0d in A+1 and %0d later with the drop in %0s",
-                              read_op.rdata[15:0], late_op.rdata[15:0],
-                              relative(predicted - access_cycle)));
+      oui_log::info($sformatf(
+                    "DROP_CNT %0d in A+1 and %0d later with the drop in %0s",
+                    read_op.rdata[15:0],
+                    late_op.rdata[15:0],
+                    relative(
+                        predicted - access_cycle
+                    )
+                    ));
     while (env.model.n_pkt_end[PKT_OK] == 0 && !env.wd.fired) env.wait_cycles(1);
     env.mon.hold = 0;
   endtask
