@@ -66,6 +66,7 @@ class oui_env;
     apb = new(apb_vif, cfg, regs);
     wd = new;
     cov = new(this);
+    oui_recorder::create(sys, smp_vif, llr_vif, hdr_vif, apb_vif);
     sys.rst_n = 1'b0;
   endfunction
 
@@ -626,6 +627,7 @@ class oui_env;
     rst_hold = 16;
     fork
       clock_loop();
+      if (oui_recorder::active != null) oui_recorder::active.run();
     join_none
     while (rst_hold > 0 || !rst_n_now) @(negedge sys.clk);
     drv.start(sys.cycle);
@@ -645,6 +647,7 @@ class oui_env;
     end
     if (!wd.fired) test.check(this);
     final_check();
+    if (oui_recorder::active != null) oui_recorder::active.close(sb.n_beats, sb.n_dropped);
     cov.run_end();
   endtask
 

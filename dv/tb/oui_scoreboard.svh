@@ -42,6 +42,7 @@ class oui_scoreboard;
     end
     exp_block_open = !beat.last;
     exp_q.push_back(beat);
+    if (oui_recorder::active != null) oui_recorder::active.put_beat(beat);
     compare();
   endfunction
 
@@ -52,6 +53,7 @@ class oui_scoreboard;
 
   // forget everything in flight
   function void flush();
+    if (oui_recorder::active != null) oui_recorder::active.flush();
     exp_q.delete();
     act_q.delete();
     in_block = 0;

@@ -23,6 +23,7 @@ package oui_tb_pkg;
   `include "oui_log.svh"
   `include "oui_tb_cfg.svh"
   `include "oui_llr_beat.svh"
+  `include "oui_recorder.svh"
   `include "oui_pkt_item.svh"
   `include "oui_timeline.svh"
   `include "oui_regs.svh"
