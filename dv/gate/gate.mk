@@ -110,3 +110,5 @@ gate-reset: $(GATE_CONE) dv/gate/oui_gate_reset_tb.sv dv/gate/oui_gate_regfile.v
 	@echo "== gate-reset $(GATE_BUILD): run"
 	@ulimit -v $(GATE_MEM_KB); vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; cat $(GATE_DIR)/reset.log; \
 	  grep -q '^GATE RESET: PASS$$' $(GATE_DIR)/reset.log || { echo "FAIL gate-reset $(GATE_BUILD)"; exit 1; }
+
+include dv/gate/replay.mk

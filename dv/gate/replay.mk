@@ -1,0 +1,56 @@
+# Replay of a recorded top-level test on the netlist in Icarus
+
+GATE_RECORD      := $(GATE_DIR)/record
+GATE_RECORD_TB   := $(BUILD)/tb-$(GATE_BUILD)/oui_tb
+GATE_RECORD_SEED := $(patsubst +seed=%,%,$(filter +seed=%,$(GATE_TEST)))
+# Memory the whole netlist needs in Icarus, checked before the run starts, in GB
+GATE_REPLAY_GB   ?= 14
+GATE_REPLAY_MEM_KB ?= 13000000
+GATE_REPLAY_ARGS ?=
+
+.PHONY: gate-record gate-replay gate-replay-rtl
+
+gate-record: $(GATE_RECORD)/info.txt
+
+# Run the test on the RTL, writing its inputs per cycle and the model's beats
+$(GATE_RECORD)/info.txt: $(GATE_RECORD_TB)
+	@rm -rf $(GATE_RECORD)
+	@mkdir -p $(GATE_RECORD)
+	@echo "== gate-record $(GATE_BUILD): $(GATE_TEST) on the RTL"
+	@$(GATE_RECORD_TB) +verilator+rand+reset+2 +verilator+seed+$(or $(GATE_RECORD_SEED),1) $(GATE_TEST) \
+	  +record=$(GATE_RECORD) > $(GATE_RECORD)/run.log 2>&1; \
+	  grep -E 'recorder:|scoreboard:|TEST ' $(GATE_RECORD)/run.log; \
+	  grep -q '^TEST .*: PASS$$' $(GATE_RECORD)/run.log \
+	  || { rm -f $@; echo "FAIL gate-record $(GATE_BUILD), log $(GATE_RECORD)/run.log"; exit 1; }
+
+# Check the replay testbench on the RTL in Verilator before it meets the netlist
+gate-replay-rtl: $(GATE_RECORD)/info.txt dv/gate/oui_gate_replay_tb.sv
+	@mkdir -p $(GATE_DIR)/replay-rtl
+	@echo "== gate-replay-rtl $(GATE_BUILD): build"
+	@$(VERILATOR) --binary --timing -O2 -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) \
+	  --top-module oui_gate_replay_tb -f $(FLIST_$(GATE_BUILD)) dv/gate/oui_gate_replay_tb.sv \
+	  -Mdir $(GATE_DIR)/replay-rtl -o oui_replay > $(GATE_DIR)/replay-rtl/build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/replay-rtl/build.log; echo "FAIL gate-replay-rtl $(GATE_BUILD): build"; exit 1; }
+	@echo "== gate-replay-rtl $(GATE_BUILD): run"
+	@$(GATE_DIR)/replay-rtl/oui_replay +verilator+rand+reset+2 +verilator+seed+1 +record=$(GATE_RECORD) \
+	  $(GATE_REPLAY_ARGS) 2>&1 | tee $(GATE_DIR)/replay-rtl/run.log; \
+	  grep -q '^GATE REPLAY: PASS$$' $(GATE_DIR)/replay-rtl/run.log \
+	  || { echo "FAIL gate-replay-rtl $(GATE_BUILD), log $(GATE_DIR)/replay-rtl/run.log"; exit 1; }
+
+# Build and run the replay on the whole netlist. The flops start at X.
+gate-replay: $(GATE_RECORD)/info.txt $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.sv dv/gate/oui_gate_regfile.v
+	@avail=$$(awk '/^MemAvailable:/ {print int($$2 / 1048576)}' /proc/meminfo); \
+	  if [ "$$avail" -lt $(GATE_REPLAY_GB) ]; then \
+	    echo "FAIL gate-replay $(GATE_BUILD): $$avail GB available, the run needs $(GATE_REPLAY_GB) GB"; exit 1; fi
+	@echo "== gate-replay $(GATE_BUILD): build"
+	@ulimit -v $(GATE_REPLAY_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(GATE_DIR)/replay_build.time \
+	  iverilog -g2012 -o $(GATE_DIR)/replay.vvp $(patsubst +define+%,-D%,$(GATE_DEFINES)) -s oui_gate_replay_tb \
+	  rtl/oui_pkg.sv $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v \
+	  dv/gate/oui_gate_regfile.v $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.sv > $(GATE_DIR)/replay_build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/replay_build.log; cat $(GATE_DIR)/replay_build.time; echo "FAIL gate-replay $(GATE_BUILD): build"; exit 1; }
+	@cat $(GATE_DIR)/replay_build.time
+	@echo "== gate-replay $(GATE_BUILD): run"
+	@ulimit -v $(GATE_REPLAY_MEM_KB); /usr/bin/time -f 'run wall %e s, peak %M KB' -o $(GATE_DIR)/replay_run.time \
+	  vvp -n $(GATE_DIR)/replay.vvp +record=$(GATE_RECORD) $(GATE_REPLAY_ARGS) 2>&1 | tee $(GATE_DIR)/replay.log; \
+	  cat $(GATE_DIR)/replay_run.time; \
+	  grep -q '^GATE REPLAY: PASS$$' $(GATE_DIR)/replay.log || { echo "FAIL gate-replay $(GATE_BUILD)"; exit 1; }
