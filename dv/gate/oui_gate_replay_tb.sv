@@ -178,6 +178,7 @@ module oui_gate_replay_tb;
         $display("  expected tdata %h tuser %h tlast %b", exp_data[n_beats], exp_user[n_beats],
                  exp_last[n_beats]);
         $display("  actual   tdata %h tuser %h tlast %b", llr_tdata, llr_tuser, llr_tlast);
+        $fflush();
       end
     end
     n_beats++;
@@ -189,12 +190,11 @@ module oui_gate_replay_tb;
   task automatic check_cycle(input longint cycle);
     if (released && $isunknown(controls)) begin
       n_unknown++;
-      if (n_unknown <= MAX_PRINT)
-        $display(
-            "cycle %0d: controls %b (gain_lock tvalid tlast hdr_ready pready pslverr irq)",
-            cycle,
-            controls
-        );
+      if (n_unknown <= MAX_PRINT) begin
+        $display("cycle %0d: controls %b (gain_lock tvalid tlast hdr_ready pready pslverr irq)",
+                 cycle, controls);
+        $fflush();
+      end
     end
     if (rst_n !== 1'b1) return;
     if (llr_tvalid === 1'b1 && llr_tready) take_beat(cycle);
@@ -272,15 +272,13 @@ module oui_gate_replay_tb;
       if (cycles == release_cycle - 1) released = 1;
       check_cycle(cycles);
       cycles++;
-      if (cycles % progress == 0)
-        $display(
-            "cycle %0d of %0d: %0d beats, %0d blocks, %0d differ",
-            cycles,
-            recorded,
-            n_beats,
-            n_blocks,
-            n_mismatch
-        );
+
+      // Flush the log with each report, because a netlist run takes an hour or more
+      if (cycles % progress == 0) begin
+        $display("cycle %0d of %0d: %0d beats, %0d blocks, %0d differ, %0d unknown", cycles,
+                 recorded, n_beats, n_blocks, n_mismatch, n_unknown);
+        $fflush();
+      end
     end
     $fclose(fd);
     @(posedge clk);
