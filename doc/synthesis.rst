@@ -80,8 +80,8 @@ number of cell outputs on the path after the start point.
 Gate-level checks
 -----------------
 
-Both checks read the joined netlist of ``oui_rx``, so run ``make synth`` first. Neither runs
-in CI.
+Every check reads the joined netlist of ``oui_rx``, so run ``make synth`` first. None runs in
+CI.
 
 ``make gate-sim`` builds the top-level testbench against the netlist with Verilator and runs
 ``smoke`` against the C model. With ``GATE_UNITS`` set to a list of units (for example
@@ -107,8 +107,36 @@ input driven and the stream and APB idle, and checks in the last reset cycle and
 after the release that ``o_gain_lock``, ``o_llr_tvalid``, ``o_llr_tlast``, ``o_hdr_ready``,
 ``o_apb_pready``, ``o_apb_pslverr`` and ``o_irq`` carry no X or Z.
 
+``make gate-replay`` runs one top-level test on the whole netlist in Icarus, without the
+class-based testbench. ``make gate-record`` first runs the test named by ``GATE_TEST``
+(``smoke`` with seed 1 by default) on the RTL in Verilator with ``+record=<dir>``. The recorder
+writes the value of every input port of ``oui_rx`` at each rising edge to ``inputs.hex``, one
+line of hex per cycle, and every LLR beat that the scoreboard takes from the C model to
+``beats.hex``, in order, with its TDATA, TUSER and TLAST. The first line of each file names the
+fields. A recording is refused when the scoreboard dropped a block or a reset in the test
+cleared expected beats, because a replay cannot tell those beats apart.
+
+``dv/gate/oui_gate_replay_tb.sv`` drives each recorded line on the falling edge before the
+rising edge it belongs to, so the netlist sees the inputs of the RTL run cycle for cycle. It
+takes every beat with ``o_llr_tvalid`` and ``i_llr_tready`` high and compares it with the next
+expected beat. The bench fails on a beat that differs, a missing or extra beat or block, an X
+or Z on a control output from the last reset cycle on, an unknown APB read, a recording shorter
+than its ``info.txt`` says, or the cycle watchdog (``+max_cycles``, the recorded length by
+default). It reports every 1,000 cycles (``+progress``) and ends with ``GATE REPLAY: PASS`` or
+``GATE REPLAY: FAIL`` and the reasons. Note that the header returns and the backpressure are
+replayed as recorded and do not react to the netlist. A netlist that differs from the RTL
+therefore shows up as a beat that differs, not as a different exchange. The status registers
+read at the end of the test are checked for X only, because the recording holds no expected
+value for them.
+
+``make gate-replay-rtl`` runs the same bench on the RTL in Verilator. It checks the bench and
+the recording, not the netlist, and its X checks cannot fire, because Verilator has two states.
+Icarus needs about 11 GB to build the whole netlist, so ``gate-replay`` stops at once when
+less than ``GATE_REPLAY_GB`` (14) GB is available, and it runs under a limit of
+``GATE_REPLAY_MEM_KB`` (13,000,000 KB).
+
 ``GATE_BUILD`` selects the netlist (``default`` or ``min``) and ``GATE_MEM_KB`` limits the
-memory of every step (12,000,000 KB by default). No netlist is committed.
+memory of the other steps (12,000,000 KB by default). No netlist is committed.
 
 .. list-table::
    :header-rows: 1
@@ -130,8 +158,42 @@ memory of every step (12,000,000 KB by default). No netlist is committed.
      - min
      - Not finished. Verilator was stopped after 32 minutes at 10.2 GB without having written its
        C++, and at a 9 GB limit it ran out of memory
+   * - ``make gate-replay``
+     - min
+     - Fail. ``o_llr_tvalid`` and ``o_llr_tlast`` are unknown from cycle 14,581 of ``smoke``
+       seed 1, the cycle in which the RTL presents its first LLR beat, and no beat is taken.
+       The run was stopped after cycle 15,500 of 24,725, before its verdict line. The Icarus
+       build took 127 s and 10.96 GB, and the run held 4.1 GB and made 4.4 cycles per second,
+       loading included
+   * - ``make gate-replay-rtl``
+     - min
+     - Pass, 208 of 208 beats in 4 blocks. With one expected beat altered in a copy of the
+       recording, the bench fails on that beat
 
-The reset check ran on the netlist of the RTL before the whole-word renaming, which changes
-names only. ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run as netlists
-against the model. A run of the first three together was stopped after 55 minutes in Verilator,
-and ``oui_sqrd`` alone has 574,780 cells in the minimum build.
+The reset check and the replay ran on the netlist of the RTL before the whole-word renaming,
+which changes names only. The replay took its netlist from the minimum build of that RTL
+(1,020,190 cells) as it was, without a new synthesis run.
+
+The unknown beat has not been traced to its cause. To narrow it down, ``oui_det`` and
+``oui_ctl`` were cut from the netlist and each replayed alone in Icarus, with their inputs
+taken from the RTL run of the same test. Neither leaves a valid unknown. ``oui_det`` emits its
+208 beats with ``o_llr_valid`` known, and it still does with every QR-store word, every tone
+word, the symbol exponent or the correction angles read as X, or with the symbol descriptor and
+the correction read as X until their first strobe. ``oui_ctl`` keeps ``o_llr_tvalid`` known
+with X on every beat it takes in. The X therefore starts in another unit, which may in turn be
+fed by ``oui_det``.
+
+The likeliest path found so far is the bank hold. The tone buffer of ``oui_fft`` loads its
+descriptor register only when it accepts a symbol and gives it no reset, so
+``o_tb_sym_desc`` is unknown from reset to the first symbol. ``oui_fft_tbuf`` and
+``oui_det_ctrl`` both copy its bank and tag into their hold outputs in every idle cycle, with
+the hold's valid bit low. In the RTL run these are random values, which the valid bit is
+meant to mask. In the netlist they are X, and the ``oui_det`` replay with the descriptor
+unknown until its first strobe shows ``o_hold`` unknown until the first symbol. Whether the
+netlist of ``oui_sqrd`` lets them reach its bank-ready logic has not been checked, because an
+Icarus build of ``oui_sqrd`` alone needs more memory than was free. The unit replays were
+one-off diagnostic runs and are not part of the make targets.
+
+Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
+as netlists against the model. A run of the first three together was stopped after 55 minutes
+in Verilator, and ``oui_sqrd`` alone has 574,780 cells in the minimum build.

@@ -1,12 +1,13 @@
 # Replay of a recorded top-level test on the netlist in Icarus
 
-GATE_RECORD      := $(GATE_DIR)/record
-GATE_RECORD_TB   := $(BUILD)/tb-$(GATE_BUILD)/oui_tb
-GATE_RECORD_SEED := $(patsubst +seed=%,%,$(filter +seed=%,$(GATE_TEST)))
-# Memory the whole netlist needs in Icarus, checked before the run starts, in GB
-GATE_REPLAY_GB   ?= 14
+GATE_RECORD        := $(GATE_DIR)/record
+GATE_RECORD_TB     := $(BUILD)/tb-$(GATE_BUILD)/oui_tb
+GATE_RECORD_SEED   := $(patsubst +seed=%,%,$(filter +seed=%,$(GATE_TEST)))
+# Free memory the Icarus build needs before it starts, in GB, and the limit of
+# the build and run in KB
+GATE_REPLAY_GB     ?= 14
 GATE_REPLAY_MEM_KB ?= 13000000
-GATE_REPLAY_ARGS ?=
+GATE_REPLAY_ARGS   ?=
 
 .PHONY: gate-record gate-replay gate-replay-rtl
 
