@@ -183,16 +183,15 @@ the correction read as X until their first strobe. ``oui_ctl`` keeps ``o_llr_tva
 with X on every beat it takes in. The X therefore starts in another unit, which may in turn be
 fed by ``oui_det``.
 
-The likeliest path found so far is the bank hold. The tone buffer of ``oui_fft`` loads its
-descriptor register only when it accepts a symbol and gives it no reset, so
-``o_tb_sym_desc`` is unknown from reset to the first symbol. ``oui_fft_tbuf`` and
-``oui_det_ctrl`` both copy its bank and tag into their hold outputs in every idle cycle, with
-the hold's valid bit low. In the RTL run these are random values, which the valid bit is
-meant to mask. In the netlist they are X, and the ``oui_det`` replay with the descriptor
-unknown until its first strobe shows ``o_hold`` unknown until the first symbol. Whether the
-netlist of ``oui_sqrd`` lets them reach its bank-ready logic has not been checked, because an
-Icarus build of ``oui_sqrd`` alone needs more memory than was free. The unit replays were
-one-off diagnostic runs and are not part of the make targets.
+One unknown that the RTL run cannot show was found and ruled out. The tone buffer of
+``oui_fft`` loads its descriptor register only when it accepts a symbol and gives it no reset,
+so ``o_tb_sym_desc`` is X from reset to the first symbol. ``oui_fft_tbuf`` and
+``oui_det_ctrl`` copy its bank and tag into their hold outputs in every idle cycle with the
+hold's valid bit low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the
+netlist until then. The pass sequencer of ``oui_sqrd``, simulated alone from its netlist with
+its submodules left empty, still starts a pass with both holds in that state, so the X does
+not stop the pass there. The unit replays were one-off diagnostic runs and are not part of
+the make targets.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
 as netlists against the model. A run of the first three together was stopped after 55 minutes
