@@ -174,14 +174,15 @@ The reset check and the replay ran on the netlist of the RTL before the whole-wo
 which changes names only. The replay took its netlist from the minimum build of that RTL
 (1,020,190 cells) as it was, without a new synthesis run.
 
-The unknown beat has not been traced to its cause. To narrow it down, ``oui_det`` and
-``oui_ctl`` were cut from the netlist and each replayed alone in Icarus, with their inputs
-taken from the RTL run of the same test. Neither leaves a valid unknown. ``oui_det`` emits its
+The unknown beat has not been traced to its cause. To narrow it down, ``oui_det``,
+``oui_ctl`` and ``oui_fft`` were cut from the netlist and each replayed alone in Icarus, with
+their inputs taken from the RTL run of the same test. None leaves a valid unknown, and
+``oui_fft`` keeps every strobe and the hold's valid bit known up to cycle 16,000. ``oui_det`` emits its
 208 beats with ``o_llr_valid`` known, and it still does with every QR-store word, every tone
 word, the symbol exponent or the correction angles read as X, or with the symbol descriptor and
 the correction read as X until their first strobe. ``oui_ctl`` keeps ``o_llr_tvalid`` known
-with X on every beat it takes in. The X therefore starts in another unit, which may in turn be
-fed by ``oui_det``.
+with X on every beat it takes in. The X therefore starts in ``oui_sqrd``, ``oui_trk`` or a
+unit before them, which may in turn be fed by ``oui_det``.
 
 One unknown that the RTL run cannot show was found and ruled out. The tone buffer of
 ``oui_fft`` loads its descriptor register only when it accepts a symbol and gives it no reset,
