@@ -1,18 +1,37 @@
 # Unit layout timing at both corners
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
 
-# Use the parasitics extracted by the final report
-set spef $::env(RESULTS_DIR)/6_final.spef
-if { ![file exists $spef] } {
-  error "no extracted parasitics in $spef"
+# OUI_STAGE is final (routed design, extracted parasitics) or grt (global route only)
+set stage [expr {[info exists ::env(OUI_STAGE)] ? $::env(OUI_STAGE) : "final"}]
+if { $stage == "final" } {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+
+  # Use the parasitics extracted by the final report
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if { ![file exists $spef] } {
+    error "no extracted parasitics in $spef"
+  }
+  read_spef $spef
+  set out_file $::env(REPORTS_DIR)/7_corners.rpt
+} elseif { $stage == "grt" } {
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  set_propagated_clock [all_clocks]
+
+  # Estimate the wires from the global routing guides
+  set guides $::env(RESULTS_DIR)/route.guide
+  if { ![file exists $guides] } {
+    error "no global routing guides in $guides"
+  }
+  read_guides $guides
+  estimate_parasitics -global_routing
+  set out_file $::env(REPORTS_DIR)/7_corners_grt.rpt
+} else {
+  error "unknown OUI_STAGE $stage"
 }
-read_spef $spef
 
 set block [ord::get_db_block]
-set out_file $::env(REPORTS_DIR)/7_corners.rpt
 set out [open $out_file w]
 
 # Count the cells and macros
@@ -29,14 +48,14 @@ foreach inst [$block getInsts] {
   }
 }
 
-# Count signal nets with more than one pin and no wire
+# Count signal nets with more than one pin and no wire (routed design only)
 set unrouted 0
 foreach net [$block getNets] {
   if { [$net isSpecial] || [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" } {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if { $pins > 1 && [$net getWire] == "NULL" } {
+  if { $stage == "final" && $pins > 1 && [$net getWire] == "NULL" } {
     incr unrouted
   }
 }
@@ -58,7 +77,9 @@ puts $out [format "cells %d" $cell_count]
 puts $out [format "macros %d" $macro_count]
 puts $out [format "core_area_um2 %.1f" $core_area]
 puts $out [format "utilization_pct %.1f" [expr {100.0 * $inst_area / $core_area}]]
-puts $out [format "unrouted_nets %d" $unrouted]
+if { $stage == "final" } {
+  puts $out [format "unrouted_nets %d" $unrouted]
+}
 
 # Report the worst setup and hold slack at each corner
 foreach corner $::env(CORNERS) {

@@ -6,47 +6,80 @@ PNR_DIR   := $(BUILD)/pnr
 
 # Units from small to large, and the build each is laid out in
 PNR_UNITS ?= oui_ctl oui_cfo oui_trk oui_fft oui_sync oui_chest oui_sqrd oui_det
-PNR_BUILD_oui_sync  ?= default
+PNR_BUILD_oui_sync  ?= min
 PNR_BUILD_oui_cfo   ?= default
 PNR_BUILD_oui_fft   ?= default
-PNR_BUILD_oui_chest ?= default
-PNR_BUILD_oui_sqrd  ?= default
+PNR_BUILD_oui_chest ?= min
+PNR_BUILD_oui_sqrd  ?= min
 PNR_BUILD_oui_trk   ?= min
-PNR_BUILD_oui_det   ?= default
+PNR_BUILD_oui_det   ?= min
 PNR_BUILD_oui_ctl   ?= default
 
+# Units too large for a complete layout on the project machine: one block of each is laid
+# out in full, with the top parameters of the instance it stands for
+PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul
+PNR_BUILD_oui_fft_bf      ?= default
+PNR_BUILD_oui_sync_fcfo   ?= min
+PNR_BUILD_oui_chest_noise ?= min
+PNR_BUILD_oui_det_rotate  ?= min
+PNR_BUILD_oui_sqrd_cmul   ?= min
+PNR_PARAMS_oui_fft_bf     ?= STAGE 2
+PNR_PARAMS_oui_sqrd_cmul  ?= A_W 23 B_W 18 CONJ 0
+
+PNR_ALL = $(PNR_UNITS) $(PNR_BLOCKS)
+
+# $(1) unit or block, $(2) flow variant
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath syn/pnr/config.mk) OUI_UNIT=$(1) \
-           OUI_FLIST=$(FLIST_$(PNR_BUILD_$(1))) FLOW_VARIANT=$(PNR_BUILD_$(1)) \
-           NUM_CORES=$(PNR_CORES)
+           OUI_FLIST=$(FLIST_$(PNR_BUILD_$(1))) FLOW_VARIANT=$(2) \
+           VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))" NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+PNR_CHECK = @test -n "$(FLIST_$(PNR_BUILD_$(1)))" || { echo "FAIL pnr $(1): no file list for build $(PNR_BUILD_$(1))"; exit 1; }
+
+.PHONY: pnr pnr-report pnr-report-grt
+.PHONY: $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-synth-,$(PNR_ALL)) $(addprefix pnr-grt-,$(PNR_UNITS))
 
 # Carry on past a failed unit so that the summary covers every unit
 pnr:
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $(PNR_ALL); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || { echo "FAIL pnr $$unit: layout stopped"; status=1; }; \
 	done; \
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
 
 # Synthesize one unit only, to learn its size
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
-	@test -n "$(FLIST_$(PNR_BUILD_$*))" || { echo "FAIL pnr $*: no file list for build $(PNR_BUILD_$*)"; exit 1; }
+$(addprefix pnr-synth-,$(PNR_ALL)): pnr-synth-%:
+	$(call PNR_CHECK,$*)
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "== pnr $* ($(PNR_BUILD_$*) build): synthesis"
-	TMPDIR=/tmp $(call PNR_FLOW,$*) synth
+	TMPDIR=/tmp $(call PNR_FLOW,$*,$(PNR_BUILD_$*)) synth
 
 # Lay out one unit, then time it at both corners
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@test -n "$(FLIST_$(PNR_BUILD_$*))" || { echo "FAIL pnr $*: no file list for build $(PNR_BUILD_$*)"; exit 1; }
+$(addprefix pnr-,$(PNR_ALL)): pnr-%:
+	$(call PNR_CHECK,$*)
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "== pnr $* ($(PNR_BUILD_$*) build): layout"
-	TMPDIR=/tmp $(call PNR_FLOW,$*) finish
+	TMPDIR=/tmp $(call PNR_FLOW,$*,$(PNR_BUILD_$*)) finish
 	@echo "== pnr $* ($(PNR_BUILD_$*) build): timing at both corners"
 	@rm -f $(PNR_DIR)/$*/reports/asap7/$*/$(PNR_BUILD_$*)/7_corners.rpt
-	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=7_corners
+	$(call PNR_FLOW,$*,$(PNR_BUILD_$*)) run RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) \
+	  RUN_LOG_NAME_STEM=7_corners OUI_STAGE=final
+
+# Place a whole unit and route it globally, without detailed routing, then time it at both
+# corners with wires estimated from the routing guides
+$(addprefix pnr-grt-,$(PNR_UNITS)): pnr-grt-%:
+	$(call PNR_CHECK,$*)
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "== pnr $* ($(PNR_BUILD_$*) build): placement and global routing"
+	TMPDIR=/tmp $(call PNR_FLOW,$*,$(PNR_BUILD_$*)-grt) grt
+	@echo "== pnr $* ($(PNR_BUILD_$*) build): timing at both corners after global routing"
+	@rm -f $(PNR_DIR)/$*/reports/asap7/$*/$(PNR_BUILD_$*)-grt/7_corners_grt.rpt
+	$(call PNR_FLOW,$*,$(PNR_BUILD_$*)-grt) run RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) \
+	  RUN_LOG_NAME_STEM=7_corners_grt OUI_STAGE=grt
 
 pnr-report:
-	python3 scripts/pnr_report.py --dir $(PNR_DIR) $(foreach u,$(PNR_UNITS),$(u):$(PNR_BUILD_$(u)))
+	python3 scripts/pnr_report.py --dir $(PNR_DIR) $(foreach u,$(PNR_ALL),$(u):$(PNR_BUILD_$(u)))
+
+pnr-report-grt:
+	python3 scripts/pnr_report.py --dir $(PNR_DIR) --stage grt $(foreach u,$(PNR_UNITS),$(u):$(PNR_BUILD_$(u)))
