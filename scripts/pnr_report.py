@@ -21,7 +21,7 @@ def read_text(path):
     return path.read_text(errors="replace")
 
 
-def parse_corners(path):
+def parse_corners(path, stage):
     values = {}
     ports = {"input": [], "output": []}
     for number, line in enumerate(read_text(path).splitlines(), 1):
@@ -37,7 +37,9 @@ def parse_corners(path):
             values[words[0]] = float(words[1])
         except ValueError:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'") from None
-    needed = ["cells", "macros", "core_area_um2", "utilization_pct", "unrouted_nets", "clocks"]
+    needed = ["cells", "macros", "core_area_um2", "utilization_pct", "clocks"]
+    if stage == "final":
+        needed.append("unrouted_nets")
     needed += [f"{c}_{k}_wns_ps" for c in CORNERS for k in ("setup", "hold")]
     missing = [k for k in needed if k not in values]
     if missing:
@@ -97,18 +99,20 @@ def run_figures(log_dir):
     return elapsed / 60.0, peak_kb / 1024.0 / 1024.0
 
 
-def unit_line(base, unit, build):
-    tail = Path(PLATFORM) / unit / build
+def unit_line(base, unit, build, stage):
+    variant = build if stage == "final" else f"{build}-grt"
+    tail = Path(PLATFORM) / unit / variant
     report_dir = base / unit / "reports" / tail
     log_dir = base / unit / "logs" / tail
     result_dir = base / unit / "results" / tail
 
-    values, ports = parse_corners(report_dir / "7_corners.rpt")
+    corners_name = "7_corners.rpt" if stage == "final" else "7_corners_grt.rpt"
+    values, ports = parse_corners(report_dir / corners_name, stage)
     if values["clocks"] < 1:
         raise ReportError(f"{unit}: no clock defined")
 
     # check every data port has a minimum and a maximum delay
-    delays = sdc_port_delays(result_dir / "6_final.sdc")
+    delays = sdc_port_delays(result_dir / ("6_final.sdc" if stage == "final" else "5_1_grt.sdc"))
     for kind in ("input", "output"):
         if not ports[kind]:
             raise ReportError(f"{unit}: no {kind} ports listed")
@@ -118,14 +122,20 @@ def unit_line(base, unit, build):
                 lacking = " and ".join(sorted({"min", "max"} - have))
                 raise ReportError(f"{unit}: {kind} {name} has no {lacking} delay")
 
-    drc = route_drc_count(log_dir, report_dir)
     minutes, peak_gb = run_figures(log_dir)
     slacks = [values[f"{c}_{k}_wns_ps"] for c in CORNERS for k in ("setup", "hold")]
-    passed = drc == 0 and values["unrouted_nets"] == 0 and min(slacks) >= 0.0
+    if stage == "final":
+        drc = route_drc_count(log_dir, report_dir)
+        unrouted = f"{values['unrouted_nets']:.0f}"
+        passed = drc == 0 and values["unrouted_nets"] == 0 and min(slacks) >= 0.0
+    else:
+        # global routing only: no detailed route, so the slack is the only goal checked
+        drc = unrouted = "-"
+        passed = min(slacks) >= 0.0
     row = [unit, build, f"{values['cells']:.0f}", f"{values['macros']:.0f}",
            f"{values['core_area_um2']:.0f}", f"{values['utilization_pct']:.1f}"]
     row += [f"{s:.1f}" for s in slacks]
-    row += [f"{drc}", f"{values['unrouted_nets']:.0f}", f"{minutes:.0f}", f"{peak_gb:.1f}",
+    row += [f"{drc}", unrouted, f"{minutes:.0f}", f"{peak_gb:.1f}",
             "pass" if passed else "FAIL"]
     return row, passed
 
@@ -133,6 +143,8 @@ def unit_line(base, unit, build):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, type=Path, help="layout build folder")
+    parser.add_argument("--stage", choices=("final", "grt"), default="final",
+                        help="routed layout, or placement and global routing only")
     parser.add_argument("units", nargs="+", help="unit:build pairs")
     args = parser.parse_args()
 
@@ -146,7 +158,7 @@ def main():
         try:
             if not build:
                 raise ReportError(f"{pair}: no build named")
-            row, passed = unit_line(args.dir, unit, build)
+            row, passed = unit_line(args.dir, unit, build, args.stage)
         except (ReportError, json.JSONDecodeError) as error:
             print(f"FAIL {unit}: {error}", file=sys.stderr)
             failures += 1

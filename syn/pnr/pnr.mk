@@ -4,8 +4,9 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_CORES ?= 4
 PNR_DIR   := $(BUILD)/pnr
 
-# Units from small to large, and the build each is laid out in
-PNR_UNITS ?= oui_ctl oui_cfo oui_trk oui_fft oui_sync oui_chest oui_sqrd oui_det
+# Units laid out whole, units too large for that, and the build each is run in
+PNR_UNITS ?= oui_ctl oui_cfo oui_trk
+PNR_LARGE ?= oui_fft oui_chest oui_sync oui_det oui_sqrd
 PNR_BUILD_oui_sync  ?= min
 PNR_BUILD_oui_cfo   ?= default
 PNR_BUILD_oui_fft   ?= default
@@ -15,8 +16,8 @@ PNR_BUILD_oui_trk   ?= min
 PNR_BUILD_oui_det   ?= min
 PNR_BUILD_oui_ctl   ?= default
 
-# Units too large for a complete layout on the project machine: one block of each is laid
-# out in full, with the top parameters of the instance it stands for
+# One block of each large unit is laid out in full, with the top parameters of the instance
+# it stands for
 PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul
 PNR_BUILD_oui_fft_bf      ?= default
 PNR_BUILD_oui_sync_fcfo   ?= min
@@ -27,6 +28,7 @@ PNR_PARAMS_oui_fft_bf     ?= STAGE 2
 PNR_PARAMS_oui_sqrd_cmul  ?= A_W 23 B_W 18 CONJ 0
 
 PNR_ALL = $(PNR_UNITS) $(PNR_BLOCKS)
+PNR_ANY = $(PNR_ALL) $(PNR_LARGE)
 
 # $(1) unit or block, $(2) flow variant
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
@@ -36,8 +38,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makef
 
 PNR_CHECK = @test -n "$(FLIST_$(PNR_BUILD_$(1)))" || { echo "FAIL pnr $(1): no file list for build $(PNR_BUILD_$(1))"; exit 1; }
 
-.PHONY: pnr pnr-report pnr-report-grt
-.PHONY: $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-synth-,$(PNR_ALL)) $(addprefix pnr-grt-,$(PNR_UNITS))
+.PHONY: pnr pnr-grt pnr-report pnr-report-grt
+.PHONY: $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-synth-,$(PNR_ANY)) $(addprefix pnr-grt-,$(PNR_ANY))
 
 # Carry on past a failed unit so that the summary covers every unit
 pnr:
@@ -48,8 +50,17 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
 
+# Place and globally route every large unit whole
+pnr-grt:
+	@status=0; \
+	for unit in $(PNR_LARGE); do \
+	  $(MAKE) --no-print-directory pnr-grt-$$unit || { echo "FAIL pnr $$unit: global routing stopped"; status=1; }; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report-grt || status=1; \
+	exit $$status
+
 # Synthesize one unit only, to learn its size
-$(addprefix pnr-synth-,$(PNR_ALL)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_ANY)): pnr-synth-%:
 	$(call PNR_CHECK,$*)
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "== pnr $* ($(PNR_BUILD_$*) build): synthesis"
@@ -68,7 +79,7 @@ $(addprefix pnr-,$(PNR_ALL)): pnr-%:
 
 # Place a whole unit and route it globally, without detailed routing, then time it at both
 # corners with wires estimated from the routing guides
-$(addprefix pnr-grt-,$(PNR_UNITS)): pnr-grt-%:
+$(addprefix pnr-grt-,$(PNR_ANY)): pnr-grt-%:
 	$(call PNR_CHECK,$*)
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "== pnr $* ($(PNR_BUILD_$*) build): placement and global routing"
@@ -82,4 +93,4 @@ pnr-report:
 	python3 scripts/pnr_report.py --dir $(PNR_DIR) $(foreach u,$(PNR_ALL),$(u):$(PNR_BUILD_$(u)))
 
 pnr-report-grt:
-	python3 scripts/pnr_report.py --dir $(PNR_DIR) --stage grt $(foreach u,$(PNR_UNITS),$(u):$(PNR_BUILD_$(u)))
+	python3 scripts/pnr_report.py --dir $(PNR_DIR) --stage grt $(foreach u,$(PNR_LARGE),$(u):$(PNR_BUILD_$(u)))
