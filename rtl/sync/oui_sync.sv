@@ -33,7 +33,7 @@ module oui_sync
 
   // input stage
   logic                          accept;
-  logic        [  SMP_IDX_W-1:0] accept_idx;
+  logic        [  SMP_IDX_W-1:0] accept_index;
 
   // detector
   det_meta_t                     meta;
@@ -47,14 +47,14 @@ module oui_sync
   // fine timing and fine CFO
   logic                          abort;
   logic                          tim_start;
-  logic        [  SMP_IDX_W-1:0] tim_start_idx;
+  logic        [  SMP_IDX_W-1:0] tim_start_index;
   logic                          tim_bw40;
   logic                          tim_open;
-  logic        [  SMP_IDX_W-1:0] tim_open_idx;
+  logic        [  SMP_IDX_W-1:0] tim_open_index;
   logic                          tim_done;
   logic                          tim_found;
   logic        [  SMP_IDX_W-1:0] tim_p0;
-  logic        [  SMP_IDX_W-1:0] tim_decide_idx;
+  logic        [  SMP_IDX_W-1:0] tim_decide_index;
   logic                          tim_early_fail;
   logic                          fine_start;
   logic        [  SMP_IDX_W-1:0] fine_p0;
@@ -74,17 +74,17 @@ module oui_sync
   // verilator lint_on UNUSEDSIGNAL
 
   oui_sync_in u_in (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_smp_valid (i_smp_valid),
-      .i_smp_data  (i_smp_data),
-      .o_accept    (accept),
-      .o_accept_idx(accept_idx),
-      .o_in_valid  (o_in_valid),
-      .o_in_data   (o_in_data),
-      .o_in_idx    (o_in_idx),
-      .o_smp_err   (o_smp_err),
-      .o_smp_clip  (o_smp_clip)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_smp_valid   (i_smp_valid),
+      .i_smp_data    (i_smp_data),
+      .o_accept      (accept),
+      .o_accept_index(accept_index),
+      .o_in_valid    (o_in_valid),
+      .o_in_data     (o_in_data),
+      .o_in_idx      (o_in_idx),
+      .o_smp_err     (o_smp_err),
+      .o_smp_clip    (o_smp_clip)
   );
 
   oui_sync_acorr u_acorr (
@@ -102,22 +102,22 @@ module oui_sync
   );
 
   oui_sync_tim u_tim (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rot_valid (i_rot_valid),
-      .i_rot_data  (i_rot_data),
-      .i_rot_idx   (i_rot_idx),
-      .i_start     (tim_start),
-      .i_start_idx (tim_start_idx),
-      .i_bw40      (tim_bw40),
-      .i_open      (tim_open),
-      .i_open_idx  (tim_open_idx),
-      .i_abort     (abort),
-      .o_done      (tim_done),
-      .o_found     (tim_found),
-      .o_p0        (tim_p0),
-      .o_decide_idx(tim_decide_idx),
-      .o_early_fail(tim_early_fail)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rot_valid   (i_rot_valid),
+      .i_rot_data    (i_rot_data),
+      .i_rot_idx     (i_rot_idx),
+      .i_start       (tim_start),
+      .i_start_index (tim_start_index),
+      .i_bw40        (tim_bw40),
+      .i_open        (tim_open),
+      .i_open_index  (tim_open_index),
+      .i_abort       (abort),
+      .o_done        (tim_done),
+      .o_found       (tim_found),
+      .o_p0          (tim_p0),
+      .o_decide_index(tim_decide_index),
+      .o_early_fail  (tim_early_fail)
   );
 
   oui_sync_fcfo u_fcfo (
@@ -150,52 +150,52 @@ module oui_sync
   );
 
   oui_sync_seq u_seq (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (i_cfg),
-      .i_arm           (i_arm),
-      .i_accept        (accept),
-      .i_accept_idx    (accept_idx),
-      .i_in_idx        (o_in_idx),
-      .o_meta          (meta),
-      .i_det_valid     (det_valid),
-      .i_det_meta      (det_meta),
-      .i_det_ok        (det_ok),
-      .i_det_c_re      (det_c_re),
-      .i_det_c_im      (det_c_im),
-      .i_det_p         (det_p),
-      .o_abort         (abort),
-      .o_tim_start     (tim_start),
-      .o_tim_start_idx (tim_start_idx),
-      .o_tim_bw40      (tim_bw40),
-      .o_tim_open      (tim_open),
-      .o_tim_open_idx  (tim_open_idx),
-      .i_tim_done      (tim_done),
-      .i_tim_found     (tim_found),
-      .i_tim_p0        (tim_p0),
-      .i_tim_decide_idx(tim_decide_idx),
-      .i_tim_early_fail(tim_early_fail),
-      .o_fine_start    (fine_start),
-      .o_fine_p0       (fine_p0),
-      .i_fine_done     (fine_done),
-      .i_fine_re       (fine_re),
-      .i_fine_im       (fine_im),
-      .o_cordic_valid  (cordic_in_valid),
-      .o_cordic_re     (cordic_re),
-      .o_cordic_im     (cordic_im),
-      .i_cordic_valid  (cordic_out_valid),
-      .i_cordic_angle  (cordic_angle),
-      .o_nco_clear     (o_nco_clear),
-      .o_nco_load      (o_nco_load),
-      .o_nco_freq      (o_nco_freq),
-      .o_gain_lock     (o_gain_lock),
-      .o_det_valid     (o_det_valid),
-      .o_tim_valid     (o_tim_valid),
-      .o_fine_valid    (o_fine_valid),
-      .o_fine_angle    (o_fine_angle),
-      .o_fail_valid    (o_fail_valid),
-      .o_restart_valid (o_restart_valid),
-      .o_info          (o_info)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_arm             (i_arm),
+      .i_accept          (accept),
+      .i_accept_index    (accept_index),
+      .i_in_idx          (o_in_idx),
+      .o_meta            (meta),
+      .i_det_valid       (det_valid),
+      .i_det_meta        (det_meta),
+      .i_det_ok          (det_ok),
+      .i_det_c_re        (det_c_re),
+      .i_det_c_im        (det_c_im),
+      .i_det_p           (det_p),
+      .o_abort           (abort),
+      .o_tim_start       (tim_start),
+      .o_tim_start_index (tim_start_index),
+      .o_tim_bw40        (tim_bw40),
+      .o_tim_open        (tim_open),
+      .o_tim_open_index  (tim_open_index),
+      .i_tim_done        (tim_done),
+      .i_tim_found       (tim_found),
+      .i_tim_p0          (tim_p0),
+      .i_tim_decide_index(tim_decide_index),
+      .i_tim_early_fail  (tim_early_fail),
+      .o_fine_start      (fine_start),
+      .o_fine_p0         (fine_p0),
+      .i_fine_done       (fine_done),
+      .i_fine_re         (fine_re),
+      .i_fine_im         (fine_im),
+      .o_cordic_valid    (cordic_in_valid),
+      .o_cordic_re       (cordic_re),
+      .o_cordic_im       (cordic_im),
+      .i_cordic_valid    (cordic_out_valid),
+      .i_cordic_angle    (cordic_angle),
+      .o_nco_clear       (o_nco_clear),
+      .o_nco_load        (o_nco_load),
+      .o_nco_freq        (o_nco_freq),
+      .o_gain_lock       (o_gain_lock),
+      .o_det_valid       (o_det_valid),
+      .o_tim_valid       (o_tim_valid),
+      .o_fine_valid      (o_fine_valid),
+      .o_fine_angle      (o_fine_angle),
+      .o_fail_valid      (o_fail_valid),
+      .o_restart_valid   (o_restart_valid),
+      .o_info            (o_info)
   );
 
 endmodule

@@ -17,32 +17,32 @@ module oui_sync_fcfo
     output logic signed [FINE_SUM_W-1:0] o_sum_im
 );
 
-  localparam int ADDR_W = $clog2(FINE_LAG);
-  localparam int ANT_W = $clog2(NUM_ANT);
+  localparam int ADDRESS_W = $clog2(FINE_LAG);
+  localparam int ANTENNA_W = $clog2(NUM_ANT);
   localparam int CMUL_LAT = 2;
   localparam int CHAIN = 2 + NUM_ANT + CMUL_LAT;
   localparam int ROUND_W = ACC_W - FINE_SHIFT;
 
   // sample under work and its lag-128 partner
-  smp_set_t                     cur_r;
+  smp_set_t                     current_r;
   smp_set_t                     old_r;
-  smp_set_t                     ram_rd_data;
-  logic        [ SMP_IDX_W-1:0] rel_r;
+  smp_set_t                     ram_read_data;
+  logic        [ SMP_IDX_W-1:0] relative_r;
   logic        [     CHAIN-1:0] chain_r;
-  logic        [     ANT_W-1:0] ant;
+  logic        [ ANTENNA_W-1:0] antenna;
 
   // products
   logic                         mul_valid;
-  logic                         prod_valid;
-  logic signed [    PROD_W-1:0] prod_re;
-  logic signed [    PROD_W-1:0] prod_im;
-  logic signed [     ACC_W-1:0] acc_re_r;
-  logic signed [     ACC_W-1:0] acc_im_r;
+  logic                         product_valid;
+  logic signed [    PROD_W-1:0] product_re;
+  logic signed [    PROD_W-1:0] product_im;
+  logic signed [     ACC_W-1:0] accumulator_re_r;
+  logic signed [     ACC_W-1:0] accumulator_im_r;
   logic signed [  FINE_C_W-1:0] term_re_r;
   logic signed [  FINE_C_W-1:0] term_im_r;
   logic                         term_valid_r;
-  logic        [ SMP_IDX_W-1:0] term_rel_r;
-  logic        [ SMP_IDX_W-1:0] rel_hold_r;
+  logic        [ SMP_IDX_W-1:0] term_relative_r;
+  logic        [ SMP_IDX_W-1:0] relative_hold_r;
 
   // window sum
   logic                         active_r;
@@ -65,23 +65,23 @@ module oui_sync_fcfo
   oui_ram_1r1w #(
       .DEPTH(FINE_LAG),
       .WIDTH($bits(smp_set_t))
-  ) u_hist (
+  ) u_history (
       .i_clk    (i_clk),
       .i_wr_en  (i_rot_valid),
-      .i_wr_addr(i_rot_idx[ADDR_W-1:0]),
+      .i_wr_addr(i_rot_idx[ADDRESS_W-1:0]),
       .i_wr_data(i_rot_data),
       .i_rd_en  (i_rot_valid),
-      .i_rd_addr(i_rot_idx[ADDR_W-1:0]),
-      .o_rd_data(ram_rd_data)
+      .i_rd_addr(i_rot_idx[ADDRESS_W-1:0]),
+      .o_rd_data(ram_read_data)
   );
 
   always_ff @(posedge i_clk) begin
     if (i_rot_valid) begin
-      cur_r <= i_rot_data;
-      rel_r <= i_rot_idx - p0_r;
+      current_r  <= i_rot_data;
+      relative_r <= i_rot_idx - p0_r;
     end
-    if (chain_r[0]) old_r <= ram_rd_data;
-    if (chain_r[1]) rel_hold_r <= rel_r;
+    if (chain_r[0]) old_r <= ram_read_data;
+    if (chain_r[1]) relative_hold_r <= relative_r;
   end
 
   // step through the antennas
@@ -91,9 +91,9 @@ module oui_sync_fcfo
   end
 
   always_comb begin
-    ant = '0;
+    antenna = '0;
     for (int a = 0; a < NUM_ANT; a++) begin
-      if (chain_r[1+a]) ant = ANT_W'(a);
+      if (chain_r[1+a]) antenna = ANTENNA_W'(a);
     end
   end
 
@@ -106,24 +106,24 @@ module oui_sync_fcfo
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (mul_valid),
-      .i_a_re  (cur_r[ant].re),
-      .i_a_im  (cur_r[ant].im),
-      .i_b_re  (old_r[ant].re),
-      .i_b_im  (old_r[ant].im),
+      .i_a_re  (current_r[antenna].re),
+      .i_a_im  (current_r[antenna].im),
+      .i_b_re  (old_r[antenna].re),
+      .i_b_im  (old_r[antenna].im),
       .i_conj_b(1'b1),
-      .o_valid (prod_valid),
-      .o_p_re  (prod_re),
-      .o_p_im  (prod_im)
+      .o_valid (product_valid),
+      .o_p_re  (product_re),
+      .o_p_im  (product_im)
   );
 
   // sum the antennas
   always_ff @(posedge i_clk) begin
     if (chain_r[1+CMUL_LAT]) begin
-      acc_re_r <= ACC_W'(prod_re);
-      acc_im_r <= ACC_W'(prod_im);
-    end else if (prod_valid) begin
-      acc_re_r <= acc_re_r + ACC_W'(prod_re);
-      acc_im_r <= acc_im_r + ACC_W'(prod_im);
+      accumulator_re_r <= ACC_W'(product_re);
+      accumulator_im_r <= ACC_W'(product_im);
+    end else if (product_valid) begin
+      accumulator_re_r <= accumulator_re_r + ACC_W'(product_re);
+      accumulator_im_r <= accumulator_im_r + ACC_W'(product_im);
     end
   end
 
@@ -135,14 +135,14 @@ module oui_sync_fcfo
 
   always_ff @(posedge i_clk) begin
     if (chain_r[CHAIN-1]) begin
-      term_re_r  <= round_term(acc_re_r);
-      term_im_r  <= round_term(acc_im_r);
-      term_rel_r <= rel_hold_r;
+      term_re_r <= round_term(accumulator_re_r);
+      term_im_r <= round_term(accumulator_im_r);
+      term_relative_r <= relative_hold_r;
     end
   end
 
   // accumulate over the second long symbol
-  assign in_window = (term_rel_r >= SMP_IDX_W'(FINE_FIRST)) && (term_rel_r <= SMP_IDX_W'(FINE_LAST));
+  assign in_window = (term_relative_r >= SMP_IDX_W'(FINE_FIRST)) && (term_relative_r <= SMP_IDX_W'(FINE_LAST));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -154,7 +154,7 @@ module oui_sync_fcfo
         active_r <= 1'b0;
       end else if (i_start) begin
         active_r <= 1'b1;
-      end else if (active_r && term_valid_r && (term_rel_r == SMP_IDX_W'(FINE_LAST))) begin
+      end else if (active_r && term_valid_r && (term_relative_r == SMP_IDX_W'(FINE_LAST))) begin
         active_r <= 1'b0;
         done_r   <= 1'b1;
       end
@@ -164,7 +164,7 @@ module oui_sync_fcfo
   always_ff @(posedge i_clk) begin
     if (i_start) p0_r <= i_p0;
     if (active_r && term_valid_r && in_window) begin
-      if (term_rel_r == SMP_IDX_W'(FINE_FIRST)) begin
+      if (term_relative_r == SMP_IDX_W'(FINE_FIRST)) begin
         sum_re_r <= FINE_SUM_W'(term_re_r);
         sum_im_r <= FINE_SUM_W'(term_im_r);
       end else begin
@@ -184,9 +184,9 @@ module oui_sync_fcfo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rot_valid |-> !(|chain_r[CHAIN-2:0]));
 
   // the cmul output lines up with the antenna slots
-  a_prod_align :
+  a_product_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      prod_valid == (|chain_r[CHAIN-2:1+CMUL_LAT]));
+      product_valid == (|chain_r[CHAIN-2:1+CMUL_LAT]));
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module oui_sync_in
     input  logic                                  i_smp_valid,
     input  logic     [  NUM_ANT-1:0][2*SMP_W-1:0] i_smp_data,
     output logic                                  o_accept,
-    output logic     [SMP_IDX_W-1:0]              o_accept_idx,
+    output logic     [SMP_IDX_W-1:0]              o_accept_index,
     output logic                                  o_in_valid,
     output smp_set_t                              o_in_data,
     output logic     [SMP_IDX_W-1:0]              o_in_idx,
@@ -18,25 +18,25 @@ module oui_sync_in
 
   localparam int GAP_W = $clog2(SMP_PERIOD);
   localparam logic [GAP_W-1:0] GAP_FULL = GAP_W'(SMP_PERIOD - 1);
-  localparam logic signed [SMP_W-1:0] SMP_MAX = {1'b0, {(SMP_W - 1) {1'b1}}};
-  localparam logic signed [SMP_W-1:0] SMP_MIN = {1'b1, {(SMP_W - 1) {1'b0}}};
+  localparam logic signed [SMP_W-1:0] SAMPLE_MAX = {1'b0, {(SMP_W - 1) {1'b1}}};
+  localparam logic signed [SMP_W-1:0] SAMPLE_MIN = {1'b1, {(SMP_W - 1) {1'b0}}};
 
   logic     [    GAP_W-1:0] gap_r;
   logic     [SMP_IDX_W-1:0] count_r;
   logic                     valid_r;
   smp_set_t                 data_r;
-  logic     [SMP_IDX_W-1:0] idx_r;
-  logic                     err_r;
+  logic     [SMP_IDX_W-1:0] index_r;
+  logic                     error_r;
   logic                     clip_r;
   logic                     accept;
   logic                     clip;
-  smp_set_t                 smp;
+  smp_set_t                 sample;
 
   // unpack the port, I above Q
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      smp[a].re = i_smp_data[a][2*SMP_W-1:SMP_W];
-      smp[a].im = i_smp_data[a][SMP_W-1:0];
+      sample[a].re = i_smp_data[a][2*SMP_W-1:SMP_W];
+      sample[a].im = i_smp_data[a][SMP_W-1:0];
     end
   end
 
@@ -44,8 +44,8 @@ module oui_sync_in
   always_comb begin
     clip = 1'b0;
     for (int a = 0; a < NUM_ANT; a++) begin
-      if ((smp[a].re == SMP_MAX) || (smp[a].re == SMP_MIN) ||
-          (smp[a].im == SMP_MAX) || (smp[a].im == SMP_MIN)) begin
+      if ((sample[a].re == SAMPLE_MAX) || (sample[a].re == SAMPLE_MIN) ||
+          (sample[a].im == SAMPLE_MAX) || (sample[a].im == SAMPLE_MIN)) begin
         clip = 1'b1;
       end
     end
@@ -59,17 +59,17 @@ module oui_sync_in
       gap_r   <= GAP_FULL;
       count_r <= '0;
       valid_r <= 1'b0;
-      idx_r   <= '0;
-      err_r   <= 1'b0;
+      index_r <= '0;
+      error_r <= 1'b0;
       clip_r  <= 1'b0;
     end else begin
       valid_r <= accept;
-      err_r   <= i_smp_valid && !accept;
+      error_r <= i_smp_valid && !accept;
       clip_r  <= accept && clip;
       if (accept) begin
         gap_r   <= '0;
         count_r <= count_r + 1'b1;
-        idx_r   <= count_r;
+        index_r <= count_r;
       end else if (gap_r != GAP_FULL) begin
         gap_r <= gap_r + 1'b1;
       end
@@ -78,16 +78,16 @@ module oui_sync_in
 
   // register the sample set
   always_ff @(posedge i_clk) begin
-    if (accept) data_r <= smp;
+    if (accept) data_r <= sample;
   end
 
-  assign o_accept     = accept;
-  assign o_accept_idx = count_r;
-  assign o_in_valid   = valid_r;
-  assign o_in_data    = data_r;
-  assign o_in_idx     = idx_r;
-  assign o_smp_err    = err_r;
-  assign o_smp_clip   = clip_r;
+  assign o_accept       = accept;
+  assign o_accept_index = count_r;
+  assign o_in_valid     = valid_r;
+  assign o_in_data      = data_r;
+  assign o_in_idx       = index_r;
+  assign o_smp_err      = error_r;
+  assign o_smp_clip     = clip_r;
 
 `ifndef SYNTHESIS
   // accepted sets keep their spacing

@@ -67,9 +67,9 @@ package oui_sync_pkg;
   typedef struct packed {
     logic signed [TIM_W-1:0] re;
     logic signed [TIM_W-1:0] im;
-  } tim_smp_t;
+  } tim_sample_t;
 
-  typedef tim_smp_t [NUM_ANT-1:0] tim_set_t;
+  typedef tim_sample_t [NUM_ANT-1:0] tim_set_t;
 
   // per-sample settings captured with o_in_valid
   typedef struct packed {

@@ -13,7 +13,7 @@ module oui_sync_seq
     input  logic                          i_arm,
     // input stage
     input  logic                          i_accept,
-    input  logic        [  SMP_IDX_W-1:0] i_accept_idx,
+    input  logic        [  SMP_IDX_W-1:0] i_accept_index,
     input  logic        [  SMP_IDX_W-1:0] i_in_idx,
     output det_meta_t                     o_meta,
     // detector
@@ -29,14 +29,14 @@ module oui_sync_seq
     // fine timing and fine CFO
     output logic                          o_abort,
     output logic                          o_tim_start,
-    output logic        [  SMP_IDX_W-1:0] o_tim_start_idx,
+    output logic        [  SMP_IDX_W-1:0] o_tim_start_index,
     output logic                          o_tim_bw40,
     output logic                          o_tim_open,
-    output logic        [  SMP_IDX_W-1:0] o_tim_open_idx,
+    output logic        [  SMP_IDX_W-1:0] o_tim_open_index,
     input  logic                          i_tim_done,
     input  logic                          i_tim_found,
     input  logic        [  SMP_IDX_W-1:0] i_tim_p0,
-    input  logic        [  SMP_IDX_W-1:0] i_tim_decide_idx,
+    input  logic        [  SMP_IDX_W-1:0] i_tim_decide_index,
     input  logic                          i_tim_early_fail,
     output logic                          o_fine_start,
     output logic        [  SMP_IDX_W-1:0] o_fine_p0,
@@ -79,24 +79,24 @@ module oui_sync_seq
   state_e                        state_r;
   logic                          epoch_r;
   logic        [  PLATEAU_W-1:0] run_r;
-  logic        [  SMP_IDX_W-1:0] det_idx_r;
+  logic        [  SMP_IDX_W-1:0] det_index_r;
   logic        [  SMP_IDX_W-1:0] p0_r;
-  logic        [  SMP_IDX_W-1:0] rearm_idx_r;
-  logic                          clear_pend_r;
+  logic        [  SMP_IDX_W-1:0] rearm_index_r;
+  logic                          clear_pending_r;
   logic                          open_wait_r;
   logic                          tim_open_r;
-  logic        [  SMP_IDX_W-1:0] open_idx_r;
+  logic        [  SMP_IDX_W-1:0] open_index_r;
 
   // restart check, one cycle behind the detector
   logic                          check_valid_r;
   logic                          check_ok_r;
   logic        [  DET_SUM_W-1:0] check_power_r;
   logic        [  PLATEAU_W-1:0] check_plateau_r;
-  logic        [  SMP_IDX_W-1:0] check_idx_r;
+  logic        [  SMP_IDX_W-1:0] check_index_r;
   logic        [  PLATEAU_W-1:0] strong_run_r;
-  logic        [  SMP_IDX_W-1:0] restart_idx_r;
+  logic        [  SMP_IDX_W-1:0] restart_index_r;
   logic                          settle_load_r;
-  logic        [  SMP_IDX_W-1:0] settle_idx_r;
+  logic        [  SMP_IDX_W-1:0] settle_index_r;
 
   // CFO progress
   logic                          coarse_wait_r;
@@ -129,7 +129,7 @@ module oui_sync_seq
   sync_info_t                    info_r;
 
   // decisions of this cycle
-  logic                          det_eff;
+  logic                          det_effective;
   logic        [  PLATEAU_W-1:0] run_nxt;
   logic        [  PLATEAU_W-1:0] plateau_min;
   logic                          detect;
@@ -145,7 +145,7 @@ module oui_sync_seq
   logic signed [      NCO_W-1:0] coarse_freq;
   logic signed [      NCO_W-1:0] fine_freq;
   logic                          search_ok;
-  logic                          arm_eff;
+  logic                          arm_effective;
   logic                          in_packet;
   logic                          stronger;
   logic        [  PLATEAU_W-1:0] strong_run_nxt;
@@ -153,7 +153,7 @@ module oui_sync_seq
   logic                          restart_early;
   logic                          restart_apply;
   logic                          settle_end;
-  logic        [   SETTLE_W-1:0] settle_len;
+  logic        [   SETTLE_W-1:0] settle_length;
 
   // mark each sample with the search state
   assign search_ok = i_cfg.enable && (BW40_EN || !i_cfg.bw40);
@@ -169,15 +169,15 @@ module oui_sync_seq
   end
 
   // an arm while searching or settling only clears the NCO
-  assign arm_eff = i_arm && (state_r != ST_SEARCH) && (state_r != ST_SETTLE);
+  assign arm_effective = i_arm && (state_r != ST_SEARCH) && (state_r != ST_SETTLE);
   assign in_packet = (state_r == ST_PACKET) || (state_r == ST_RESTART);
 
   // count the plateau and detect
-  assign det_eff     = i_det_valid && i_det_meta.search && (i_det_meta.epoch == epoch_r) &&
+  assign det_effective     = i_det_valid && i_det_meta.search && (i_det_meta.epoch == epoch_r) &&
                        (state_r == ST_SEARCH);
-  assign run_nxt = !(det_eff && i_det_ok) ? '0 : (&run_r) ? run_r : run_r + 1'b1;
+  assign run_nxt = !(det_effective && i_det_ok) ? '0 : (&run_r) ? run_r : run_r + 1'b1;
   assign plateau_min = (i_det_meta.plateau == '0) ? PLATEAU_W'(1) : i_det_meta.plateau;
-  assign detect = det_eff && i_det_ok && (run_nxt >= plateau_min);
+  assign detect = det_effective && i_det_ok && (run_nxt >= plateau_min);
 
   // hold the detector result of each sample for the restart check
   always_ff @(posedge i_clk) begin
@@ -190,7 +190,7 @@ module oui_sync_seq
       check_ok_r      <= i_det_ok;
       check_power_r   <= i_det_p >> i_det_meta.ratio;
       check_plateau_r <= plateau_min;
-      check_idx_r     <= i_det_meta.idx;
+      check_index_r   <= i_det_meta.idx;
     end
   end
 
@@ -199,37 +199,37 @@ module oui_sync_seq
   assign strong_run_nxt = !((state_r == ST_PACKET) && stronger) ? '0 :
                           (&strong_run_r) ? strong_run_r : strong_run_r + 1'b1;
   assign restart_take = check_valid_r && (state_r == ST_PACKET) && stronger &&
-                        (strong_run_nxt >= check_plateau_r) && !arm_eff && !fail;
+                        (strong_run_nxt >= check_plateau_r) && !arm_effective && !fail;
 
   // end the packet four samples later, then hold the search off while the AGC settles
-  assign restart_apply = i_accept && (state_r == ST_RESTART) && (i_accept_idx == restart_idx_r) &&
-                         !arm_eff;
+  assign restart_apply = i_accept && (state_r == ST_RESTART) && (i_accept_index == restart_index_r) &&
+                         !arm_effective;
   assign settle_end = i_accept && (state_r == ST_SETTLE) && !settle_load_r &&
-                      (i_accept_idx == settle_idx_r);
-  assign settle_len = (i_cfg.agc_settle == '0) ? SETTLE_W'(1) : i_cfg.agc_settle;
+                      (i_accept_index == settle_index_r);
+  assign settle_length = (i_cfg.agc_settle == '0) ? SETTLE_W'(1) : i_cfg.agc_settle;
 
   // judge the fine timing result
-  assign lead = i_tim_p0 - det_idx_r;
+  assign lead = i_tim_p0 - det_index_r;
   assign tim_fail = i_tim_done && (state_r == ST_PACKET) &&
                     (!i_tim_found || (lead < SMP_IDX_W'(TIM_MIN_LEAD)));
-  assign tim_pass = i_tim_done && (state_r == ST_PACKET) && !tim_fail && !arm_eff;
-  assign fail = tim_fail && !arm_eff;
+  assign tim_pass = i_tim_done && (state_r == ST_PACKET) && !tim_fail && !arm_effective;
+  assign fail = tim_fail && !arm_effective;
 
   // let a restart that comes in time bring back a coarse load held for a false alarm
-  assign restart_early = (check_idx_r - det_idx_r) <= SMP_IDX_W'(COARSE_LOAD - RESTART_REACH);
+  assign restart_early = (check_index_r - det_index_r) <= SMP_IDX_W'(COARSE_LOAD - RESTART_REACH);
 
   // open the fine timing window where the plateau ends
   assign plateau_end = i_det_valid && (state_r == ST_PACKET) && open_wait_r && !i_det_ok;
 
   // pick the sample for each NCO action
-  assign clear_now   = i_accept && (clear_pend_r || i_arm || restart_apply || settle_end ||
-                                    ((state_r == ST_REARM) && (i_accept_idx == rearm_idx_r)));
+  assign clear_now   = i_accept && (clear_pending_r || i_arm || restart_apply || settle_end ||
+                                    ((state_r == ST_REARM) && (i_accept_index == rearm_index_r)));
   assign coarse_take = i_det_valid && (state_r == ST_PACKET) && coarse_wait_r &&
-                       (i_det_meta.idx == det_idx_r + SMP_IDX_W'(COARSE_END));
+                       (i_det_meta.idx == det_index_r + SMP_IDX_W'(COARSE_END));
   assign coarse_due  = i_accept && in_packet && coarse_ready_r && !fail_ahead_r &&
-                       (i_accept_idx == det_idx_r + SMP_IDX_W'(COARSE_LOAD));
+                       (i_accept_index == det_index_r + SMP_IDX_W'(COARSE_LOAD));
   assign fine_due    = i_accept && in_packet && fine_ready_r &&
-                       (i_accept_idx == p0_r + SMP_IDX_W'(FINE_CFO_LAND));
+                       (i_accept_index == p0_r + SMP_IDX_W'(FINE_CFO_LAND));
 
   // scale the angles to NCO increments
   assign coarse_freq = NCO_W'(i_cordic_angle) <<< COARSE_GAIN;
@@ -238,16 +238,16 @@ module oui_sync_seq
   // state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_SEARCH;
-      epoch_r       <= 1'b0;
-      run_r         <= '0;
-      strong_run_r  <= '0;
-      settle_load_r <= 1'b0;
-      clear_pend_r  <= 1'b0;
+      state_r         <= ST_SEARCH;
+      epoch_r         <= 1'b0;
+      run_r           <= '0;
+      strong_run_r    <= '0;
+      settle_load_r   <= 1'b0;
+      clear_pending_r <= 1'b0;
     end else begin
       if (i_det_valid) run_r <= run_nxt;
       if (check_valid_r) strong_run_r <= strong_run_nxt;
-      if (arm_eff) begin
+      if (arm_effective) begin
         state_r <= ST_SEARCH;
       end else if (fail) begin
         state_r <= ST_REARM;
@@ -262,25 +262,25 @@ module oui_sync_seq
         state_r <= ST_SEARCH;
       end
       settle_load_r <= restart_apply;
-      if (i_accept) clear_pend_r <= 1'b0;
-      else if (i_arm) clear_pend_r <= 1'b1;
+      if (i_accept) clear_pending_r <= 1'b0;
+      else if (i_arm) clear_pending_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (detect) det_idx_r <= i_det_meta.idx;
-    if (plateau_end) open_idx_r <= i_det_meta.idx;
+    if (detect) det_index_r <= i_det_meta.idx;
+    if (plateau_end) open_index_r <= i_det_meta.idx;
     if (tim_pass) p0_r <= i_tim_p0;
-    if (fail) rearm_idx_r <= i_tim_decide_idx + SMP_IDX_W'(REARM_DELAY);
-    if (restart_take) restart_idx_r <= check_idx_r + SMP_IDX_W'(RESTART_DELAY);
-    if (settle_load_r) settle_idx_r <= restart_idx_r + settle_len;
+    if (fail) rearm_index_r <= i_tim_decide_index + SMP_IDX_W'(REARM_DELAY);
+    if (restart_take) restart_index_r <= check_index_r + SMP_IDX_W'(RESTART_DELAY);
+    if (settle_load_r) settle_index_r <= restart_index_r + settle_length;
   end
 
   // Hold the coarse load back from a first hit that must end as a false alarm before the
   // load sample. The decision itself comes up to three samples after that load.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) fail_ahead_r <= 1'b0;
-    else if (arm_eff || fail || restart_apply || detect) fail_ahead_r <= 1'b0;
+    else if (arm_effective || fail || restart_apply || detect) fail_ahead_r <= 1'b0;
     else if (restart_take && restart_early) fail_ahead_r <= 1'b0;
     else if (i_tim_early_fail && (state_r == ST_PACKET)) fail_ahead_r <= 1'b1;
   end
@@ -294,7 +294,7 @@ module oui_sync_seq
       coarse_ready_r <= 1'b0;
       fine_busy_r    <= 1'b0;
       fine_ready_r   <= 1'b0;
-    end else if (arm_eff || fail || restart_apply) begin
+    end else if (arm_effective || fail || restart_apply) begin
       open_wait_r    <= 1'b0;
       coarse_wait_r  <= 1'b0;
       coarse_busy_r  <= 1'b0;
@@ -329,7 +329,7 @@ module oui_sync_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cordic_valid_r <= 1'b0;
     else
-      cordic_valid_r <= !arm_eff && !fail &&
+      cordic_valid_r <= !arm_effective && !fail &&
                         (coarse_take || (i_fine_done && (state_r == ST_PACKET)));
   end
 
@@ -373,16 +373,16 @@ module oui_sync_seq
       restart_valid_r <= 1'b0;
       info_r          <= '0;
     end else begin
-      abort_r         <= arm_eff || fail || restart_take;
-      tim_open_r      <= plateau_end && !arm_eff && !fail;
+      abort_r         <= arm_effective || fail || restart_take;
+      tim_open_r      <= plateau_end && !arm_effective && !fail;
       tim_start_r     <= detect;
       fine_start_r    <= tim_pass;
       det_valid_r     <= detect;
       tim_valid_r     <= tim_pass;
-      fine_valid_r    <= i_cordic_valid && fine_busy_r && !arm_eff && !fail;
+      fine_valid_r    <= i_cordic_valid && fine_busy_r && !arm_effective && !fail;
       fail_valid_r    <= fail;
       restart_valid_r <= restart_apply;
-      if (arm_eff || fail || restart_apply) gain_lock_r <= 1'b0;
+      if (arm_effective || fail || restart_apply) gain_lock_r <= 1'b0;
       else if (detect) gain_lock_r <= 1'b1;
       if (detect) begin
         tim_bw40_r   <= i_det_meta.bw40;
@@ -390,56 +390,56 @@ module oui_sync_seq
       end
       if (tim_pass) info_r.p0 <= i_tim_p0;
       if (coarse_due && !clear_now && !fail) info_r.coarse_freq <= coarse_freq_r;
-      if (i_cordic_valid && fine_busy_r && !arm_eff && !fail) info_r.fine_freq <= fine_freq;
+      if (i_cordic_valid && fine_busy_r && !arm_effective && !fail) info_r.fine_freq <= fine_freq;
     end
   end
 
-  assign o_abort         = abort_r;
-  assign o_tim_start     = tim_start_r;
-  assign o_tim_start_idx = det_idx_r;
-  assign o_tim_bw40      = tim_bw40_r;
-  assign o_tim_open      = tim_open_r;
-  assign o_tim_open_idx  = open_idx_r;
-  assign o_fine_start    = fine_start_r;
-  assign o_fine_p0       = p0_r;
-  assign o_cordic_valid  = cordic_valid_r;
-  assign o_cordic_re     = cordic_re_r;
-  assign o_cordic_im     = cordic_im_r;
-  assign o_nco_clear     = nco_clear_r;
-  assign o_nco_load      = nco_load_r;
-  assign o_nco_freq      = nco_freq_r;
-  assign o_gain_lock     = gain_lock_r;
-  assign o_det_valid     = det_valid_r;
-  assign o_tim_valid     = tim_valid_r;
-  assign o_fine_valid    = fine_valid_r;
-  assign o_fine_angle    = fine_angle_r;
-  assign o_fail_valid    = fail_valid_r;
-  assign o_restart_valid = restart_valid_r;
-  assign o_info          = info_r;
+  assign o_abort           = abort_r;
+  assign o_tim_start       = tim_start_r;
+  assign o_tim_start_index = det_index_r;
+  assign o_tim_bw40        = tim_bw40_r;
+  assign o_tim_open        = tim_open_r;
+  assign o_tim_open_index  = open_index_r;
+  assign o_fine_start      = fine_start_r;
+  assign o_fine_p0         = p0_r;
+  assign o_cordic_valid    = cordic_valid_r;
+  assign o_cordic_re       = cordic_re_r;
+  assign o_cordic_im       = cordic_im_r;
+  assign o_nco_clear       = nco_clear_r;
+  assign o_nco_load        = nco_load_r;
+  assign o_nco_freq        = nco_freq_r;
+  assign o_gain_lock       = gain_lock_r;
+  assign o_det_valid       = det_valid_r;
+  assign o_tim_valid       = tim_valid_r;
+  assign o_fine_valid      = fine_valid_r;
+  assign o_fine_angle      = fine_angle_r;
+  assign o_fail_valid      = fail_valid_r;
+  assign o_restart_valid   = restart_valid_r;
+  assign o_info            = info_r;
 
 `ifndef SYNTHESIS
   // the coarse CFO is ready before its load sample
   a_coarse_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_accept && (state_r == ST_PACKET) && (coarse_wait_r || coarse_busy_r) |->
-      (i_accept_idx != det_idx_r + SMP_IDX_W'(COARSE_LOAD)));
+      (i_accept_index != det_index_r + SMP_IDX_W'(COARSE_LOAD)));
 
   // the fine CFO is ready before its load sample
   a_fine_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_accept && in_packet && fine_busy_r |->
-      (i_accept_idx != p0_r + SMP_IDX_W'(FINE_CFO_LAND)));
+      (i_accept_index != p0_r + SMP_IDX_W'(FINE_CFO_LAND)));
 
   // a fine estimate in flight at a restart belongs to a sample before the decision
   a_restart_fine_before :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       restart_take && fine_busy_r |->
-      (check_idx_r - (p0_r + SMP_IDX_W'(FINE_LAST))) inside {[1 : (1 << (SMP_IDX_W - 1)) - 1]});
+      (check_index_r - (p0_r + SMP_IDX_W'(FINE_LAST))) inside {[1 : (1 << (SMP_IDX_W - 1)) - 1]});
 
   // the restart is decided before its end sample arrives, and no CORDIC result is left
   a_restart_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restart_take |-> !(i_accept && (i_accept_idx == check_idx_r + SMP_IDX_W'(RESTART_DELAY))));
+      restart_take |-> !(i_accept && (i_accept_index == check_index_r + SMP_IDX_W'(RESTART_DELAY))));
 
   a_restart_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -452,7 +452,7 @@ module oui_sync_seq
   // a false alarm is decided before its re-arm sample arrives
   a_rearm_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fail |-> !(i_accept && (i_accept_idx == i_tim_decide_idx + SMP_IDX_W'(REARM_DELAY))));
+      fail |-> !(i_accept && (i_accept_index == i_tim_decide_index + SMP_IDX_W'(REARM_DELAY))));
 
   // a first hit held as a false alarm comes before the coarse load and ends as one
   a_fail_ahead_in_time :
@@ -466,8 +466,8 @@ module oui_sync_seq
   // a restart is decided before the sample it reaches is accepted
   a_restart_reach :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restart_take |-> ((i_in_idx - check_idx_r) < SMP_IDX_W'(RESTART_REACH)) &&
-      !(i_accept && (i_accept_idx == check_idx_r + SMP_IDX_W'(RESTART_REACH))));
+      restart_take |-> ((i_in_idx - check_index_r) < SMP_IDX_W'(RESTART_REACH)) &&
+      !(i_accept && (i_accept_index == check_index_r + SMP_IDX_W'(RESTART_REACH))));
 
   // the two CORDIC requests never meet
   a_cordic_single :

@@ -11,25 +11,25 @@ module oui_sync_tim
     input  smp_set_t                 i_rot_data,
     input  logic     [SMP_IDX_W-1:0] i_rot_idx,
     input  logic                     i_start,
-    input  logic     [SMP_IDX_W-1:0] i_start_idx,
+    input  logic     [SMP_IDX_W-1:0] i_start_index,
     input  logic                     i_bw40,
     input  logic                     i_open,
-    input  logic     [SMP_IDX_W-1:0] i_open_idx,
+    input  logic     [SMP_IDX_W-1:0] i_open_index,
     input  logic                     i_abort,
     output logic                     o_done,
     output logic                     o_found,
     output logic     [SMP_IDX_W-1:0] o_p0,
-    output logic     [SMP_IDX_W-1:0] o_decide_idx,
+    output logic     [SMP_IDX_W-1:0] o_decide_index,
     output logic                     o_early_fail
 );
 
   localparam int SLOTS = 2 * NUM_ANT;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int ANT_W = $clog2(NUM_ANT);
+  localparam int ANTENNA_W = $clog2(NUM_ANT);
   localparam int SPAN_W = $clog2(TIM_SPAN);
-  localparam int RED_W = SMP_W - TIM_SHIFT + 1;
-  localparam int MAG_W = TIM_SQ_W + 1;
-  localparam int ENERGY_SQ_W = 2 * TIM_W;
+  localparam int REDUCED_W = SMP_W - TIM_SHIFT + 1;
+  localparam int MAGNITUDE_W = TIM_SQ_W + 1;
+  localparam int ENERGY_SQUARE_W = 2 * TIM_W;
   localparam int TREE_SPAN = 8;
   localparam int TREE_PARTS = TIM_HALF / TREE_SPAN;
   localparam int COMPONENTS = 2 * NUM_ANT;
@@ -41,101 +41,101 @@ module oui_sync_tim
   } search_e;
 
   typedef struct packed {
-    logic             valid;
-    logic [ANT_W-1:0] ant;
-    logic             half;
+    logic                 valid;
+    logic [ANTENNA_W-1:0] antenna;
+    logic                 half;
   } tag_t;
 
   typedef struct packed {
-    logic             valid;
-    logic [ANT_W-1:0] ant;
-  } ant_tag_t;
+    logic                 valid;
+    logic [ANTENNA_W-1:0] antenna;
+  } antenna_tag_t;
 
   // reduced history
-  tim_set_t                      hist_r         [  TIM_TAPS];
-  tim_set_t                      new_r;
-  tim_set_t                      old_r;
-  tim_set_t                      reduced;
-  logic        [  SMP_IDX_W-1:0] idx_r;
-  logic        [  SMP_IDX_W-1:0] idx_slot_r;
-  logic        [      SLOTS-1:0] slot_r;
-  logic        [     SLOT_W-1:0] slot_idx;
-  logic                          bw40_r;
+  tim_set_t                           history_r       [  TIM_TAPS];
+  tim_set_t                           new_r;
+  tim_set_t                           old_r;
+  tim_set_t                           reduced;
+  logic         [      SMP_IDX_W-1:0] index_r;
+  logic         [      SMP_IDX_W-1:0] index_slot_r;
+  logic         [          SLOTS-1:0] slot_r;
+  logic         [         SLOT_W-1:0] slot_index;
+  logic                               bw40_r;
 
   // correlator pipeline
-  logic signed [ TIM_TERM_W-1:0] term_re_r      [  TIM_HALF];
-  logic signed [ TIM_TERM_W-1:0] term_im_r      [  TIM_HALF];
-  tag_t                          tag_term_r;
-  logic signed [ TIM_HALF_W-1:0] part_re_r      [TREE_PARTS];
-  logic signed [ TIM_HALF_W-1:0] part_im_r      [TREE_PARTS];
-  tag_t                          tag_part_r;
-  logic signed [ TIM_HALF_W-1:0] half_re_r;
-  logic signed [ TIM_HALF_W-1:0] half_im_r;
-  tag_t                          tag_half_r;
-  logic signed [ TIM_HALF_W-1:0] first_re_r;
-  logic signed [ TIM_HALF_W-1:0] first_im_r;
-  logic signed [    TIM_X_W-1:0] x_re_r;
-  logic signed [    TIM_X_W-1:0] x_im_r;
-  ant_tag_t                      tag_x_r;
-  logic        [   TIM_SQ_W-1:0] sq_re_r;
-  logic        [   TIM_SQ_W-1:0] sq_im_r;
-  ant_tag_t                      tag_sq_r;
-  logic        [      MAG_W-1:0] mag_r;
-  ant_tag_t                      tag_mag_r;
-  logic        [    TIM_M_W-1:0] metric_r;
-  logic                          metric_done_r;
+  logic signed  [     TIM_TERM_W-1:0] term_re_r       [  TIM_HALF];
+  logic signed  [     TIM_TERM_W-1:0] term_im_r       [  TIM_HALF];
+  tag_t                               tag_term_r;
+  logic signed  [     TIM_HALF_W-1:0] part_re_r       [TREE_PARTS];
+  logic signed  [     TIM_HALF_W-1:0] part_im_r       [TREE_PARTS];
+  tag_t                               tag_part_r;
+  logic signed  [     TIM_HALF_W-1:0] half_re_r;
+  logic signed  [     TIM_HALF_W-1:0] half_im_r;
+  tag_t                               tag_half_r;
+  logic signed  [     TIM_HALF_W-1:0] first_re_r;
+  logic signed  [     TIM_HALF_W-1:0] first_im_r;
+  logic signed  [        TIM_X_W-1:0] x_re_r;
+  logic signed  [        TIM_X_W-1:0] x_im_r;
+  antenna_tag_t                       tag_x_r;
+  logic         [       TIM_SQ_W-1:0] square_re_r;
+  logic         [       TIM_SQ_W-1:0] square_im_r;
+  antenna_tag_t                       tag_square_r;
+  logic         [    MAGNITUDE_W-1:0] magnitude_r;
+  antenna_tag_t                       tag_magnitude_r;
+  logic         [        TIM_M_W-1:0] metric_r;
+  logic                               metric_done_r;
 
   // energy
-  logic        [   TIM_EN_W-1:0] energy_new_r;
-  logic        [   TIM_EN_W-1:0] energy_old_r;
-  logic signed [     TIM_EN_W:0] energy_diff_r;
-  logic        [    TIM_E_W-1:0] energy_r;
-  logic        [    TIM_M_W-1:0] energy_limit_r;
-  logic        [ENERGY_SQ_W-1:0] square_new_r   [COMPONENTS];
-  logic        [ENERGY_SQ_W-1:0] square_old_r   [COMPONENTS];
+  logic         [       TIM_EN_W-1:0] energy_new_r;
+  logic         [       TIM_EN_W-1:0] energy_old_r;
+  logic signed  [         TIM_EN_W:0] energy_diff_r;
+  logic         [        TIM_E_W-1:0] energy_r;
+  logic         [        TIM_M_W-1:0] energy_limit_r;
+  logic         [ENERGY_SQUARE_W-1:0] square_new_r    [COMPONENTS];
+  logic         [ENERGY_SQUARE_W-1:0] square_old_r    [COMPONENTS];
 
   // per-sample result
-  logic                          out_valid_r;
-  logic        [    TIM_M_W-1:0] out_metric_r;
-  logic                          out_hit_r;
-  logic        [  SMP_IDX_W-1:0] out_idx_r;
+  logic                               out_valid_r;
+  logic         [        TIM_M_W-1:0] out_metric_r;
+  logic                               out_hit_r;
+  logic         [      SMP_IDX_W-1:0] out_index_r;
 
   // search
-  search_e                       search_r;
-  logic        [  SMP_IDX_W-1:0] base_r;
-  logic                          open_r;
-  logic        [  SMP_IDX_W-1:0] open_idx_r;
-  logic        [  SMP_IDX_W-1:0] since_open;
-  logic                          in_window;
-  logic        [    TIM_M_W-1:0] best_metric_r;
-  logic        [  SMP_IDX_W-1:0] best_idx_r;
-  logic        [     SPAN_W-1:0] span_r;
-  logic                          done_r;
-  logic                          found_r;
-  logic        [  SMP_IDX_W-1:0] p0_r;
-  logic        [  SMP_IDX_W-1:0] decide_r;
-  logic        [  SMP_IDX_W-1:0] rel;
-  logic                          better;
-  logic        [  SMP_IDX_W-1:0] peak_idx;
-  logic                          first_hit;
-  logic                          early_fail_r;
+  search_e                            search_r;
+  logic         [      SMP_IDX_W-1:0] base_r;
+  logic                               open_r;
+  logic         [      SMP_IDX_W-1:0] open_index_r;
+  logic         [      SMP_IDX_W-1:0] since_open;
+  logic                               in_window;
+  logic         [        TIM_M_W-1:0] best_metric_r;
+  logic         [      SMP_IDX_W-1:0] best_index_r;
+  logic         [         SPAN_W-1:0] span_r;
+  logic                               done_r;
+  logic                               found_r;
+  logic         [      SMP_IDX_W-1:0] p0_r;
+  logic         [      SMP_IDX_W-1:0] decide_r;
+  logic         [      SMP_IDX_W-1:0] relative;
+  logic                               better;
+  logic         [      SMP_IDX_W-1:0] peak_index;
+  logic                               first_hit;
+  logic                               early_fail_r;
 
   // round a derotated component to the reduced width
   function automatic logic signed [TIM_W-1:0] reduce(logic signed [SMP_W-1:0] value);
-    logic signed [RED_W-1:0] rounded;
-    rounded = RED_W'(((SMP_W + 1)'(value) + (SMP_W + 1)'(1 << (TIM_SHIFT - 1))) >>> TIM_SHIFT);
-    if (rounded > RED_W'((1 << (TIM_W - 1)) - 1)) return {1'b0, {(TIM_W - 1) {1'b1}}};
+    logic signed [REDUCED_W-1:0] rounded;
+    rounded = REDUCED_W'(((SMP_W + 1)'(value) + (SMP_W + 1)'(1 << (TIM_SHIFT - 1))) >>> TIM_SHIFT);
+    if (rounded > REDUCED_W'((1 << (TIM_W - 1)) - 1)) return {1'b0, {(TIM_W - 1) {1'b1}}};
     return TIM_W'(rounded);
   endfunction
 
   // sign-weighted sum, negated where the table bit is set
   function automatic logic signed [TIM_TERM_W-1:0] signed_sum(
-      logic signed [TIM_W-1:0] a, logic neg_a, logic signed [TIM_W-1:0] b, logic neg_b);
-    logic signed [TIM_TERM_W-1:0] wa;
-    logic signed [TIM_TERM_W-1:0] wb;
-    wa = neg_a ? -TIM_TERM_W'(a) : TIM_TERM_W'(a);
-    wb = neg_b ? -TIM_TERM_W'(b) : TIM_TERM_W'(b);
-    return wa + wb;
+      logic signed [TIM_W-1:0] a, logic negate_a, logic signed [TIM_W-1:0] b, logic negate_b);
+    logic signed [TIM_TERM_W-1:0] weighted_a;
+    logic signed [TIM_TERM_W-1:0] weighted_b;
+    weighted_a = negate_a ? -TIM_TERM_W'(a) : TIM_TERM_W'(a);
+    weighted_b = negate_b ? -TIM_TERM_W'(b) : TIM_TERM_W'(b);
+    return weighted_a + weighted_b;
   endfunction
 
   // balanced sum of eight terms
@@ -149,7 +149,8 @@ module oui_sync_tim
   endfunction
 
   // balanced sum of eight squares
-  function automatic logic [TIM_EN_W-1:0] sum_squares(logic [ENERGY_SQ_W-1:0] squares[COMPONENTS]);
+  function automatic logic [TIM_EN_W-1:0] sum_squares(
+      logic [ENERGY_SQUARE_W-1:0] squares[COMPONENTS]);
     logic [TIM_EN_W-1:0] pair[COMPONENTS/2];
     for (int k = 0; k < COMPONENTS / 2; k++) begin
       pair[k] = TIM_EN_W'(squares[2*k]) + TIM_EN_W'(squares[2*k+1]);
@@ -168,19 +169,19 @@ module oui_sync_tim
   // shift the history, keep the set leaving the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < TIM_TAPS; k++) hist_r[k] <= '0;
+      for (int k = 0; k < TIM_TAPS; k++) history_r[k] <= '0;
       new_r <= '0;
       old_r <= '0;
     end else if (i_rot_valid) begin
-      hist_r[0] <= reduced;
-      for (int k = 1; k < TIM_TAPS; k++) hist_r[k] <= hist_r[k-1];
+      history_r[0] <= reduced;
+      for (int k = 1; k < TIM_TAPS; k++) history_r[k] <= history_r[k-1];
       new_r <= reduced;
-      old_r <= hist_r[TIM_TAPS-1];
+      old_r <= history_r[TIM_TAPS-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rot_valid) idx_r <= i_rot_idx;
+    if (i_rot_valid) index_r <= i_rot_idx;
   end
 
   // step through antenna and half-window slots
@@ -190,35 +191,35 @@ module oui_sync_tim
   end
 
   always_comb begin
-    slot_idx = '0;
+    slot_index = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (slot_r[k]) slot_idx = SLOT_W'(k);
+      if (slot_r[k]) slot_index = SLOT_W'(k);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (slot_r[SLOTS-1]) idx_slot_r <= idx_r;
+    if (slot_r[SLOTS-1]) index_slot_r <= index_r;
   end
 
   // weight each tap of the half window by the table signs
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < TIM_HALF; j++) begin
-      logic     [$clog2(TIM_TAPS)-1:0] tap;
-      logic                            neg_re;
-      logic                            neg_im;
-      tim_smp_t                        smp;
-      tap    = {slot_idx[0], 5'(j)};
-      neg_re = bw40_r ? LTF40_NEG_RE[tap] : LTF20_NEG_RE[tap];
-      neg_im = bw40_r ? LTF40_NEG_IM[tap] : LTF20_NEG_IM[tap];
-      smp    = hist_r[TIM_TAPS-1-int'(tap)][slot_idx[SLOT_W-1:1]];
-      term_re_r[j] <= signed_sum(smp.re, neg_re, smp.im, neg_im);
-      term_im_r[j] <= signed_sum(smp.im, neg_re, smp.re, !neg_im);
+      logic        [$clog2(TIM_TAPS)-1:0] tap;
+      logic                               negate_re;
+      logic                               negate_im;
+      tim_sample_t                        sample;
+      tap    = {slot_index[0], 5'(j)};
+      negate_re = bw40_r ? LTF40_NEG_RE[tap] : LTF20_NEG_RE[tap];
+      negate_im = bw40_r ? LTF40_NEG_IM[tap] : LTF20_NEG_IM[tap];
+      sample    = history_r[TIM_TAPS-1-int'(tap)][slot_index[SLOT_W-1:1]];
+      term_re_r[j] <= signed_sum(sample.re, negate_re, sample.im, negate_im);
+      term_im_r[j] <= signed_sum(sample.im, negate_re, sample.re, !negate_im);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tag_term_r <= '0;
-    else tag_term_r <= '{valid: |slot_r, ant: slot_idx[SLOT_W-1:1], half: slot_idx[0]};
+    else tag_term_r <= '{valid: |slot_r, antenna: slot_index[SLOT_W-1:1], half: slot_index[0]};
   end
 
   // add the 32 taps of the half window, eight taps per partial sum
@@ -262,50 +263,51 @@ module oui_sync_tim
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tag_x_r <= '0;
-    else tag_x_r <= '{valid: tag_half_r.valid && tag_half_r.half, ant: tag_half_r.ant};
+    else tag_x_r <= '{valid: tag_half_r.valid && tag_half_r.half, antenna: tag_half_r.antenna};
   end
 
   // square and add
   always_ff @(posedge i_clk) begin
-    sq_re_r <= TIM_SQ_W'(x_re_r * x_re_r);
-    sq_im_r <= TIM_SQ_W'(x_im_r * x_im_r);
+    square_re_r <= TIM_SQ_W'(x_re_r * x_re_r);
+    square_im_r <= TIM_SQ_W'(x_im_r * x_im_r);
   end
 
   always_ff @(posedge i_clk) begin
-    mag_r <= MAG_W'(sq_re_r) + MAG_W'(sq_im_r);
+    magnitude_r <= MAGNITUDE_W'(square_re_r) + MAGNITUDE_W'(square_im_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_sq_r  <= '0;
-      tag_mag_r <= '0;
+      tag_square_r <= '0;
+      tag_magnitude_r <= '0;
     end else begin
-      tag_sq_r  <= tag_x_r;
-      tag_mag_r <= tag_sq_r;
+      tag_square_r <= tag_x_r;
+      tag_magnitude_r <= tag_square_r;
     end
   end
 
   // sum over the antennas
   always_ff @(posedge i_clk) begin
-    if (tag_mag_r.valid) begin
-      if (tag_mag_r.ant == '0) metric_r <= TIM_M_W'(mag_r);
-      else metric_r <= metric_r + TIM_M_W'(mag_r);
+    if (tag_magnitude_r.valid) begin
+      if (tag_magnitude_r.antenna == '0) metric_r <= TIM_M_W'(magnitude_r);
+      else metric_r <= metric_r + TIM_M_W'(magnitude_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) metric_done_r <= 1'b0;
-    else metric_done_r <= tag_mag_r.valid && (tag_mag_r.ant == ANT_W'(NUM_ANT - 1));
+    else
+      metric_done_r <= tag_magnitude_r.valid && (tag_magnitude_r.antenna == ANTENNA_W'(NUM_ANT - 1));
   end
 
   // square the entering and leaving sets
   always_ff @(posedge i_clk) begin
     if (slot_r[0]) begin
       for (int a = 0; a < NUM_ANT; a++) begin
-        square_new_r[2*a]   <= ENERGY_SQ_W'(new_r[a].re * new_r[a].re);
-        square_new_r[2*a+1] <= ENERGY_SQ_W'(new_r[a].im * new_r[a].im);
-        square_old_r[2*a]   <= ENERGY_SQ_W'(old_r[a].re * old_r[a].re);
-        square_old_r[2*a+1] <= ENERGY_SQ_W'(old_r[a].im * old_r[a].im);
+        square_new_r[2*a]   <= ENERGY_SQUARE_W'(new_r[a].re * new_r[a].re);
+        square_new_r[2*a+1] <= ENERGY_SQUARE_W'(new_r[a].im * new_r[a].im);
+        square_old_r[2*a]   <= ENERGY_SQUARE_W'(old_r[a].re * old_r[a].re);
+        square_old_r[2*a+1] <= ENERGY_SQUARE_W'(old_r[a].im * old_r[a].im);
       end
     end
   end
@@ -335,17 +337,17 @@ module oui_sync_tim
     if (metric_done_r) begin
       out_metric_r <= metric_r;
       out_hit_r    <= metric_r > energy_limit_r;
-      out_idx_r    <= idx_slot_r;
+      out_index_r    <= index_slot_r;
     end
   end
 
   // search for the first hit after the plateau, then the peak over the span
-  assign rel = out_idx_r - base_r;
-  assign since_open = out_idx_r - open_idx_r;
-  assign in_window  = open_r && !since_open[SMP_IDX_W-1] && (rel != '0) &&
-                      (rel <= SMP_IDX_W'(TIM_SEARCH));
+  assign relative = out_index_r - base_r;
+  assign since_open = out_index_r - open_index_r;
+  assign in_window  = open_r && !since_open[SMP_IDX_W-1] && (relative != '0) &&
+                      (relative <= SMP_IDX_W'(TIM_SEARCH));
   assign better = out_metric_r > best_metric_r;
-  assign peak_idx = better ? out_idx_r : best_idx_r;
+  assign peak_index = better ? out_index_r : best_index_r;
   assign first_hit = out_valid_r && (search_r == SEARCH_HIT) && in_window && out_hit_r;
 
   always_ff @(posedge i_clk) begin
@@ -373,9 +375,9 @@ module oui_sync_tim
       end else if (out_valid_r) begin
         case (search_r)
           SEARCH_HIT: begin
-            if (in_window && out_hit_r) begin
+            if (first_hit) begin
               search_r <= SEARCH_PEAK;
-            end else if (rel == SMP_IDX_W'(TIM_SEARCH)) begin
+            end else if (relative == SMP_IDX_W'(TIM_SEARCH)) begin
               search_r <= SEARCH_IDLE;
               done_r   <= 1'b1;
             end
@@ -394,39 +396,40 @@ module oui_sync_tim
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      base_r <= i_start_idx;
+      base_r <= i_start_index;
     end
     if (i_open) begin
-      open_idx_r <= i_open_idx;
+      open_index_r <= i_open_index;
     end
     if (out_valid_r && (search_r == SEARCH_HIT)) begin
       best_metric_r <= out_metric_r;
-      best_idx_r    <= out_idx_r;
+      best_index_r  <= out_index_r;
       span_r        <= SPAN_W'(1);
-      found_r       <= in_window && out_hit_r;
-      decide_r      <= out_idx_r;
+      found_r       <= first_hit;
+      decide_r      <= out_index_r;
     end else if (out_valid_r && (search_r == SEARCH_PEAK)) begin
       if (better) begin
         best_metric_r <= out_metric_r;
-        best_idx_r    <= out_idx_r;
+        best_index_r  <= out_index_r;
       end
       span_r   <= span_r + 1'b1;
-      p0_r     <= peak_idx + 1'b1;
-      decide_r <= out_idx_r;
+      p0_r     <= peak_index + 1'b1;
+      decide_r <= out_index_r;
     end
   end
 
   // flag a first hit too early to give a valid p0, decided before the coarse load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) early_fail_r <= 1'b0;
-    else early_fail_r <= first_hit && !i_abort && !i_start && (rel <= SMP_IDX_W'(TIM_EARLY_HIT));
+    else
+      early_fail_r <= first_hit && !i_abort && !i_start && (relative <= SMP_IDX_W'(TIM_EARLY_HIT));
   end
 
-  assign o_done       = done_r;
-  assign o_found      = found_r;
-  assign o_p0         = p0_r;
-  assign o_decide_idx = decide_r;
-  assign o_early_fail = early_fail_r;
+  assign o_done         = done_r;
+  assign o_found        = found_r;
+  assign o_p0           = p0_r;
+  assign o_decide_index = decide_r;
+  assign o_early_fail   = early_fail_r;
 
 `ifndef SYNTHESIS
   // one sample in the slots at a time
