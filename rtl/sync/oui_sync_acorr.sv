@@ -218,8 +218,10 @@ module oui_sync_acorr
 
   always_ff @(posedge i_clk) begin
     if (stage_r[1]) begin
-      difference_re_r <= (DET_C_W + 1)'(correlation_r.re) - (DET_C_W + 1)'(correlation_history_r[DET_WIN-1].re);
-      difference_im_r <= (DET_C_W + 1)'(correlation_r.im) - (DET_C_W + 1)'(correlation_history_r[DET_WIN-1].im);
+      difference_re_r <= (DET_C_W + 1)'(correlation_r.re)
+                         - (DET_C_W + 1)'(correlation_history_r[DET_WIN-1].re);
+      difference_im_r <= (DET_C_W + 1)'(correlation_r.im)
+                         - (DET_C_W + 1)'(correlation_history_r[DET_WIN-1].im);
       difference_p_r <= $signed(
           {1'b0, correlation_r.p}
       ) - $signed(
@@ -265,7 +267,8 @@ module oui_sync_acorr
     if (stage_r[3]) begin
       sum_p_delayed_r <= power_history_r[DET_LAG-1];
       shift_right_r <= top >= TOP_W'(NORMALIZED_TOP);
-      shift_amount_r <= (top >= TOP_W'(NORMALIZED_TOP)) ? top - TOP_W'(NORMALIZED_TOP) : TOP_W'(NORMALIZED_TOP) - top;
+      shift_amount_r <= (top >= TOP_W'(NORMALIZED_TOP)) ? top - TOP_W'(NORMALIZED_TOP) :
+                                                           TOP_W'(NORMALIZED_TOP) - top;
     end
   end
 
@@ -293,7 +296,8 @@ module oui_sync_acorr
     if (stage_r[5]) begin
       square_re_r <= SQUARE_W'(normalized_re_r * normalized_re_r);
       square_im_r <= SQUARE_W'(normalized_im_r * normalized_im_r);
-      square_p_r <= DET_NORM_W'((SQUARE_W'(normalized_p_r) * SQUARE_W'(normalized_p_delayed_r)) >> DET_NORM_W);
+      square_p_r <= DET_NORM_W'(
+          (SQUARE_W'(normalized_p_r) * SQUARE_W'(normalized_p_delayed_r)) >> DET_NORM_W);
       enough_square_r <= enough_r;
     end
   end

@@ -135,14 +135,15 @@ module oui_sync_fcfo
 
   always_ff @(posedge i_clk) begin
     if (chain_r[CHAIN-1]) begin
-      term_re_r <= round_term(accumulator_re_r);
-      term_im_r <= round_term(accumulator_im_r);
+      term_re_r       <= round_term(accumulator_re_r);
+      term_im_r       <= round_term(accumulator_im_r);
       term_relative_r <= relative_hold_r;
     end
   end
 
   // accumulate over the second long symbol
-  assign in_window = (term_relative_r >= SMP_IDX_W'(FINE_FIRST)) && (term_relative_r <= SMP_IDX_W'(FINE_LAST));
+  assign in_window = (term_relative_r >= SMP_IDX_W'(FINE_FIRST)) &&
+                     (term_relative_r <= SMP_IDX_W'(FINE_LAST));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

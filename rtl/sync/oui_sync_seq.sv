@@ -202,8 +202,8 @@ module oui_sync_seq
                         (strong_run_nxt >= check_plateau_r) && !arm_effective && !fail;
 
   // end the packet four samples later, then hold the search off while the AGC settles
-  assign restart_apply = i_accept && (state_r == ST_RESTART) && (i_accept_index == restart_index_r) &&
-                         !arm_effective;
+  assign restart_apply = i_accept && (state_r == ST_RESTART) &&
+                         (i_accept_index == restart_index_r) && !arm_effective;
   assign settle_end = i_accept && (state_r == ST_SETTLE) && !settle_load_r &&
                       (i_accept_index == settle_index_r);
   assign settle_length = (i_cfg.agc_settle == '0) ? SETTLE_W'(1) : i_cfg.agc_settle;
@@ -439,7 +439,8 @@ module oui_sync_seq
   // the restart is decided before its end sample arrives, and no CORDIC result is left
   a_restart_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restart_take |-> !(i_accept && (i_accept_index == check_index_r + SMP_IDX_W'(RESTART_DELAY))));
+      restart_take |->
+      !(i_accept && (i_accept_index == check_index_r + SMP_IDX_W'(RESTART_DELAY))));
 
   a_restart_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

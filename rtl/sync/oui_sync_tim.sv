@@ -208,7 +208,7 @@ module oui_sync_tim
       logic                               negate_re;
       logic                               negate_im;
       tim_sample_t                        sample;
-      tap    = {slot_index[0], 5'(j)};
+      tap       = {slot_index[0], 5'(j)};
       negate_re = bw40_r ? LTF40_NEG_RE[tap] : LTF20_NEG_RE[tap];
       negate_im = bw40_r ? LTF40_NEG_IM[tap] : LTF20_NEG_IM[tap];
       sample    = history_r[TIM_TAPS-1-int'(tap)][slot_index[SLOT_W-1:1]];
@@ -278,10 +278,10 @@ module oui_sync_tim
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_square_r <= '0;
+      tag_square_r    <= '0;
       tag_magnitude_r <= '0;
     end else begin
-      tag_square_r <= tag_x_r;
+      tag_square_r    <= tag_x_r;
       tag_magnitude_r <= tag_square_r;
     end
   end
@@ -297,7 +297,8 @@ module oui_sync_tim
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) metric_done_r <= 1'b0;
     else
-      metric_done_r <= tag_magnitude_r.valid && (tag_magnitude_r.antenna == ANTENNA_W'(NUM_ANT - 1));
+      metric_done_r <= tag_magnitude_r.valid &&
+                       (tag_magnitude_r.antenna == ANTENNA_W'(NUM_ANT - 1));
   end
 
   // square the entering and leaving sets
@@ -337,7 +338,7 @@ module oui_sync_tim
     if (metric_done_r) begin
       out_metric_r <= metric_r;
       out_hit_r    <= metric_r > energy_limit_r;
-      out_index_r    <= index_slot_r;
+      out_index_r  <= index_slot_r;
     end
   end
 
