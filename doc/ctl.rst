@@ -74,7 +74,7 @@ Descriptors
 The sequencer issues the symbols of a packet in this order: long symbols 0 and 1, header
 symbols 0 and 1, MTF symbols 0 to N_LTF-1, data symbols 0 to N_SYM-1. A descriptor is issued by
 a transfer on ``o_desc_valid`` and ``i_desc_ready``. Each descriptor has an issue sample, which
-is its window start ``w`` less the lead ``DESC_LEAD = 8`` samples. The window starts are those
+is its window start ``w`` less the lead ``DESCRIPTOR_LEAD = 8`` samples. The window starts are those
 of ``doc/interface.rst``:
 
 .. list-table::
@@ -426,8 +426,8 @@ The RTL checks these properties in simulation:
 
 Cover properties mark two corner cases for coverage: a credit return in the cycle a beat
 leaves on the AXI4-Stream port (``c_credit_with_output``), and a header transfer on the
-deadline cycle (``c_hdr_on_deadline``), also as an accepted header
-(``c_hdr_accept_on_deadline``).
+deadline cycle (``c_header_on_deadline``), also as an accepted header
+(``c_header_accept_on_deadline``).
 
 Unit testbenches
 ----------------

@@ -70,16 +70,16 @@ module oui_ctl
   cfg_t                        cfg;
 
   // sequencer to header block
-  logic                        hdr_start;
-  logic        [    TAG_W-1:0] hdr_start_tag;
-  logic        [SMP_IDX_W-1:0] hdr_start_p0;
-  logic                        hdr_cancel;
-  logic                        hdr_result_valid;
-  hdr_result_e                 hdr_result;
-  hdr_info_t                   hdr_info;
-  logic        [    TAG_W-1:0] hdr_tag;
-  logic                        hdr_discard;
-  logic                        hdr_awaited;
+  logic                        header_start;
+  logic        [    TAG_W-1:0] header_start_tag;
+  logic        [SMP_IDX_W-1:0] header_start_p0;
+  logic                        header_cancel;
+  logic                        header_result_valid;
+  hdr_result_e                 header_result;
+  hdr_info_t                   header_info;
+  logic        [    TAG_W-1:0] header_tag;
+  logic                        header_discard;
+  logic                        header_awaited;
 
   // status
   logic                        end_valid;
@@ -90,43 +90,43 @@ module oui_ctl
   logic                        llr_pending;
 
   oui_ctl_seq u_seq (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_bw40            (cfg.bw40),
-      .i_gi_short        (cfg.gi_short),
-      .i_smooth          (cfg.smooth),
-      .i_sigma2_floor    (cfg.sigma2_floor),
-      .i_llr_scale       (cfg.llr_scale),
-      .o_arm             (o_arm),
-      .i_in_valid        (i_in_valid),
-      .i_in_idx          (i_in_idx),
-      .i_gain_lock       (i_gain_lock),
-      .i_det_valid       (i_det_valid),
-      .i_tim_valid       (i_tim_valid),
-      .i_fail_valid      (i_fail_valid),
-      .i_restart_valid   (i_restart_valid),
-      .i_p0              (i_sync_info.p0),
-      .o_desc_valid      (o_desc_valid),
-      .i_desc_ready      (i_desc_ready),
-      .o_desc            (o_desc),
-      .i_flush_valid     (i_flush_valid),
-      .i_flush_tag       (i_flush_desc.ctx.tag),
-      .i_flush_kind      (i_flush_desc.kind),
-      .o_train_valid     (o_train_valid),
-      .o_train           (o_train),
-      .i_slip_valid      (i_slip_valid),
-      .i_slip            (i_slip),
-      .o_hdr_start       (hdr_start),
-      .o_hdr_tag         (hdr_start_tag),
-      .o_hdr_p0          (hdr_start_p0),
-      .o_hdr_cancel      (hdr_cancel),
-      .i_hdr_result_valid(hdr_result_valid),
-      .i_hdr_result      (hdr_result),
-      .i_hdr_info        (hdr_info),
-      .o_end_valid       (end_valid),
-      .o_end_tag         (end_tag),
-      .o_end_cause       (end_cause),
-      .o_busy            (busy)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_bw40               (cfg.bw40),
+      .i_gi_short           (cfg.gi_short),
+      .i_smooth             (cfg.smooth),
+      .i_sigma2_floor       (cfg.sigma2_floor),
+      .i_llr_scale          (cfg.llr_scale),
+      .o_arm                (o_arm),
+      .i_in_valid           (i_in_valid),
+      .i_in_idx             (i_in_idx),
+      .i_gain_lock          (i_gain_lock),
+      .i_det_valid          (i_det_valid),
+      .i_tim_valid          (i_tim_valid),
+      .i_fail_valid         (i_fail_valid),
+      .i_restart_valid      (i_restart_valid),
+      .i_p0                 (i_sync_info.p0),
+      .o_desc_valid         (o_desc_valid),
+      .i_desc_ready         (i_desc_ready),
+      .o_desc               (o_desc),
+      .i_flush_valid        (i_flush_valid),
+      .i_flush_tag          (i_flush_desc.ctx.tag),
+      .i_flush_kind         (i_flush_desc.kind),
+      .o_train_valid        (o_train_valid),
+      .o_train              (o_train),
+      .i_slip_valid         (i_slip_valid),
+      .i_slip               (i_slip),
+      .o_header_start       (header_start),
+      .o_header_tag         (header_start_tag),
+      .o_header_p0          (header_start_p0),
+      .o_header_cancel      (header_cancel),
+      .i_header_result_valid(header_result_valid),
+      .i_header_result      (header_result),
+      .i_header_info        (header_info),
+      .o_end_valid          (end_valid),
+      .o_end_tag            (end_tag),
+      .o_end_cause          (end_cause),
+      .o_busy               (busy)
   );
 
   oui_ctl_hdr u_hdr (
@@ -134,10 +134,10 @@ module oui_ctl
       .i_rst_n       (i_rst_n),
       .i_in_valid    (i_in_valid),
       .i_in_idx      (i_in_idx),
-      .i_start       (hdr_start),
-      .i_start_tag   (hdr_start_tag),
-      .i_start_p0    (hdr_start_p0),
-      .i_cancel      (hdr_cancel),
+      .i_start       (header_start),
+      .i_start_tag   (header_start_tag),
+      .i_start_p0    (header_start_p0),
+      .i_cancel      (header_cancel),
       .i_hdr_valid   (i_hdr_valid),
       .o_hdr_ready   (o_hdr_ready),
       .i_hdr_tag     (i_hdr_tag),
@@ -145,12 +145,12 @@ module oui_ctl
       .i_hdr_nss     (i_hdr_nss),
       .i_hdr_mod     (i_hdr_mod),
       .i_hdr_len     (i_hdr_len),
-      .o_result_valid(hdr_result_valid),
-      .o_result      (hdr_result),
-      .o_info        (hdr_info),
-      .o_tag         (hdr_tag),
-      .o_discard     (hdr_discard),
-      .o_awaited     (hdr_awaited)
+      .o_result_valid(header_result_valid),
+      .o_result      (header_result),
+      .o_info        (header_info),
+      .o_tag         (header_tag),
+      .o_discard     (header_discard),
+      .o_awaited     (header_awaited)
   );
 
   oui_ctl_llr_buf u_llr_buf (
@@ -169,42 +169,42 @@ module oui_ctl
   );
 
   oui_ctl_regs u_regs (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_apb_psel    (i_apb_psel),
-      .i_apb_penable (i_apb_penable),
-      .i_apb_pwrite  (i_apb_pwrite),
-      .i_apb_paddr   (i_apb_paddr),
-      .i_apb_pwdata  (i_apb_pwdata),
-      .i_apb_pstrb   (i_apb_pstrb),
-      .o_apb_prdata  (o_apb_prdata),
-      .o_apb_pready  (o_apb_pready),
-      .o_apb_pslverr (o_apb_pslverr),
-      .o_cfg         (cfg),
-      .i_busy        (busy),
-      .i_hdr_wait    (hdr_awaited),
-      .i_gain_lock   (i_gain_lock),
-      .i_llr_pending (llr_pending),
-      .i_end_valid   (end_valid),
-      .i_end_tag     (end_tag),
-      .i_end_cause   (end_cause),
-      .i_hdr_accept  (hdr_result_valid && (hdr_result == HDR_ACCEPTED)),
-      .i_hdr_tag     (hdr_tag),
-      .i_hdr_info    (hdr_info),
-      .i_hdr_discard (hdr_discard),
-      .i_det_valid   (i_det_valid),
-      .i_tim_valid   (i_tim_valid),
-      .i_fine_valid  (i_fine_valid),
-      .i_sync_power  (i_sync_info.power),
-      .i_coarse_freq (i_sync_info.coarse_freq),
-      .i_fine_freq   (i_sync_info.fine_freq),
-      .i_err_valid   (i_err_valid),
-      .i_err_energy  (i_err_energy),
-      .i_tb_drop     (i_tb_drop),
-      .i_smp_err     (i_smp_err),
-      .i_smp_clip    (i_smp_clip),
-      .i_llr_overflow(llr_overflow),
-      .o_irq         (o_irq)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_apb_psel      (i_apb_psel),
+      .i_apb_penable   (i_apb_penable),
+      .i_apb_pwrite    (i_apb_pwrite),
+      .i_apb_paddr     (i_apb_paddr),
+      .i_apb_pwdata    (i_apb_pwdata),
+      .i_apb_pstrb     (i_apb_pstrb),
+      .o_apb_prdata    (o_apb_prdata),
+      .o_apb_pready    (o_apb_pready),
+      .o_apb_pslverr   (o_apb_pslverr),
+      .o_cfg           (cfg),
+      .i_busy          (busy),
+      .i_header_wait   (header_awaited),
+      .i_gain_lock     (i_gain_lock),
+      .i_llr_pending   (llr_pending),
+      .i_end_valid     (end_valid),
+      .i_end_tag       (end_tag),
+      .i_end_cause     (end_cause),
+      .i_header_accept (header_result_valid && (header_result == HDR_ACCEPTED)),
+      .i_header_tag    (header_tag),
+      .i_header_info   (header_info),
+      .i_header_discard(header_discard),
+      .i_det_valid     (i_det_valid),
+      .i_tim_valid     (i_tim_valid),
+      .i_fine_valid    (i_fine_valid),
+      .i_sync_power    (i_sync_info.power),
+      .i_coarse_freq   (i_sync_info.coarse_freq),
+      .i_fine_freq     (i_sync_info.fine_freq),
+      .i_err_valid     (i_err_valid),
+      .i_err_energy    (i_err_energy),
+      .i_tb_drop       (i_tb_drop),
+      .i_smp_err       (i_smp_err),
+      .i_smp_clip      (i_smp_clip),
+      .i_llr_overflow  (llr_overflow),
+      .o_irq           (o_irq)
   );
 
   assign o_cfg = cfg;

@@ -38,11 +38,11 @@ module oui_ctl_hdr
   logic                         ready_r;
   logic                         await_r;
   logic        [     TAG_W-1:0] tag_r;
-  logic        [ SMP_IDX_W-1:0] deadline_idx_r;
+  logic        [ SMP_IDX_W-1:0] deadline_index_r;
   logic                         deadline_run_r;
-  logic        [DEADLINE_W-1:0] deadline_cnt_r;
+  logic        [DEADLINE_W-1:0] deadline_count_r;
 
-  logic                         xfer;
+  logic                         transfer;
   logic                         match;
   logic                         deadline_cycle;
   logic                         timeout;
@@ -55,13 +55,13 @@ module oui_ctl_hdr
     else ready_r <= 1'b1;
   end
 
-  assign xfer = i_hdr_valid && ready_r;
+  assign transfer = i_hdr_valid && ready_r;
   assign match = await_r && !i_cancel && (i_hdr_tag == tag_r);
 
   // count the deadline from the port strobe of sample 735
-  assign strobe_735 = await_r && !deadline_run_r && i_in_valid && (i_in_idx == deadline_idx_r);
-  assign deadline_cycle = await_r && deadline_run_r && (deadline_cnt_r == DEADLINE);
-  assign timeout = deadline_cycle && !i_cancel && !(xfer && match);
+  assign strobe_735 = await_r && !deadline_run_r && i_in_valid && (i_in_idx == deadline_index_r);
+  assign deadline_cycle = await_r && deadline_run_r && (deadline_count_r == DEADLINE);
+  assign timeout = deadline_cycle && !i_cancel && !(transfer && match);
 
   // check an awaited transfer
   always_comb begin
@@ -74,42 +74,42 @@ module oui_ctl_hdr
   // await the header of the running packet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      await_r        <= 1'b0;
-      tag_r          <= '0;
-      deadline_idx_r <= '0;
-      deadline_run_r <= 1'b0;
-      deadline_cnt_r <= '0;
+      await_r          <= 1'b0;
+      tag_r            <= '0;
+      deadline_index_r <= '0;
+      deadline_run_r   <= 1'b0;
+      deadline_count_r <= '0;
     end else if (i_start) begin
-      await_r        <= 1'b1;
-      tag_r          <= i_start_tag;
-      deadline_idx_r <= i_start_p0 + SMP_IDX_W'(HDR_DEADLINE_SMP);
-      deadline_run_r <= 1'b0;
-      deadline_cnt_r <= '0;
+      await_r          <= 1'b1;
+      tag_r            <= i_start_tag;
+      deadline_index_r <= i_start_p0 + SMP_IDX_W'(HEADER_DEADLINE_SAMPLE);
+      deadline_run_r   <= 1'b0;
+      deadline_count_r <= '0;
     end else if (i_cancel || o_result_valid) begin
       await_r        <= 1'b0;
       deadline_run_r <= 1'b0;
     end else if (strobe_735) begin
-      deadline_run_r <= 1'b1;
-      deadline_cnt_r <= DEADLINE_START;
+      deadline_run_r   <= 1'b1;
+      deadline_count_r <= DEADLINE_START;
     end else if (deadline_run_r) begin
-      deadline_cnt_r <= deadline_cnt_r + 1'b1;
+      deadline_count_r <= deadline_count_r + 1'b1;
     end
   end
 
   assign o_hdr_ready    = ready_r;
-  assign o_result_valid = (xfer && match) || timeout;
+  assign o_result_valid = (transfer && match) || timeout;
   assign o_result       = timeout ? HDR_TIMEOUT : check;
   assign o_info.nss     = i_hdr_nss;
   assign o_info.modu    = mod_e'(i_hdr_mod);
   assign o_info.len     = i_hdr_len;
   assign o_tag          = tag_r;
-  assign o_discard      = xfer && !match;
+  assign o_discard      = transfer && !match;
   assign o_awaited      = await_r;
 
 `ifndef SYNTHESIS
   // the deadline never passes unseen
   a_deadline_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) deadline_cnt_r <= DEADLINE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deadline_count_r <= DEADLINE);
 
   // one outcome per await
   a_one_outcome :
@@ -122,11 +122,11 @@ module oui_ctl_hdr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_hdr_ready);
 
   // header return on the deadline cycle
-  c_hdr_on_deadline :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) deadline_cycle && xfer);
-  c_hdr_accept_on_deadline :
+  c_header_on_deadline :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) deadline_cycle && transfer);
+  c_header_accept_on_deadline :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      deadline_cycle && xfer && match && (check == HDR_ACCEPTED));
+      deadline_cycle && transfer && match && (check == HDR_ACCEPTED));
 `endif
 
 endmodule

@@ -22,28 +22,28 @@ module oui_ctl_llr_buf
     output logic                       o_pending
 );
 
-  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int ADDRESS_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int BEAT_W = $bits(llr_beat_t);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+  localparam logic [ADDRESS_W-1:0] LAST_ADDR = ADDRESS_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_CAP = QUEUE_COUNT_W'(QUEUE_DEPTH);
 
   // RAM occupancy
-  logic      [       ADDR_W-1:0] wr_ptr_r;
-  logic      [       ADDR_W-1:0] rd_ptr_r;
+  logic      [    ADDRESS_W-1:0] write_pointer_r;
+  logic      [    ADDRESS_W-1:0] read_pointer_r;
   logic      [      COUNT_W-1:0] count_r;
   logic                          ram_full;
   logic                          ram_empty;
-  logic                          wr;
-  logic                          rd;
-  logic      [       BEAT_W-1:0] rd_data;
+  logic                          write;
+  logic                          read;
+  logic      [       BEAT_W-1:0] read_data;
 
   // output side
   logic      [QUEUE_COUNT_W-1:0] side_count_r;
-  logic                          rd_valid_r;
+  logic                          read_valid_r;
   logic                          credit_r;
   logic                          queue_pop;
   logic      [       BEAT_W-1:0] queue_data;
@@ -61,22 +61,22 @@ module oui_ctl_llr_buf
 
   // Hold both RAM ports idle in reset, because the pointers and enables are random before the
   // first reset edge and the RAM takes no reset.
-  assign wr = i_rst_n && i_llr_valid && !ram_full;
+  assign write = i_rst_n && i_llr_valid && !ram_full;
 
   // read while the output side has room for the beat
-  assign rd = i_rst_n && !ram_empty && (side_count_r < QUEUE_CAP);
+  assign read = i_rst_n && !ram_empty && (side_count_r < QUEUE_CAP);
 
   // move the RAM pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
-      count_r  <= '0;
+      write_pointer_r <= '0;
+      read_pointer_r  <= '0;
+      count_r         <= '0;
     end else begin
-      if (wr) wr_ptr_r <= (wr_ptr_r == LAST_ADDR) ? '0 : wr_ptr_r + 1'b1;
-      if (rd) rd_ptr_r <= (rd_ptr_r == LAST_ADDR) ? '0 : rd_ptr_r + 1'b1;
-      if (wr && !rd) count_r <= count_r + 1'b1;
-      else if (rd && !wr) count_r <= count_r - 1'b1;
+      if (write) write_pointer_r <= (write_pointer_r == LAST_ADDR) ? '0 : write_pointer_r + 1'b1;
+      if (read) read_pointer_r <= (read_pointer_r == LAST_ADDR) ? '0 : read_pointer_r + 1'b1;
+      if (write && !read) count_r <= count_r + 1'b1;
+      else if (read && !write) count_r <= count_r - 1'b1;
     end
   end
 
@@ -85,12 +85,12 @@ module oui_ctl_llr_buf
       .WIDTH(BEAT_W)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (wr),
-      .i_wr_addr(wr_ptr_r),
+      .i_wr_en  (write),
+      .i_wr_addr(write_pointer_r),
       .i_wr_data(i_llr),
-      .i_rd_en  (rd),
-      .i_rd_addr(rd_ptr_r),
-      .o_rd_data(rd_data)
+      .i_rd_en  (read),
+      .i_rd_addr(read_pointer_r),
+      .o_rd_data(read_data)
   );
 
   // count beats on their way out and return credit
@@ -99,15 +99,15 @@ module oui_ctl_llr_buf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       side_count_r <= '0;
-      rd_valid_r   <= 1'b0;
+      read_valid_r <= 1'b0;
       credit_r     <= 1'b0;
       overflow_r   <= 1'b0;
     end else begin
-      rd_valid_r <= rd;
-      credit_r   <= rd;
-      overflow_r <= i_llr_valid && ram_full;
-      if (rd && !out_take) side_count_r <= side_count_r + 1'b1;
-      else if (out_take && !rd) side_count_r <= side_count_r - 1'b1;
+      read_valid_r <= read;
+      credit_r     <= read;
+      overflow_r   <= i_llr_valid && ram_full;
+      if (read && !out_take) side_count_r <= side_count_r + 1'b1;
+      else if (out_take && !read) side_count_r <= side_count_r - 1'b1;
     end
   end
 
@@ -121,8 +121,8 @@ module oui_ctl_llr_buf
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rd_valid_r),
-      .i_data (rd_data),
+      .i_push (read_valid_r),
+      .i_data (read_data),
       .i_pop  (queue_pop),
       .o_data (queue_data),
       .o_empty(queue_empty),
@@ -170,10 +170,11 @@ module oui_ctl_llr_buf
   a_side_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) side_count_r <= QUEUE_CAP);
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> (!queue_full || queue_pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r |-> (!queue_full || queue_pop));
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      side_count_r == QUEUE_COUNT_W'(rd_valid_r) + queue_count + QUEUE_COUNT_W'(tvalid_r));
+      side_count_r == QUEUE_COUNT_W'(read_valid_r) + queue_count + QUEUE_COUNT_W'(tvalid_r));
 
   // credit return and a beat out together
   c_credit_with_output :

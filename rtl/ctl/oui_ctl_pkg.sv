@@ -5,12 +5,12 @@ package oui_ctl_pkg;
   import oui_pkg::*;
 
   // sequencer timing in samples
-  localparam int DESC_LEAD = 8;
-  localparam int LTF_WIN_0 = -WIN_BACKOFF;
-  localparam int LTF_WIN_1 = LTF_LEN - WIN_BACKOFF;
-  localparam int HDR_WIN_0 = HDR_START + GI_LONG - WIN_BACKOFF;
-  localparam int LAST_SMP_OFFSET = FFT_N + WIN_BACKOFF - 1;
-  localparam int HDR_DEADLINE_SMP = MTF_START + MTF_LEN - 1;
+  localparam int DESCRIPTOR_LEAD = 8;
+  localparam int LTF_WINDOW_0 = -WIN_BACKOFF;
+  localparam int LTF_WINDOW_1 = LTF_LEN - WIN_BACKOFF;
+  localparam int HEADER_WINDOW_0 = HDR_START + GI_LONG - WIN_BACKOFF;
+  localparam int LAST_SAMPLE_OFFSET = FFT_N + WIN_BACKOFF - 1;
+  localparam int HEADER_DEADLINE_SAMPLE = MTF_START + MTF_LEN - 1;
 
   // cycles from the port strobe to i_in_valid
   localparam int IN_LAT = 1;
@@ -21,8 +21,8 @@ package oui_ctl_pkg;
   localparam int ISSUE_ADVANCE = 1;
 
   localparam int DEADLINE_W = 8;
-  localparam int CNT_W = 16;
-  localparam int N_LTF_W = 3;
+  localparam int COUNT_W = 16;
+  localparam int LTF_COUNT_W = 3;
 
   // packet end causes, as in LAST_PKT.CAUSE
   typedef enum logic [2:0] {
@@ -106,8 +106,8 @@ package oui_ctl_pkg;
   localparam int IRQ_LLR_OVF = 6;
 
   // counter clear bits
-  localparam int CLR_DROP = 0;
-  localparam int CLR_DISCARD = 1;
-  localparam int CLR_CLIP = 2;
+  localparam int CLEAR_DROP = 0;
+  localparam int CLEAR_DISCARD = 1;
+  localparam int CLEAR_CLIP = 2;
 
 endpackage

@@ -20,17 +20,17 @@ module oui_ctl_regs
     output cfg_t                                o_cfg,
     // live status
     input  logic                                i_busy,
-    input  logic                                i_hdr_wait,
+    input  logic                                i_header_wait,
     input  logic                                i_gain_lock,
     input  logic                                i_llr_pending,
     // events
     input  logic                                i_end_valid,
     input  logic        [      TAG_W-1:0]       i_end_tag,
     input  end_cause_e                          i_end_cause,
-    input  logic                                i_hdr_accept,
-    input  logic        [      TAG_W-1:0]       i_hdr_tag,
-    input  hdr_info_t                           i_hdr_info,
-    input  logic                                i_hdr_discard,
+    input  logic                                i_header_accept,
+    input  logic        [      TAG_W-1:0]       i_header_tag,
+    input  hdr_info_t                           i_header_info,
+    input  logic                                i_header_discard,
     input  logic                                i_det_valid,
     input  logic                                i_tim_valid,
     input  logic                                i_fine_valid,
@@ -47,7 +47,7 @@ module oui_ctl_regs
     output logic                                o_irq
 );
 
-  localparam int NUM_ERR_REGS = 4;
+  localparam int NUM_ERROR_REGS = 4;
 
   // APB
   logic                                pready_r;
@@ -56,11 +56,11 @@ module oui_ctl_regs
   logic                                setup;
   logic                                access;
   logic                                write;
-  reg_addr_e                           addr;
+  reg_addr_e                           address;
   logic                                mapped;
-  logic        [           31:0]       rdata;
-  logic        [           31:0]       wmask;
-  logic        [      IRQ_W-1:0]       wbits;
+  logic        [           31:0]       read_data;
+  logic        [           31:0]       write_mask;
+  logic        [      IRQ_W-1:0]       write_bits;
 
   // configuration
   logic        [            3:0]       ctrl_r;
@@ -73,23 +73,23 @@ module oui_ctl_regs
   logic        [            7:0]       loop_gain_r;
 
   // status
-  logic                                last_pkt_valid_r;
-  logic        [      TAG_W-1:0]       last_pkt_tag_r;
-  end_cause_e                          last_pkt_cause_r;
-  logic                                last_hdr_valid_r;
-  logic        [      TAG_W-1:0]       last_hdr_tag_r;
-  hdr_info_t                           last_hdr_r;
+  logic                                last_packet_valid_r;
+  logic        [      TAG_W-1:0]       last_packet_tag_r;
+  end_cause_e                          last_packet_cause_r;
+  logic                                last_header_valid_r;
+  logic        [      TAG_W-1:0]       last_header_tag_r;
+  hdr_info_t                           last_header_r;
   logic        [           31:0]       sync_power_r;
   logic signed [      NCO_W-1:0]       coarse_freq_r;
   logic signed [      NCO_W-1:0]       fine_freq_r;
-  logic        [MAX_STREAMS-1:0][31:0] err_energy_r;
-  logic        [           31:0]       err_word         [NUM_ERR_REGS];
+  logic        [MAX_STREAMS-1:0][31:0] error_energy_r;
+  logic        [           31:0]       error_word          [NUM_ERROR_REGS];
 
   // counters and interrupt
-  logic        [      CNT_W-1:0]       drop_cnt_r;
-  logic        [      CNT_W-1:0]       discard_cnt_r;
-  logic        [      CNT_W-1:0]       clip_cnt_r;
-  logic        [            2:0]       cnt_clear;
+  logic        [    COUNT_W-1:0]       drop_count_r;
+  logic        [    COUNT_W-1:0]       discard_count_r;
+  logic        [    COUNT_W-1:0]       clip_count_r;
+  logic        [            2:0]       count_clear;
   logic        [      IRQ_W-1:0]       irq_status_r;
   logic        [      IRQ_W-1:0]       irq_enable_r;
   logic        [      IRQ_W-1:0]       irq_event;
@@ -103,74 +103,75 @@ module oui_ctl_regs
   endfunction
 
   // saturating event counter, the event wins over a clear
-  function automatic logic [CNT_W-1:0] count_step(logic [CNT_W-1:0] value, logic inc, logic clear);
-    if (clear) return inc ? CNT_W'(1) : '0;
-    if (inc && (value != '1)) return value + 1'b1;
+  function automatic logic [COUNT_W-1:0] count_step(logic [COUNT_W-1:0] value, logic increment,
+                                                    logic clear);
+    if (clear) return increment ? COUNT_W'(1) : '0;
+    if (increment && (value != '1)) return value + 1'b1;
     return value;
   endfunction
 
   assign setup = i_apb_psel && !i_apb_penable;
   assign access = i_apb_psel && i_apb_penable && pready_r;
   assign write = access && i_apb_pwrite;
-  assign addr = reg_addr_e'(i_apb_paddr[11:2]);
-  assign wmask = {
+  assign address = reg_addr_e'(i_apb_paddr[11:2]);
+  assign write_mask = {
     {8{i_apb_pstrb[3]}}, {8{i_apb_pstrb[2]}}, {8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}
   };
-  assign wbits = i_apb_pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0];
+  assign write_bits = i_apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
 
   // read error energy as zero above the build's streams
   always_comb begin
-    for (int s = 0; s < NUM_ERR_REGS; s++) begin
-      err_word[s] = (s < MAX_STREAMS) ? err_energy_r[s%MAX_STREAMS] : '0;
+    for (int s = 0; s < NUM_ERROR_REGS; s++) begin
+      error_word[s] = (s < MAX_STREAMS) ? error_energy_r[s%MAX_STREAMS] : '0;
     end
   end
 
   // decode the address and select the read data
   always_comb begin
-    rdata  = '0;
-    mapped = 1'b1;
-    unique case (addr)
-      REG_ID:            rdata = ID_VALUE;
-      REG_VERSION:       rdata = VERSION_VALUE;
+    read_data = '0;
+    mapped    = 1'b1;
+    unique case (address)
+      REG_ID:            read_data = ID_VALUE;
+      REG_VERSION:       read_data = VERSION_VALUE;
       REG_BUILD: begin
-        rdata[2:0]   = 3'(MAX_STREAMS);
-        rdata[4]     = BW40_EN;
-        rdata[25:16] = 10'(LLR_BUF_DEPTH);
+        read_data[2:0]   = 3'(MAX_STREAMS);
+        read_data[4]     = BW40_EN;
+        read_data[25:16] = 10'(LLR_BUF_DEPTH);
       end
-      REG_CTRL:          rdata[3:0] = ctrl_r;
-      REG_DET_THR:       rdata[15:0] = det_thr_r;
-      REG_PLATEAU_LEN:   rdata[7:0] = plateau_len_r;
-      REG_RESTART_RATIO: rdata[3:0] = restart_ratio_r;
-      REG_AGC_SETTLE:    rdata[15:0] = agc_settle_r;
-      REG_SIGMA2_FLOOR:  rdata[FLOOR_W-1:0] = sigma2_floor_r;
-      REG_LLR_SCALE:     rdata[SCALE_W-1:0] = llr_scale_r;
-      REG_LOOP_GAIN:     rdata[7:0] = loop_gain_r;
-      REG_STATUS:        rdata[3:0] = {i_llr_pending, i_gain_lock, i_hdr_wait, i_busy};
+      REG_CTRL:          read_data[3:0] = ctrl_r;
+      REG_DET_THR:       read_data[15:0] = det_thr_r;
+      REG_PLATEAU_LEN:   read_data[7:0] = plateau_len_r;
+      REG_RESTART_RATIO: read_data[3:0] = restart_ratio_r;
+      REG_AGC_SETTLE:    read_data[15:0] = agc_settle_r;
+      REG_SIGMA2_FLOOR:  read_data[FLOOR_W-1:0] = sigma2_floor_r;
+      REG_LLR_SCALE:     read_data[SCALE_W-1:0] = llr_scale_r;
+      REG_LOOP_GAIN:     read_data[7:0] = loop_gain_r;
+      REG_STATUS:        read_data[3:0] = {i_llr_pending, i_gain_lock, i_header_wait, i_busy};
       REG_LAST_PKT: begin
-        rdata[3:0] = last_pkt_tag_r;
-        rdata[6:4] = last_pkt_cause_r;
-        rdata[8]   = last_pkt_valid_r;
+        read_data[3:0] = last_packet_tag_r;
+        read_data[6:4] = last_packet_cause_r;
+        read_data[8]   = last_packet_valid_r;
       end
       REG_LAST_HDR: begin
-        rdata[2:0]   = last_hdr_r.nss;
-        rdata[5:4]   = last_hdr_r.modu;
-        rdata[19:8]  = last_hdr_r.len;
-        rdata[27:24] = last_hdr_tag_r;
-        rdata[31]    = last_hdr_valid_r;
+        read_data[2:0]   = last_header_r.nss;
+        read_data[5:4]   = last_header_r.modu;
+        read_data[19:8]  = last_header_r.len;
+        read_data[27:24] = last_header_tag_r;
+        read_data[31]    = last_header_valid_r;
       end
-      REG_SYNC_POWER:    rdata = sync_power_r;
-      REG_COARSE_FREQ:   rdata = 32'(coarse_freq_r);
-      REG_FINE_FREQ:     rdata = 32'(fine_freq_r);
-      REG_IRQ_STATUS:    rdata[IRQ_W-1:0] = irq_status_r;
-      REG_IRQ_ENABLE:    rdata[IRQ_W-1:0] = irq_enable_r;
-      REG_DROP_CNT:      rdata[CNT_W-1:0] = drop_cnt_r;
-      REG_DISCARD_CNT:   rdata[CNT_W-1:0] = discard_cnt_r;
-      REG_CLIP_CNT:      rdata[CNT_W-1:0] = clip_cnt_r;
-      REG_CNT_CLEAR:     rdata = '0;
-      REG_ERR_ENERGY0:   rdata = err_word[0];
-      REG_ERR_ENERGY1:   rdata = err_word[1];
-      REG_ERR_ENERGY2:   rdata = err_word[2];
-      REG_ERR_ENERGY3:   rdata = err_word[3];
+      REG_SYNC_POWER:    read_data = sync_power_r;
+      REG_COARSE_FREQ:   read_data = 32'(coarse_freq_r);
+      REG_FINE_FREQ:     read_data = 32'(fine_freq_r);
+      REG_IRQ_STATUS:    read_data[IRQ_W-1:0] = irq_status_r;
+      REG_IRQ_ENABLE:    read_data[IRQ_W-1:0] = irq_enable_r;
+      REG_DROP_CNT:      read_data[COUNT_W-1:0] = drop_count_r;
+      REG_DISCARD_CNT:   read_data[COUNT_W-1:0] = discard_count_r;
+      REG_CLIP_CNT:      read_data[COUNT_W-1:0] = clip_count_r;
+      REG_CNT_CLEAR:     read_data = '0;
+      REG_ERR_ENERGY0:   read_data = error_word[0];
+      REG_ERR_ENERGY1:   read_data = error_word[1];
+      REG_ERR_ENERGY2:   read_data = error_word[2];
+      REG_ERR_ENERGY3:   read_data = error_word[3];
       default:           mapped = 1'b0;
     endcase
   end
@@ -183,7 +184,7 @@ module oui_ctl_regs
       pslverr_r <= 1'b0;
     end else begin
       pready_r  <= 1'b1;
-      prdata_r  <= (setup && !i_apb_pwrite) ? rdata : '0;
+      prdata_r  <= (setup && !i_apb_pwrite) ? read_data : '0;
       pslverr_r <= setup && !mapped;
     end
   end
@@ -201,18 +202,22 @@ module oui_ctl_regs
       loop_gain_r     <= LOOP_GAIN_RESET;
       irq_enable_r    <= '0;
     end else if (write) begin
-      unique case (addr)
-        REG_CTRL: ctrl_r <= 4'(lane_write(32'(ctrl_r), i_apb_pwdata, wmask));
-        REG_DET_THR: det_thr_r <= 16'(lane_write(32'(det_thr_r), i_apb_pwdata, wmask));
-        REG_PLATEAU_LEN: plateau_len_r <= 8'(lane_write(32'(plateau_len_r), i_apb_pwdata, wmask));
+      unique case (address)
+        REG_CTRL: ctrl_r <= 4'(lane_write(32'(ctrl_r), i_apb_pwdata, write_mask));
+        REG_DET_THR: det_thr_r <= 16'(lane_write(32'(det_thr_r), i_apb_pwdata, write_mask));
+        REG_PLATEAU_LEN:
+        plateau_len_r <= 8'(lane_write(32'(plateau_len_r), i_apb_pwdata, write_mask));
         REG_RESTART_RATIO:
-        restart_ratio_r <= 4'(lane_write(32'(restart_ratio_r), i_apb_pwdata, wmask));
-        REG_AGC_SETTLE: agc_settle_r <= 16'(lane_write(32'(agc_settle_r), i_apb_pwdata, wmask));
+        restart_ratio_r <= 4'(lane_write(32'(restart_ratio_r), i_apb_pwdata, write_mask));
+        REG_AGC_SETTLE:
+        agc_settle_r <= 16'(lane_write(32'(agc_settle_r), i_apb_pwdata, write_mask));
         REG_SIGMA2_FLOOR:
-        sigma2_floor_r <= FLOOR_W'(lane_write(32'(sigma2_floor_r), i_apb_pwdata, wmask));
-        REG_LLR_SCALE: llr_scale_r <= SCALE_W'(lane_write(32'(llr_scale_r), i_apb_pwdata, wmask));
-        REG_LOOP_GAIN: loop_gain_r <= 8'(lane_write(32'(loop_gain_r), i_apb_pwdata, wmask));
-        REG_IRQ_ENABLE: irq_enable_r <= IRQ_W'(lane_write(32'(irq_enable_r), i_apb_pwdata, wmask));
+        sigma2_floor_r <= FLOOR_W'(lane_write(32'(sigma2_floor_r), i_apb_pwdata, write_mask));
+        REG_LLR_SCALE:
+        llr_scale_r <= SCALE_W'(lane_write(32'(llr_scale_r), i_apb_pwdata, write_mask));
+        REG_LOOP_GAIN: loop_gain_r <= 8'(lane_write(32'(loop_gain_r), i_apb_pwdata, write_mask));
+        REG_IRQ_ENABLE:
+        irq_enable_r <= IRQ_W'(lane_write(32'(irq_enable_r), i_apb_pwdata, write_mask));
         default: ;
       endcase
     end
@@ -221,46 +226,46 @@ module oui_ctl_regs
   // capture packet and sync status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_pkt_valid_r <= 1'b0;
-      last_pkt_tag_r   <= '0;
-      last_pkt_cause_r <= CAUSE_COMPLETED;
-      last_hdr_valid_r <= 1'b0;
-      last_hdr_tag_r   <= '0;
-      last_hdr_r       <= '0;
-      sync_power_r     <= '0;
-      coarse_freq_r    <= '0;
-      fine_freq_r      <= '0;
-      err_energy_r     <= '0;
+      last_packet_valid_r <= 1'b0;
+      last_packet_tag_r   <= '0;
+      last_packet_cause_r <= CAUSE_COMPLETED;
+      last_header_valid_r <= 1'b0;
+      last_header_tag_r   <= '0;
+      last_header_r       <= '0;
+      sync_power_r        <= '0;
+      coarse_freq_r       <= '0;
+      fine_freq_r         <= '0;
+      error_energy_r      <= '0;
     end else begin
       if (i_end_valid) begin
-        last_pkt_valid_r <= 1'b1;
-        last_pkt_tag_r   <= i_end_tag;
-        last_pkt_cause_r <= i_end_cause;
+        last_packet_valid_r <= 1'b1;
+        last_packet_tag_r   <= i_end_tag;
+        last_packet_cause_r <= i_end_cause;
       end
-      if (i_hdr_accept) begin
-        last_hdr_valid_r <= 1'b1;
-        last_hdr_tag_r   <= i_hdr_tag;
-        last_hdr_r       <= i_hdr_info;
+      if (i_header_accept) begin
+        last_header_valid_r <= 1'b1;
+        last_header_tag_r   <= i_header_tag;
+        last_header_r       <= i_header_info;
       end
       if (i_det_valid) sync_power_r <= i_sync_power;
       if (i_tim_valid) coarse_freq_r <= i_coarse_freq;
       if (i_fine_valid) fine_freq_r <= i_fine_freq;
-      if (i_err_valid) err_energy_r <= i_err_energy;
+      if (i_err_valid) error_energy_r <= i_err_energy;
     end
   end
 
   // count events
-  assign cnt_clear = (write && (addr == REG_CNT_CLEAR)) ? wbits[2:0] : '0;
+  assign count_clear = (write && (address == REG_CNT_CLEAR)) ? write_bits[2:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_cnt_r    <= '0;
-      discard_cnt_r <= '0;
-      clip_cnt_r    <= '0;
+      drop_count_r    <= '0;
+      discard_count_r <= '0;
+      clip_count_r    <= '0;
     end else begin
-      drop_cnt_r    <= count_step(drop_cnt_r, i_tb_drop, cnt_clear[CLR_DROP]);
-      discard_cnt_r <= count_step(discard_cnt_r, i_hdr_discard, cnt_clear[CLR_DISCARD]);
-      clip_cnt_r    <= count_step(clip_cnt_r, i_smp_clip, cnt_clear[CLR_CLIP]);
+      drop_count_r    <= count_step(drop_count_r, i_tb_drop, count_clear[CLEAR_DROP]);
+      discard_count_r <= count_step(discard_count_r, i_header_discard, count_clear[CLEAR_DISCARD]);
+      clip_count_r    <= count_step(clip_count_r, i_smp_clip, count_clear[CLEAR_CLIP]);
     end
   end
 
@@ -272,12 +277,12 @@ module oui_ctl_regs
         (i_end_cause != CAUSE_FALSE_ALARM);
     irq_event[IRQ_FALSE_ALARM] = i_end_valid && (i_end_cause == CAUSE_FALSE_ALARM);
     irq_event[IRQ_OVERFLOW] = i_tb_drop;
-    irq_event[IRQ_HDR_DISCARD] = i_hdr_discard;
+    irq_event[IRQ_HDR_DISCARD] = i_header_discard;
     irq_event[IRQ_SMP_ERR] = i_smp_err;
     irq_event[IRQ_LLR_OVF] = i_llr_overflow;
   end
 
-  assign irq_clear = (write && (addr == REG_IRQ_STATUS)) ? wbits[IRQ_W-1:0] : '0;
+  assign irq_clear = (write && (address == REG_IRQ_STATUS)) ? write_bits[IRQ_W-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

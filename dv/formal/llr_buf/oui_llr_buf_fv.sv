@@ -94,7 +94,7 @@ module oui_llr_buf_fv
   // register, the queue, the RAM read register and the RAM itself.
   assign side_count  = RAM_W'(dut.side_count_r);
   assign out_valid   = dut.tvalid_r;
-  assign read_valid  = dut.rd_valid_r;
+  assign read_valid  = dut.read_valid_r;
   assign queue_count = RAM_W'(dut.queue_count);
 
   always_comb begin
@@ -111,7 +111,7 @@ module oui_llr_buf_fv
           located = dut.u_ram.g_flops.rd_data_r;
         end else begin
           rest = rest - COUNT_W'(read_valid);
-          located = dut.u_ram.g_flops.mem_r[ADDR_W'((COUNT_W'(dut.rd_ptr_r)+rest)%DEPTH)];
+          located = dut.u_ram.g_flops.mem_r[ADDR_W'((COUNT_W'(dut.read_pointer_r)+rest)%DEPTH)];
         end
       end
     end
@@ -148,11 +148,11 @@ module oui_llr_buf_fv
       || (side_count == RAM_W'(out_valid) + queue_count + RAM_W'(read_valid)));
   a_llr_ram_ptr :
   assert property (@(posedge i_clk) !armed
-      || ((COUNT_W'(dut.wr_ptr_r) + COUNT_W'(DEPTH) - COUNT_W'(dut.rd_ptr_r)) % DEPTH
+      || ((COUNT_W'(dut.write_pointer_r) + COUNT_W'(DEPTH) - COUNT_W'(dut.read_pointer_r)) % DEPTH
       == COUNT_W'(ram_count) % DEPTH));
   a_llr_ptr_range :
   assert property (@(posedge i_clk) !armed
-      || ((dut.wr_ptr_r <= ADDR_W'(DEPTH - 1)) && (dut.rd_ptr_r <= ADDR_W'(DEPTH - 1))));
+      || ((dut.write_pointer_r <= ADDR_W'(DEPTH - 1)) && (dut.read_pointer_r <= ADDR_W'(DEPTH - 1))));
   a_llr_queue_ptr :
   assert property (@(posedge i_clk) !armed
       || (2'(dut.u_queue.wr_ptr_r - dut.u_queue.rd_ptr_r) == 2'(queue_count)));
