@@ -253,6 +253,8 @@ int oui_dpi_rx_hdr_strobe(int tag, int ok, int nss, int modu, int len) {
 
 void oui_dpi_rx_hdr_timeout(void) { oui_rx_hdr_timeout(need_rx()); }
 
+int oui_dpi_rx_det_edge(int det_smp) { return oui_rx_det_edge(need_rx(), det_smp); }
+
 int oui_dpi_rx_beat(svBitVecVal *data, svBitVecVal *user, svBit *last) {
   oui_beat_t beat;
   if (!oui_rx_pop_beat(need_rx(), &beat)) return 0;

@@ -300,7 +300,13 @@ int oui_stream_pkt_at(const oui_stream_t *st, long n); /* packet whose STF began
 /*
  * Receiver model, run sample by sample. The testbench pushes every accepted set, writes the
  * configuration when it writes the registers, and reports header transfers and deadlines,
- * so the model sees them at the same sample as the RTL. Records and beats are kept and can
+ * so the model sees them at the same sample as the RTL. It also reports the cycle of
+ * o_det_valid, 21 cycles after the strobe of the detection set det_smp (16 bits are
+ * compared), after every register write that took effect before that cycle and before any
+ * that takes effect in it. The packet context is copied from the configuration then, and
+ * oui_rx_det_edge returns 1, or 0 when no context awaits the edge, or -1 when the awaiting
+ * detection was on another set. With a stream from oui_rx_auto the model finds that cycle
+ * from the strobe plan itself. Records and beats are kept and can
  * be read by index or popped in order, but not both: a pop frees a list once it has been
  * read to the end. The values of a record are valid until the next record of its kind is
  * made.
@@ -325,6 +331,7 @@ int oui_rx_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len); /* out
 int oui_rx_hdr_strobe(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len);
 void oui_rx_hdr_timeout(oui_rx_t *rx);
 void oui_rx_auto(oui_rx_t *rx, const oui_stream_t *st); /* play headers from the scenario */
+int oui_rx_det_edge(oui_rx_t *rx, int det_smp); /* o_det_valid of set det_smp, result below */
 
 enum oui_hdr_result { OUI_HDR_R_ACCEPT = 0, OUI_HDR_R_INVALID, OUI_HDR_R_UNSUPPORTED,
                       OUI_HDR_R_DISCARD };
@@ -430,6 +437,8 @@ void oui_ctl_drop(oui_rx_t *rx, const oui_desc_t *desc);
 void oui_ctl_slip(oui_rx_t *rx, int slip);
 int oui_ctl_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len);
 void oui_ctl_hdr_timeout(oui_rx_t *rx);
+int oui_ctl_ctx_open(const oui_rx_t *rx, uint32_t *det_smp); /* context awaits o_det_valid */
+void oui_ctl_ctx_copy(oui_rx_t *rx);
 
 /* oui_chest and oui_sqrd */
 void oui_chest_init(oui_rx_t *rx);
@@ -542,6 +551,7 @@ void oui_unpack_set(const uint32_t word[OUI_NUM_ANT], oui_cpx_t x[OUI_NUM_ANT]);
  *        the same for a transfer in the cycle of the next pushed set's strobe: that set sees
  *        the header, and a re-arm reaches the set after it
  *   void oui_dpi_rx_hdr_timeout()
+ *   int  oui_dpi_rx_det_edge(int det_smp)          oui_rx_det_edge in the cycle of o_det_valid
  *   int  oui_dpi_rx_beat(output bit [35:0] data, output bit [25:0] user, output bit last)
  *   int  oui_dpi_rx_rec(int kind, output int smp, output int n)  pops one, smp is 16 bits
  *   int  oui_dpi_rx_rec_val(int j)                  value j of the record popped last

@@ -163,6 +163,8 @@ struct oui_ctl_state {
   int train_sent;
   int fail_seen;
   int prev_gain_lock;
+  int ctx_open;
+  uint32_t det_smp;
 };
 
 /* End the running packet with a cause of the end table */
@@ -173,6 +175,7 @@ static void end_packet(oui_rx_t *rx, int cause) {
   oui_rec_add(rx, OUI_REC_PKT, 2, v);
   if (cause != OUI_PKT_FALSE_ALARM && cause != OUI_PKT_PREEMPTED) rx->arm = 1;
   s->state = SEQ_IDLE;
+  s->ctx_open = 0;
   s->hdr_wait = 0;
   s->slip_held = 0;
 }
@@ -319,14 +322,12 @@ void oui_ctl_detect(oui_rx_t *rx, const oui_sync_info_t *info) {
   (void)info;
   if (s->state != SEQ_IDLE) end_packet(rx, OUI_PKT_PREEMPTED);
 
+  /* assign the tag now, and copy the context at o_det_valid */
   memset(&s->ctx, 0, sizeof(s->ctx));
   s->ctx.tag = s->next_tag;
-  s->ctx.bw40 = rx->cfg.bw40;
-  s->ctx.gi_short = rx->cfg.gi_short;
-  s->ctx.smooth = rx->cfg.smooth;
-  s->ctx.sigma2_floor = rx->cfg.sigma2_floor;
-  s->ctx.llr_scale = rx->cfg.llr_scale;
   s->next_tag = (s->next_tag + 1) % RX_TAGS;
+  s->ctx_open = 1;
+  s->det_smp = rx->n;
 
   s->state = SEQ_DETECTED;
   s->hdr_wait = 0;
@@ -344,10 +345,35 @@ void oui_ctl_detect(oui_rx_t *rx, const oui_sync_info_t *info) {
   s->prev_gain_lock = 1;
 }
 
+int oui_ctl_ctx_open(const oui_rx_t *rx, uint32_t *det_smp) {
+  if (det_smp) *det_smp = rx->ctl->det_smp;
+  return rx->ctl->ctx_open;
+}
+
+/* Copy the packet context from the registers as they stand at o_det_valid */
+void oui_ctl_ctx_copy(oui_rx_t *rx) {
+  struct oui_ctl_state *s = rx->ctl;
+
+  if (!s->ctx_open) return;
+  s->ctx.bw40 = rx->cfg.bw40;
+  s->ctx.gi_short = rx->cfg.gi_short;
+  s->ctx.smooth = rx->cfg.smooth;
+  s->ctx.sigma2_floor = rx->cfg.sigma2_floor;
+  s->ctx.llr_scale = rx->cfg.llr_scale;
+  s->ctx_open = 0;
+}
+
 void oui_ctl_timing(oui_rx_t *rx, const oui_sync_info_t *info) {
   struct oui_ctl_state *s = rx->ctl;
 
   if (s->state != SEQ_DETECTED) return;
+
+  /* The caller reports o_det_valid long before fine timing, so a context still open here
+     means the edge was never reported. Copy it so the packet can run, and warn. */
+  if (s->ctx_open) {
+    rx_model_warn(rx, "o_det_valid not reported before fine timing, context copied late");
+    oui_ctl_ctx_copy(rx);
+  }
   s->p0 = info->p0;
   s->state = SEQ_RUNNING;
   s->hdr_wait = 1;

@@ -5,6 +5,9 @@
 
 #include "oui_model.h"
 
+/* strobe to o_in_valid, then o_in_valid of the detection set to o_det_valid */
+#define DET_VALID_CYCLES (1 + 20)
+
 typedef struct {
   int pkt;
   uint32_t smp;
@@ -29,6 +32,7 @@ struct oui_top {
   uint32_t next;        /* index of the next set */
   uint64_t cycle;       /* strobe cycle of the last set, auto mode */
   uint64_t cycle_735;   /* strobe cycle of packet sample 735 */
+  uint64_t det_cycle;   /* strobe cycle of the detection set, auto mode */
   long p0;              /* full index of p0 of the running packet, -1 when none */
   int hdr_tag;
   int hdr_pkt;
@@ -263,6 +267,16 @@ int oui_rx_hdr_strobe(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len) 
 
 void oui_rx_hdr_timeout(oui_rx_t *rx) { oui_ctl_hdr_timeout(rx); }
 
+/* The caller reports o_det_valid after every register write that took effect before it */
+int oui_rx_det_edge(oui_rx_t *rx, int det_smp) {
+  uint32_t open_smp;
+
+  if (!oui_ctl_ctx_open(rx, &open_smp)) return 0;
+  if ((open_smp & 0xffffu) != ((uint32_t)det_smp & 0xffffu)) return -1;
+  oui_ctl_ctx_copy(rx);
+  return 1;
+}
+
 void oui_rx_timing(oui_rx_t *rx, uint32_t p0) {
   rx->top->p0 = (long)p0;
   rx->top->timeout_armed = 0;
@@ -302,6 +316,16 @@ void oui_rx_push(oui_rx_t *rx, const uint32_t word[OUI_NUM_ANT]) {
   oui_fft_sample(rx, rot);
 
   if (rx->auto_stream && top->p0 >= 0 && (long)n == top->p0 + 735) top->cycle_735 = top->cycle;
+
+  /* Copy the context after the last set strobed by the cycle of o_det_valid, because the
+     register writes planned for the next set land after that cycle. */
+  uint32_t det_smp;
+  if (rx->auto_stream && oui_ctl_ctx_open(rx, &det_smp)) {
+    if (det_smp == n) top->det_cycle = top->cycle;
+    if (top->cycle + (uint64_t)oui_stream_gap(rx->auto_stream, (long)n + 1) >
+        top->det_cycle + DET_VALID_CYCLES)
+      oui_ctl_ctx_copy(rx);
+  }
   top->next = n + 1;
 }
 

@@ -107,6 +107,7 @@ package oui_dpi_pkg;
     input int len
   );
   import "DPI-C" function void oui_dpi_rx_hdr_timeout();
+  import "DPI-C" function int oui_dpi_rx_det_edge(input int det_smp);
   import "DPI-C" function void oui_dpi_rx_keep(
     input int kind,
     input int keep

@@ -59,6 +59,7 @@ class oui_env;
     hdr = new(hdr_vif, probe, cfg, timeline);
     model = new(cfg, sb, lat, hdr);
     hdr.model = model;
+    model.timeline = timeline;
     regs.model = model;
     drv = new(smp_vif, cfg, timeline);
     drv.model = model;

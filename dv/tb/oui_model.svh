@@ -2,13 +2,19 @@
 
 class oui_model;
 
+  // Ops of one cycle apply in this order. The context copy at o_det_valid comes before the
+  // writes of its own cycle, because a write takes effect at the edge that ends its access.
   typedef enum int {
     OP_RESET   = 0,
-    OP_CFG     = 1,
-    OP_HDR     = 2,
-    OP_PUSH    = 3,
-    OP_TIMEOUT = 4
+    OP_DET     = 1,
+    OP_CFG     = 2,
+    OP_HDR     = 3,
+    OP_PUSH    = 4,
+    OP_TIMEOUT = 5
   } op_e;
+
+  // strobe to o_in_valid, then o_in_valid of the detection set to o_det_valid
+  localparam int DET_VALID_CYCLES = 1 + 20;
 
   typedef struct {
     longint    cycle;
@@ -21,6 +27,7 @@ class oui_model;
   oui_scoreboard      sb;
   oui_latency_monitor lat;
   oui_hdr_agent       hdr;
+  oui_timeline        timeline;
   oui_checkpoint      chk         [rec_kind_e];
 
   event_s             event_q     [         $];
@@ -93,6 +100,21 @@ class oui_model;
     post(entry);
   endfunction
 
+  // copy the context in the cycle of o_det_valid of the detection on set det_smp
+  function void post_det(int det_smp);
+    event_s entry;
+    longint strobe;
+    strobe = timeline.cycle_of(timeline.full_index(det_smp));
+    if (strobe < 0) begin
+      oui_log::error($sformatf("model: detection on set %0d has no strobe cycle", det_smp));
+      return;
+    end
+    entry.cycle = strobe + DET_VALID_CYCLES;
+    entry.op = OP_DET;
+    entry.arg[0] = det_smp;
+    post(entry);
+  endfunction
+
   // apply due events and collect the results
   function void tick(longint now);
     while (event_q.size() > 0 && event_q[0].cycle <= now) begin
@@ -113,6 +135,23 @@ class oui_model;
         hdr.flush();
         foreach (chk[kind]) chk[kind].flush();
         oui_log::debug($sformatf("model: reset at cycle %0d", entry.cycle));
+      end
+      OP_DET: begin
+        int copied;
+        copied = oui_dpi_rx_det_edge(entry.arg[0]);
+        if (copied < 0)
+          oui_log::error($sformatf(
+                         "model: o_det_valid of set %0d at cycle %0d finds another detection",
+                         entry.arg[0],
+                         entry.cycle
+                         ));
+        else
+          oui_log::debug($sformatf(
+                         "model: context of set %0d %0s at cycle %0d",
+                         entry.arg[0],
+                         copied > 0 ? "copied" : "not awaited",
+                         entry.cycle
+                         ));
       end
       OP_CFG: begin
         oui_dpi_rx_cfg(entry.arg[0], entry.arg[1], entry.arg[2], entry.arg[3], entry.arg[4],
@@ -206,6 +245,7 @@ class oui_model;
                       rec.v[0],
                       rec.v[5]
                       ));
+      if (kind == REC_DET && rec.v.size() >= 6) post_det(rec.v[5]);
       if (kind == REC_DESC && rec.v.size() >= 9)
         hdr.add_desc(rec.v[0], rec.v[6], rec.v[7], rec.v[8]);
       chk[kind].put_ref(rec);
