@@ -403,6 +403,7 @@ void oui_sync_free(oui_rx_t *rx);
 void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]);
 void oui_sync_rot(oui_rx_t *rx, const oui_cpx_t rot[OUI_NUM_ANT]);
 int oui_sync_restart_due(const oui_rx_t *rx); /* the restart lands on the set being pushed */
+void oui_sync_arm(oui_rx_t *rx);               /* gain lock falls at once, search at the next set */
 
 /* oui_cfo */
 void oui_cfo_init(oui_rx_t *rx);

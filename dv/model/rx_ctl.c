@@ -173,7 +173,13 @@ static void end_packet(oui_rx_t *rx, int cause) {
   int32_t v[2] = {s->ctx.tag, cause};
 
   oui_rec_add(rx, OUI_REC_PKT, 2, v);
-  if (cause != OUI_PKT_FALSE_ALARM && cause != OUI_PKT_PREEMPTED) rx->arm = 1;
+
+  /* The gain lock falls in the cycle after o_arm, before any further set, so drop it now and
+     leave the search to the set the arm reaches. */
+  if (cause != OUI_PKT_FALSE_ALARM && cause != OUI_PKT_PREEMPTED) {
+    rx->arm = 1;
+    oui_sync_arm(rx);
+  }
   s->state = SEQ_IDLE;
   s->ctx_open = 0;
   s->hdr_wait = 0;

@@ -192,6 +192,13 @@ static void false_alarm(oui_rx_t *rx, int cause) {
   oui_ctl_fail(rx, cause);
 }
 
+/* i_arm drops the gain lock of a packet in the next cycle, ahead of the set it reaches */
+void oui_sync_arm(oui_rx_t *rx) {
+  const struct oui_sync_state *s = rx->sync;
+
+  if (s->state == ST_ACQ || s->state == ST_PACKET) set_gain_lock(rx, 0);
+}
+
 static void start_search(oui_rx_t *rx) {
   struct oui_sync_state *s = rx->sync;
   s->state = ST_SEARCH;
