@@ -414,6 +414,9 @@ class oui_test_release_cfg_det extends oui_release_test;
                     ));
     if (field == oui_regs::F_LLR_SCALE && env.sb.n_llr_mid == 0)
       oui_log::error("no LLR inside the six-bit range was compared");
+
+    // A context bandwidth other than the packet's loses the header, so only packet 1 completes.
+    if (field == oui_regs::F_BW40 && want != int'(env.pkts[0].bw40)) env.cfg.expect_complete = 1;
     if (env.model.n_pkt_end[PKT_OK] < 1) oui_log::error("no packet completed");
     check_release(env);
   endtask
