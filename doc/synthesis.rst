@@ -194,25 +194,63 @@ The reset check and the replay ran on the netlist of the RTL before the whole-wo
 which changes names only. The replay took its netlist from the minimum build of that RTL
 (1,020,190 cells) as it was, without a new synthesis run.
 
-The unknown beat has not been traced to its cause. To narrow it down, ``oui_det``,
-``oui_ctl`` and ``oui_fft`` were cut from the netlist and each replayed alone in Icarus, with
-their inputs taken from the RTL run of the same test. None leaves a valid unknown, and
-``oui_fft`` keeps every strobe and the hold's valid bit known up to cycle 16,000. ``oui_det`` emits its
-208 beats with ``o_llr_valid`` known, and it still does with every QR-store word, every tone
-word, the symbol exponent or the correction angles read as X, or with the symbol descriptor and
-the correction read as X until their first strobe. ``oui_ctl`` keeps ``o_llr_tvalid`` known
-with X on every beat it takes in. The X therefore starts in ``oui_sqrd``, ``oui_trk`` or a
-unit before them, which may in turn be fed by ``oui_det``.
+The unknown beat has not been traced to its cause. To narrow it down, every unit except
+``oui_sync`` was cut from the netlist with its submodules and replayed alone in Icarus from X,
+with its inputs taken from an RTL run of the same test and its strobes checked for X. Each
+bench applies a probed line one cycle earlier than the RTL run saw it, so every unit runs one
+cycle ahead of the RTL and its strobes come one cycle early. The X checks do not depend on
+this offset. The results are listed below, and in none of them does a strobe go unknown.
 
-One unknown that the RTL run cannot show was found and ruled out. The tone buffer of
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Result of the replay alone
+   * - ``oui_cfo``
+     - ``o_rot_valid``, and the samples and index at every strobe, known for all 24,724 cycles
+   * - ``oui_fft``
+     - Every strobe and the hold's valid bit known up to cycle 16,000
+   * - ``oui_chest``
+     - The pass request and its fields, the ready count, ``o_sigma2_valid`` and ``o_pil_valid``
+       known up to cycle 18,000
+   * - ``oui_sqrd``
+     - ``o_qr_ready``, ``o_qr_info``, ``o_qr_done`` and ``o_h_rd_en`` known up to cycle 16,000,
+       with the tone-buffer hold's bank and tag X until its first symbol. The multipliers were
+       left as blocks that drive X
+   * - ``oui_trk``
+     - ``o_corr_valid``, ``o_trim_valid`` and ``o_slip_valid`` known for all 24,724 cycles. The
+       phase and slope of every correction are X (see below)
+   * - ``oui_det``
+     - ``o_llr_valid`` known and 104 beats by cycle 18,000, with every QR-store word, every tone
+       word, the symbol exponent and the correction angles X, and the descriptor and the
+       correction X until their first strobe, all at once
+   * - ``oui_ctl``
+     - ``o_llr_tvalid`` known with X on every beat it takes in, and the descriptor, training and
+       configuration outputs known at every strobe
+
+The phase of ``oui_trk`` is unknown from the header on because of X-pessimism, not because of a
+fault. The pilot correlator in ``oui_trk_corr`` gives its sum registers no reset and starts
+each sum with ``product_first ? '0 : sum``, which does not depend on the old sum. In the
+netlist, the mapped adder logic does not mask every old sum bit with the first mark, so the
+first term of the header sum leaves some bits of the sum X. The X spreads through the following
+terms from cycle 14,355, and every later angle inherits it. With the 80 sum flops loaded with 0
+after reset, and again with 1, the gate-level unit delivers all four corrections known and
+equal to the RTL's. The RTL unit, run in Verilator with all-zero, all-one and two random
+initial states, gives the same corrections every time.
+
+One other unknown that the RTL run cannot show was found and ruled out. The tone buffer of
 ``oui_fft`` loads its descriptor register only when it accepts a symbol and gives it no reset,
 so ``o_tb_sym_desc`` is X from reset to the first symbol. ``oui_fft_tbuf`` and
 ``oui_det_ctrl`` copy its bank and tag into their hold outputs in every idle cycle with the
 hold's valid bit low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the
-netlist until then. The pass sequencer of ``oui_sqrd``, simulated alone from its netlist with
-its submodules left empty, still starts a pass with both holds in that state, so the X does
-not stop the pass there. The unit replays were one-off diagnostic runs and are not part of
-the make targets.
+netlist until then. SQRD_BOTH_HOLDS A reset for the register was not added, because it needs
+the descriptor split from the exponent register, which is more than a one-line change.
+
+Because no unit alone turns a strobe X, the unknown valid comes from a combination that the
+single-unit runs do not reproduce, or from ``oui_sync``, which was not replayed. The whole
+netlist was not replayed again. The unit replays were one-off diagnostic runs and are not part
+of the make targets.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
 as netlists against the model. A run of the first three together was stopped after 55 minutes
