@@ -213,10 +213,12 @@ this offset. The results are listed below, and in none of them does a strobe go 
      - Every strobe and the hold's valid bit known up to cycle 16,000
    * - ``oui_chest``
      - The pass request and its fields, the ready count, ``o_sigma2_valid`` and ``o_pil_valid``
-       known up to cycle 18,000
+       known up to cycle 18,000, and the noise terms and pilot channels known at every strobe.
+       The H words returned for the first two reads of the first QR pass (bench cycles 12,984
+       and 12,988) are X in all four quarters of the word, and the later reads are known
    * - ``oui_sqrd``
      - ``o_qr_ready``, ``o_qr_info``, ``o_qr_done`` and ``o_h_rd_en`` known up to cycle 16,000,
-       with the tone-buffer hold's bank and tag X until its first symbol. The multipliers were
+       with the bank and tag of both holds X until their first symbol. The multipliers were
        left as blocks that drive X
    * - ``oui_trk``
      - ``o_corr_valid``, ``o_trim_valid`` and ``o_slip_valid`` known for all 24,724 cycles. The
@@ -241,16 +243,20 @@ initial states, gives the same corrections every time.
 
 One other unknown that the RTL run cannot show was found and ruled out. The tone buffer of
 ``oui_fft`` loads its descriptor register only when it accepts a symbol and gives it no reset,
-so ``o_tb_sym_desc`` is X from reset to the first symbol. ``oui_fft_tbuf`` and
-``oui_det_ctrl`` copy its bank and tag into their hold outputs in every idle cycle with the
-hold's valid bit low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the
-netlist until then. SQRD_BOTH_HOLDS A reset for the register was not added, because it needs
-the descriptor split from the exponent register, which is more than a one-line change.
+so ``o_tb_sym_desc`` is X from reset to the first symbol. ``oui_fft_tbuf`` and ``oui_det_ctrl``
+copy its bank and tag into their hold outputs in every idle cycle with the hold's valid bit
+low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the netlist until then.
+``oui_sqrd`` replayed with both in that state keeps its outputs known. A reset for the register
+was not added, because it needs the descriptor split from the exponent register, which is more
+than a one-line change.
 
 Because no unit alone turns a strobe X, the unknown valid comes from a combination that the
-single-unit runs do not reproduce, or from ``oui_sync``, which was not replayed. The whole
-netlist was not replayed again. The unit replays were one-off diagnostic runs and are not part
-of the make targets.
+single-unit runs do not reproduce, or from ``oui_sync``, which was not replayed. The X H words
+of ``oui_chest`` reach ``oui_sqrd`` only in the whole netlist, because its replay took known H
+words from the RTL. Whether they are X-pessimism or a read of a word not yet written has not
+been decided. A replay of ``oui_sqrd`` with those two words X did not reach the pass in time
+for this note. The whole netlist was not replayed again. The unit replays were one-off
+diagnostic runs and are not part of the make targets.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
 as netlists against the model. A run of the first three together was stopped after 55 minutes
