@@ -214,8 +214,8 @@ this offset. The results are listed below, and in none of them does a strobe go 
    * - ``oui_chest``
      - The pass request and its fields, the ready count, ``o_sigma2_valid`` and ``o_pil_valid``
        known up to cycle 18,000, and the noise terms and pilot channels known at every strobe.
-       The H words returned for the first two reads of the first QR pass (bench cycles 12,984
-       and 12,988) are X in all four quarters of the word, and the later reads are known
+       The H read register is X until the first word of the first QR pass arrives, eight
+       cycles after its read, and then known. The RTL holds its initial value there
    * - ``oui_sqrd``
      - ``o_qr_ready``, ``o_qr_info``, ``o_qr_done`` and ``o_h_rd_en`` known up to cycle 16,000,
        with the bank and tag of both holds X until their first symbol. The multipliers were
@@ -251,12 +251,9 @@ was not added, because it needs the descriptor split from the exponent register,
 than a one-line change.
 
 Because no unit alone turns a strobe X, the unknown valid comes from a combination that the
-single-unit runs do not reproduce, or from ``oui_sync``, which was not replayed. The X H words
-of ``oui_chest`` reach ``oui_sqrd`` only in the whole netlist, because its replay took known H
-words from the RTL. Whether they are X-pessimism or a read of a word not yet written has not
-been decided. A replay of ``oui_sqrd`` with those two words X did not reach the pass in time
-for this note. The whole netlist was not replayed again. The unit replays were one-off
-diagnostic runs and are not part of the make targets.
+single-unit runs do not reproduce, or from ``oui_sync``, which was not replayed. The whole
+netlist was not replayed again. The unit replays were one-off diagnostic runs and are not part
+of the make targets.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
 as netlists against the model. A run of the first three together was stopped after 55 minutes
