@@ -10,15 +10,48 @@ so no layout of the top ``oui_rx`` exists.
 Running the flow
 ----------------
 
-You run one unit with ``make pnr-<unit>`` (for example ``make pnr-oui_cfo``) and every unit,
-smallest first, with ``make pnr``. Each unit is built in ``build/pnr/<unit>`` with the flow
-variant named after its build, so the results of ``oui_trk`` are in
-``build/pnr/oui_trk/results/asap7/oui_trk/min``. After the final report of the flow, the target
-times the routed design at both corners with ``syn/pnr/corners.tcl``, which writes
-``7_corners.rpt`` beside the flow's own reports. ``make pnr-report`` then prints one line per
-unit with ``scripts/pnr_report.py``. The script fails when a report, a figure or a port delay
-is missing, and marks a unit ``FAIL`` when it misses any of the goals below.
-``make pnr-synth-<unit>`` runs only the Yosys step, which is enough to learn the cell count.
+Three units fit the machine whole. You lay them out with ``make pnr-<unit>`` (for example
+``make pnr-oui_cfo``). The other five are far past 40,000 cells, so two runs stand in for each
+of them. ``make pnr-<block>`` lays out one block of the unit in full, through detailed routing,
+with the top parameters of the instance it stands for. ``make pnr-grt-<unit>`` places the whole
+unit, builds its clock tree and routes it globally, but does not route it in detail. It then
+times the placed unit at both corners with wires estimated from the global routing guides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Unit
+     - Laid out in full
+     - Why this block
+   * - ``oui_fft``
+     - ``oui_fft_bf`` (``STAGE`` 2)
+     - The largest butterfly stage, with its delay line and rounding
+   * - ``oui_sync``
+     - ``oui_sync_fcfo``
+     - The fine-CFO correlator, with the complex product that also ends the worst path of
+       ``oui_sync`` in synthesis
+   * - ``oui_chest``
+     - ``oui_chest_noise``
+     - The noise-variance estimator, the largest block without a shared multiplier
+   * - ``oui_det``
+     - ``oui_det_rotate``
+     - The 20x16 phase rotation
+   * - ``oui_sqrd``
+     - ``oui_sqrd_cmul`` (``A_W`` 23, ``B_W`` 18)
+     - The 23x18 complex product of the column update, split over two stages
+
+``make pnr`` lays out the three whole units and the five blocks, smallest unit first, and
+``make pnr-grt`` runs the global routing of the five large units. Each run is built in
+``build/pnr/<unit>`` with the flow variant named after its build (``-grt`` added for global
+routing), so the results of ``oui_trk`` are in ``build/pnr/oui_trk/results/asap7/oui_trk/min``.
+After the flow, the target times the design at both corners with ``syn/pnr/corners.tcl``,
+which writes ``7_corners.rpt`` (``7_corners_grt.rpt`` after global routing) beside the flow's
+own reports. ``make pnr-report`` and ``make pnr-report-grt`` then print one line per run with
+``scripts/pnr_report.py``. The script fails when a report, a figure or a port delay is
+missing, and marks a run ``FAIL`` when it misses a goal below. A global-routing run is judged
+on slack only, because it has no detailed routes. ``make pnr-synth-<unit>`` runs only the
+Yosys step, which is enough to learn the cell count.
 
 .. list-table::
    :header-rows: 1
@@ -27,14 +60,22 @@ is missing, and marks a unit ``FAIL`` when it misses any of the goals below.
    * - Variable
      - Use
    * - ``PNR_UNITS``
-     - Units that ``make pnr`` runs, in order
-   * - ``PNR_BUILD_<unit>``
+     - Units that ``make pnr`` lays out whole
+   * - ``PNR_BLOCKS``
+     - Blocks that ``make pnr`` lays out for the large units
+   * - ``PNR_LARGE``
+     - Units that ``make pnr-grt`` places and routes globally
+   * - ``PNR_BUILD_<name>``
      - ``default`` or ``min`` (``rtl/oui_rx_min.f``)
+   * - ``PNR_PARAMS_<name>``
+     - Top parameters of a block, as name and value pairs
    * - ``PNR_CORES``
      - Threads given to OpenROAD, 4 by default
 
-A run of 11,000 cells needs about 4 GB and one of 40,000 cells about 12 GB. The flow stops
-with an error when a net is left unrouted.
+Detailed routing takes most of the time and memory. It needed 6.1 GB for the 9,249 cells of
+``oui_det_rotate`` and 11.8 GB for the 39,676 cells of ``oui_trk``. Placement and global
+routing of the whole ``oui_det`` (104,574 cells) peaked at 2.4 GB. The flow stops with an error
+when a net is left unrouted.
 
 Goals
 -----
@@ -71,15 +112,16 @@ at BC is therefore the slow-corner timing.
 Results
 -------
 
-The figures below were measured by ``make pnr-<unit>`` and summarized by ``make pnr-report``.
-Slack is in ps. The cell counts include the buffers added by the flow, but not the tap and
-filler cells.
+The figures below were measured by ``make pnr-<name>`` and ``make pnr-grt-<unit>`` and
+summarized by ``make pnr-report`` and ``make pnr-report-grt``. Slack is in ps. The cell counts
+include the buffers added by the flow, but not the tap and filler cells. The first table holds
+the complete layouts, the three whole units and one block of each larger unit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 9 8 10 10 10 10 10 6 9 8 8
+   :widths: 14 8 8 7 9 8 7 8 7 5 8 7 7
 
-   * - Unit
+   * - Run
      - Build
      - Cells
      - Macros
@@ -131,23 +173,141 @@ filler cells.
      - 0
      - 101
      - 11.8
+   * - ``oui_fft_bf``
+     - default
+     - 12,809
+     - 0
+     - 5,529
+     - 1,218.6
+     - 47.1
+     - 1,602.9
+     - 33.4
+     - 0
+     - 0
+     - 121
+     - 5.0
+   * - ``oui_det_rotate``
+     - min
+     - 9,249
+     - 0
+     - 2,992
+     - 564.6
+     - 42.8
+     - 1,302.3
+     - 8.1
+     - 0
+     - 0
+     - 95
+     - 6.1
+   * - ``oui_sqrd_cmul``
+     - min
+     - 11,608
+     - 0
+     - 3,674
+     - 546.1
+     - 65.4
+     - 1,297.5
+     - 13.4
+     - 0
+     - 0
+     - 43
+     - 4.1
+   * - ``oui_sync_fcfo``
+     - min
+     - 7,758
+     - 2
+     - 3,763
+     - 623.0
+     - 23.3
+     - 1,574.8
+     - 25.9
+     - 0
+     - 0
+     - 52
+     - 3.1
+   * - ``oui_chest_noise``
+     - min
+     - 18,133
+     - 0
+     - 6,013
+     - 524.4
+     - 35.6
+     - 1,256.7
+     - 14.8
+     - 0
+     - 0
+     - 62
+     - 5.9
 
-Every unit in the table meets every goal. The runs shared the machine with testbench builds
-and synthesis, with four OpenROAD threads for ``oui_trk`` and two or three for the others.
-``oui_ctl`` was laid out from the present RTL. ``oui_cfo`` and ``oui_trk`` were laid out from
-the RTL as it stood before the whole-word renaming of parameters, instances and signals in
-those units, which changes names only. ``oui_trk`` is laid out in the minimum build, where
-the tracking loops serve two streams instead of four.
+Every complete layout meets every goal. The second table holds the whole larger units after
+placement, clock tree and global routing, timed with wires estimated from the routing guides.
+They have no detailed routes, so their DRC and unrouted nets are not known.
 
-Units not laid out
-------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 14 9 9 8 10 9 9 9 9 8 8
 
-``oui_fft``, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not been laid out.
-The table gives their size after ``make synth`` in both builds. The layout of ``oui_trk``
-took 101 minutes and 11.8 GB for 39,676 cells, so the smallest of them, ``oui_fft``, would
-need about three hours and close to 18 GB, which leaves no room for other work on the machine.
-None of them has a reduced size yet. The minimum build keeps the four antennas and the
-128-point FFT, so it hardly shrinks ``oui_fft`` and ``oui_sync``.
+   * - Unit
+     - Build
+     - Cells
+     - Macros
+     - Core (um²)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Minutes
+     - Peak GB
+   * - ``oui_fft``
+     - default
+     - 62,329
+     - 6
+     - 25,930
+     - 783.1
+     - 47.1
+     - 1,633.0
+     - 19.5
+     - 131
+     - 1.7
+   * - ``oui_det``
+     - min
+     - 104,574
+     - 0
+     - 31,506
+     - 465.2
+     - 52.7
+     - 1,212.3
+     - 18.5
+     - 157
+     - 2.4
+
+The runs shared the machine with testbench builds, proofs and synthesis, with two to four
+OpenROAD threads each, so their minutes are long. The first run of ``oui_chest_noise`` was
+stopped by the kernel for lack of memory after 86 minutes in detailed routing, while another
+job held 12 GB, and the table gives the second run, which resumed from the global routing.
+``oui_ctl`` was laid out from the RTL before its whole-word renaming and its merged descriptor
+fill. ``oui_cfo`` and ``oui_trk`` were laid out from the RTL before their whole-word renaming,
+and ``oui_cfo`` also before the flag that drops a trim arriving after an NCO clear, which adds
+one flop and a few gates. The blocks and the whole-unit runs were made from the RTL before the
+whole-word renaming of their units. Every renaming was proved equivalent with eqy or Yosys
+``equiv_*``. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
+streams instead of four, and so are the blocks of ``oui_sync``, ``oui_chest``, ``oui_det`` and
+``oui_sqrd``.
+
+The estimate from the global routing guides is close to the routed result. For ``oui_trk``,
+``syn/pnr/corners.tcl`` gives +794.2 ps WC setup and +61.0 ps WC hold on the global routing of
+the same run, against +781.1 ps and +61.9 ps after detailed routing and extraction.
+
+Units not laid out whole
+------------------------
+
+No unit larger than ``oui_trk`` is routed in detail whole. Detailed routing of ``oui_trk``
+took 72 minutes and 11.8 GB for 39,676 cells, and the larger units have 62,329 to 574,780
+cells, so their detailed routing does not fit on a 24 GB machine beside other work. Each is
+represented by its block in the first table. ``oui_fft`` and ``oui_det`` are also placed and
+routed globally whole, with positive slack at both corners. One such run each of ``oui_sync``
+and ``oui_chest`` was stopped in global placement after about 20 minutes, to leave the machine
+to other checks. ``oui_sqrd`` has not been placed whole. The table gives the size of each unit after ``make synth``.
 
 .. list-table::
    :header-rows: 1

@@ -72,7 +72,9 @@ outside CI.
 | `coverage-min` | The coverage run of the minimum build (outside CI) |
 | `synth` | ASAP7 synthesis of each unit and the top, joined and timed at the slow corner (outside CI) |
 | `gate-sim`, `gate-reset` | The synthesized netlist against the C model, and out of reset from X in Icarus (outside CI) |
-| `pnr` | Place and route of each unit with the stock flow, at both corners (outside CI) |
+| `gate-record`, `gate-replay` | One top-level test recorded on the RTL and replayed on the whole netlist in Icarus against the model's beats (outside CI) |
+| `pnr` | Place and route with the stock flow, at both corners, of the three units that fit whole and of one block of each larger unit (outside CI) |
+| `pnr-grt` | Placement, clock tree and global routing of each larger unit whole, timed at both corners (outside CI) |
 
 ## Build parameters
 
@@ -105,24 +107,25 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Last LLR of a symbol after its last sample, TREADY high | 1,200 cycles at most | 995 (4 streams, 64-QAM, 40 MHz, 0.4 us GI), 657 in the minimum build | `make test` (`latency`) |
-| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare (4 streams, 40 MHz, 0.4 us GI, smoothing on), 624 in the minimum build | `make test` (`qr_deadline`) |
+| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare (4 streams, 40 MHz, 0.4 us GI, smoothing on), 624 in the minimum build, each packet's data-pass QR paired with its own first data tone by tag | `make test` (`qr_deadline`) |
 | No stall and no loss under backpressure within the buffer | no loss | 0 beats lost, every beat bit-exact | `make test` (`bp_buffer`) |
 | Decoder budget, last header LLR to the header deadline | about 1,000 cycles | 1,092 cycles, 1,156 in the minimum build | `make test` (`latency`) |
 | Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | 0.06 dB worst mean gap over 1 to 4 streams (error energy read over APB, rule in `doc/interface.rst`), every LLR and `ERR_ENERGY` read checked against the model | `make accuracy-rtl` |
 | The same on the C model | within 0.5 dB | 0.02 dB worst mean gap over 1 to 4 streams | `make accuracy` |
-| FFT SQNR, 64-QAM input | 44 dB at least | 67.9 dB at -12 dBFS, 44.6 dB at -36 dBFS | `make test` (`test-unit-fft`) |
+| FFT SQNR, 64-QAM input | 44 dB at least | 67.9 dB at -12 dBFS, 44.6 dB at -36 dBFS, checked from -36 dBFS up by the `sweep` scenario | `make test` (`test-unit-fft`) |
 | Residual CFO after fine estimation, +/-50 ppm at 5.9 GHz, 15 dB | 1% of the tone spacing (3,125 Hz) rms | 400 Hz rms over 400 packets | `make test` (`test-unit-sync-stats`) |
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | 216 of 217 runs pass, and the failure is the known issue `random_restart_data` below | `make test` |
-| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 399 of 400 runs pass (25% of the packets overlap the one before); the failure, seed 5123 in the minimum build, is kept as `random_restart_data` (known issues) | `make regress` |
+| Top-level list, both builds | every run passes | 312 of 312 runs pass, among them 95 runs of the release fault hunt (`release_*`) | `make test` |
+| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.1% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 689 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
-| Gate-level checks | netlist passes a top-level test; control outputs known after reset from X | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read. `smoke` passes with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as netlists (before this release's pipelining); the whole netlist does not fit (known issues) | `make gate-reset SYNTH_BUILD=min`, `make gate-sim` |
+| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
+| Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the whole minimum-build netlist in Icarus leaves reset with every control output known, but `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, the first LLR beat, and no beat is taken (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 37 minutes (2,236 s: lint, test and elab 940 s, accuracy 103 s, formal 75 s, coverage 426 s, mutants 689 s), measured from a clean clone with an empty HOME while a gate-level build shared the machine | `bash .ci/run` |
 
 ### Synthesis per unit
@@ -147,56 +150,79 @@ because the speed script did not finish it in 91 minutes. Slack is in ps at 2,50
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
 inside `oui_rx` covers its internal and unit-to-unit paths. The default build was synthesized
 before the last changes to `oui_ctl` (long symbol 0 one cycle earlier, the LLR output beat
-reset), `oui_sync` (the held coarse load) and `oui_sqrd` (the SNR product in one module), and
-before the whole-word renaming. The minimum build was synthesized after the first three, and
-`make synth SYNTH_BUILD=min` gives `oui_ctl` 5,700 cells and +980.1 ps, `oui_sync` 108,457 cells
-and +972.5 ps, and `oui_sqrd` 574,780 cells and +984.3 ps.
+reset), `oui_sync` (the held coarse load), `oui_sqrd` (the SNR product in one module) and
+`oui_cfo` (the flag that drops a trim after an NCO clear, one flop and a few gates). A new run
+of the default build was started on the present RTL and stopped after an hour in `oui_sqrd`,
+to leave the machine to the layouts. The minimum build was synthesized after the first three
+changes, and `make synth SYNTH_BUILD=min` gives `oui_ctl` 5,700 cells and +980.1 ps, `oui_sync`
+108,457 cells and +972.5 ps, and `oui_sqrd` 574,780 cells and +984.3 ps. `make synth-unit-cfo`
+gives the present `oui_cfo` 11,945 cells and +918.7 ps. Every unit's whole-word renaming came
+after both runs. It changes names only, and each renamed unit was proved equivalent to its
+earlier RTL with eqy or Yosys `equiv_*` on both builds.
 
 ### Layout per unit
 
-`make pnr` lays out each unit as its own top with its own register-file macros, from one
-`syn/pnr/config.mk` and `syn/constraint.sdc`, and `make pnr-report` prints one line per unit
-(`doc/layout.rst`). The full design is far past 40,000 cells, so it is not laid out whole.
-Slack is in ps at 2,500 ps.
+`make pnr` lays out `oui_ctl`, `oui_cfo` and `oui_trk` whole and one block of each larger unit
+in full, from one `syn/pnr/config.mk` and `syn/constraint.sdc`, and `make pnr-report` prints
+one line per run. The larger units are far past 40,000 cells, and detailed routing of 39,676
+cells already took 11.8 GB, so `make pnr-grt` places each of them whole, builds its clock
+tree and routes it globally, and times it at both corners without detailed routing
+(`doc/layout.rst`). Slack is in ps at 2,500 ps.
 
-| Unit | Build | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
+| Run | Stands for | Build | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `oui_ctl` | default | 8,296 | 7 | 1,336.4 | 48.2 | 1,680.3 | 24.8 | 0 | 0 | 23, 4.1 | `make pnr-oui_ctl` |
-| `oui_cfo` | default | 11,308 | 0 | 616.8 | 36.8 | 1,396.1 | 10.2 | 0 | 0 | 72, 3.7 | `make pnr-oui_cfo` |
-| `oui_trk` | min | 39,676 | 0 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
-| `oui_fft`, `oui_sync`, `oui_chest`, `oui_det`, `oui_sqrd` | | 62,830 to 1,719,120 after synthesis | | not laid out | | | | | | | |
+| `oui_ctl` | whole unit | default | 8,296 | 1,336.4 | 48.2 | 1,680.3 | 24.8 | 0 | 0 | 23, 4.1 | `make pnr-oui_ctl` |
+| `oui_cfo` | whole unit | default | 11,308 | 616.8 | 36.8 | 1,396.1 | 10.2 | 0 | 0 | 72, 3.7 | `make pnr-oui_cfo` |
+| `oui_trk` | whole unit | min | 39,676 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
+| `oui_fft_bf` (`STAGE` 2) | `oui_fft` | default | 12,809 | 1,218.6 | 47.1 | 1,602.9 | 33.4 | 0 | 0 | 121, 5.0 | `make pnr-oui_fft_bf` |
+| `oui_sync_fcfo` | `oui_sync` | min | 7,758 | 623.0 | 23.3 | 1,574.8 | 25.9 | 0 | 0 | 52, 3.1 | `make pnr-oui_sync_fcfo` |
+| `oui_chest_noise` | `oui_chest` | min | 18,133 | 524.4 | 35.6 | 1,256.7 | 14.8 | 0 | 0 | 62, 5.9 | `make pnr-oui_chest_noise` |
+| `oui_det_rotate` | `oui_det` | min | 9,249 | 564.6 | 42.8 | 1,302.3 | 8.1 | 0 | 0 | 95, 6.1 | `make pnr-oui_det_rotate` |
+| `oui_sqrd_cmul` (23x18) | `oui_sqrd` | min | 11,608 | 546.1 | 65.4 | 1,297.5 | 13.4 | 0 | 0 | 43, 4.1 | `make pnr-oui_sqrd_cmul` |
+| `oui_fft`, global routing only | whole unit | default | 62,329 | 783.1 | 47.1 | 1,633.0 | 19.5 | not routed | not routed | 131, 1.7 | `make pnr-grt-oui_fft` |
+| `oui_det`, global routing only | whole unit | min | 104,574 | 465.2 | 52.7 | 1,212.3 | 18.5 | not routed | not routed | 157, 2.4 | `make pnr-grt-oui_det` |
 
-`oui_ctl` was laid out from the present RTL. `oui_cfo` and `oui_trk` were laid out from the RTL
-before the whole-word renaming, which changes names only.
+Every complete layout meets every goal: every net routed, no router DRC violation, and no
+negative setup or hold slack at WC and BC with separate minimum and maximum port delays.
+The two global-routing runs have no detailed routes, so their DRC and unrouted nets are not
+known, and their slack uses wires estimated from the routing guides. On `oui_trk` that estimate
+gave +794.2 ps WC setup against +781.1 ps after detailed routing. `oui_sync` and `oui_chest`
+had one such run each, stopped in global placement after about 20 minutes to leave the
+machine to the final checks, and `oui_sqrd` (574,780 cells in the minimum build) has not been
+placed whole. The RTL of each run is given in `doc/layout.rst`. Every difference from the
+present RTL is a renaming or clean-up proved equivalent, except the trim flag of `oui_cfo`.
 
 ## Known issues
 
 Each line is a miss, a limit found by a test or by reasoning, or a question the specification
-leaves open. This tree is not release 1.0, because five units have not been laid out, the whole
-netlist has not run against the model, and `random_restart_data` shows a data difference
-between the design and the model after a restart (the first three lines).
+leaves open. This tree is not release 1.0. A release passes one top-level test on the
+synthesized netlist, and the whole-netlist replay fails (the first line). The five larger units
+are also laid out only as blocks, with the whole unit placed and routed globally at most (the
+second line).
 
-- `make pnr` has laid out `oui_ctl`, `oui_cfo` and `oui_trk` (minimum build), and each meets
-  every goal. `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` (62,830 to 1,719,120
-  cells after synthesis) have not had an attempt. By the `oui_trk` run (101 minutes and 11.8 GB
-  for 39,676 cells) the smallest of them needs about three hours and close to 18 GB, and none
-  has a reduced size yet, because the minimum build keeps the four antennas and the 128-point
-  FFT.
-- `make gate-sim` has not run the whole netlist. Verilator was stopped after 32 minutes at
-  10.2 GB without having written its C++, and at 9 GB it ran out of memory. With
-  `GATE_UNITS` lists, `smoke` passed with `oui_fft`, `oui_trk`, `oui_cfo` and `oui_ctl` as
-  netlists before this release's pipelining, and `oui_sync`, `oui_chest`, `oui_det` and
-  `oui_sqrd` have not run as netlists (`doc/synthesis.rst`).
-- `random_restart_data` (minimum build, seed 5123 of `make regress`) fails. A tracking trim
-  of a packet pre-empted in its data is sent for that packet's last window, 46 cycles after
-  the window's last sample, and reaches the NCO after the second NCO clear of the restart. The
-  design then applies it at its landing sample, as `doc/cfo.rst` and `doc/trk.rst` state, while
-  the model takes every trim as pending from the next sample and drops this one at the clear.
-  The next packet's phase stays 176 units of 2^-24 turn ahead from its coarse load on, and its
-  LLR beats differ. The model is wrong by the documents, but the documents also disagree,
-  because `doc/cfo.rst` says that no trim is sent for an ended packet. A trim that lands before
-  any load since the last clear should probably be dropped in the design and the model alike,
-  which needs a change to both documents. This is the one known data difference.
+- `make gate-replay SYNTH_BUILD=min` fails. The whole minimum-build netlist, replaying the
+  inputs of `smoke` seed 1 in Icarus from X, leaves reset with every control output known, but
+  `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, where the RTL presents its
+  first LLR beat, and no beat is taken. Replayed alone from the netlist with inputs taken from
+  the RTL run, every unit but `oui_sync` keeps its strobes known, so the cause is open
+  (`doc/synthesis.rst`). The unknown phase of the `oui_trk` corrections in the netlist is
+  X-pessimism of the cell models on an unreset correlator sum: forced to 0 or to 1, the sum
+  gives the RTL's corrections. The earlier route, `make gate-sim` with the class-based
+  testbench in Verilator, did not build the whole netlist (out of memory at 9 GB, and stopped
+  after 32 minutes at 10.2 GB). With `GATE_UNITS` lists, `smoke` passed with `oui_fft`,
+  `oui_trk`, `oui_cfo` and `oui_ctl` as netlists before their pipelining.
+- `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` are not routed in detail whole.
+  Detailed routing took 11.8 GB for the 39,676 cells of `oui_trk`, and these units have
+  62,329 to 574,780 cells. Each has one block laid out in full that meets every goal (`make
+  pnr`). Placed and routed globally whole, `oui_fft` has +783.1 ps WC setup and +19.5 ps BC
+  hold, and `oui_det` (minimum build) +465.2 ps and +18.5 ps (`make pnr-grt-oui_fft`,
+  `make pnr-grt-oui_det`). The global-routing runs of `oui_sync` and `oui_chest` were stopped
+  in global placement for time, and `oui_sqrd` has not been placed whole. By that measure the
+  five miss the layout goal, and their best figures are those of the blocks and the two
+  global-routing runs.
+- `oui_cfo` was laid out before the flag that drops a trim after an NCO clear, and `oui_ctl`,
+  `oui_cfo` and `oui_trk` before their whole-word renaming (proved equivalent). The default
+  build was not synthesized again after the changes listed under Synthesis per unit.
 - The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
   their fast-corner timing is their slow-corner timing.
 - Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
@@ -217,7 +243,9 @@ between the design and the model after a restart (the first three lines).
   at one sample every ten cycles (worked out from the latencies, not measured). Added latency
   in `oui_cfo` or `oui_fft` would break it, and only the simulation assertion
   `a_slip_carrier` checks it.
-- The FFT meets 44 dB SQNR only for input of at least 33 LSB rms (-36 dBFS).
+- The FFT meets 44 dB SQNR only from -36 dBFS (about 32.5 LSB rms) up, where `test-unit-fft`
+  holds it, with less than 1 dB to spare at -36 dBFS (44.3 to 44.7 dB over seeds 1 to 60 of
+  the `sweep` scenario, run by hand). Lower levels are printed only.
 - The QR store has no top-level net, so its words are compared with an independent integer
   model in `test-unit-sqrd` only. The per-stream error energy is compared through the
   `ERR_ENERGY` registers by `err_energy_*` and `make accuracy-rtl`.
@@ -239,3 +267,13 @@ between the design and the model after a restart (the first three lines).
   bins are 0 and 50 ns. `make coverage-min` (the minimum build's 148 bins) is not run by CI.
 - The four antennas share one NCO phase, because they share one local oscillator, where the
   requirements name a per-antenna NCO.
+- A `CTRL.BW40` write between a detection sample and `o_det_valid` makes the sync time the
+  packet in one bandwidth while its context carries the other, and the header then fails. The
+  documents allow this, and `release_cfg_det_bw` expects it.
+- A header outcome on the strobe of a restart sample ends the packet as header invalid, and
+  the sync still holds the AGC settle time, so the next detection comes 64 sets later. The
+  documents do not say whether the re-arm or the restart wins in that cycle. The design and
+  the model agree (`release_restart_bad_0`).
+- In the minimum build, a 3- or 4-stream packet that ends as unsupported is followed by two
+  false alarms on its remaining MIMO training (`release_len_3_min`).
+- The QR margin of `qr_deadline` is measured on one seed per build.
