@@ -120,13 +120,13 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Top-level list, both builds | every run passes | 312 of 312 runs pass, among them 95 runs of the release fault hunt (`release_*`) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.1% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 689 s at 8 jobs | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 637 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the whole minimum-build netlist in Icarus leaves reset with every control output known, but `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, the first LLR beat, and no beat is taken (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 37 minutes (2,236 s: lint, test and elab 940 s, accuracy 103 s, formal 75 s, coverage 426 s, mutants 689 s), measured from a clean clone with an empty HOME while a gate-level build shared the machine | `bash .ci/run` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 41 minutes (2,432 s: lint, test and elab 953 s, accuracy 86 s, formal 62 s, coverage 692 s, mutants 637 s), measured from a clean clone with an empty HOME | `bash .ci/run` |
 
 ### Synthesis per unit
 
