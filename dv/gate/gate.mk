@@ -17,6 +17,9 @@ GATE_LIBS    := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
                 asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
                 asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
                 asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz)
+# Icarus sources beside the netlist: package, the platform's cell models and the register files
+GATE_ICARUS_LIBS := rtl/oui_pkg.sv $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v \
+                    dv/gate/oui_gate_regfile.v
 # The netlist carries no internal net, so the checkpoints are off
 GATE_CHK_OFF := +no_chk_sync +no_chk_tone +no_chk_corr +no_chk_misc
 
@@ -105,8 +108,7 @@ gate-reset: $(GATE_CONE) dv/gate/oui_gate_reset_tb.sv dv/gate/oui_gate_regfile.v
 	@echo "== gate-reset $(GATE_BUILD): build"
 	@ulimit -v $(GATE_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(GATE_DIR)/reset_build.time \
 	  iverilog -g2012 -o $(GATE_DIR)/reset.vvp $(patsubst +define+%,-D%,$(GATE_DEFINES)) -s oui_gate_reset_tb \
-	  rtl/oui_pkg.sv $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v \
-	  dv/gate/oui_gate_regfile.v $(GATE_CONE) dv/gate/oui_gate_reset_tb.sv > $(GATE_DIR)/reset_build.log 2>&1 \
+	  $(GATE_ICARUS_LIBS) $(GATE_CONE) dv/gate/oui_gate_reset_tb.sv > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/reset_build.log; echo "FAIL gate-reset $(GATE_BUILD): build"; exit 1; }
 	@cat $(GATE_DIR)/reset_build.time
 	@echo "== gate-reset $(GATE_BUILD): run"

@@ -46,8 +46,7 @@ gate-replay: $(GATE_RECORD)/info.txt $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.
 	@echo "== gate-replay $(GATE_BUILD): build"
 	@ulimit -v $(GATE_REPLAY_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(GATE_DIR)/replay_build.time \
 	  iverilog -g2012 -o $(GATE_DIR)/replay.vvp $(patsubst +define+%,-D%,$(GATE_DEFINES)) -s oui_gate_replay_tb \
-	  rtl/oui_pkg.sv $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v \
-	  dv/gate/oui_gate_regfile.v $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.sv > $(GATE_DIR)/replay_build.log 2>&1 \
+	  $(GATE_ICARUS_LIBS) $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.sv > $(GATE_DIR)/replay_build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/replay_build.log; cat $(GATE_DIR)/replay_build.time; echo "FAIL gate-replay $(GATE_BUILD): build"; exit 1; }
 	@cat $(GATE_DIR)/replay_build.time
 	@echo "== gate-replay $(GATE_BUILD): run"
