@@ -347,6 +347,45 @@ small 1R1W RAM in each step. A step passes row ``r`` on 38 cycles after it took 
 of the tone slot. Each step writes its own layer of the QR store, whose words are split into
 one RAM per layer and read in parallel, so the read port stays as stated under QR store.
 
+Column slots
+~~~~~~~~~~~~
+
+Step ``k`` can only work on the columns that are not yet done, which are its pivot and
+``MAX_STREAMS - k - 1`` others, so it holds ``W = MAX_STREAMS - k`` column slots and no more.
+The mathematics above is written on the stream index ``s``. The hardware works on slot
+positions, and a small map carries the stream index of each position with the tone.
+
+In the norm stage, position ``i`` holds stream ``i`` and the empty streams of a pass with fewer
+than ``MAX_STREAMS`` streams are marked done. Before the rows of a tone enter step ``k``, they
+are permuted once, from the ``W + 1`` positions that step ``k - 1`` passes on (the ``W``
+positions of the norm stage for step 0), as follows.
+
+- Position 0 takes the pivot.
+- Position ``1 + i`` takes the ``i``-th position other than the pivot, in ascending position
+  order.
+- Step ``k - 1`` drops its own pivot, position 0, when it passes the rows on, so the
+  permutation of step ``k`` sees only columns that step ``k - 1`` did not take.
+
+Every position carries its column's entries, its downdated norm, its done mark, its stream
+index and the entries ``rv`` that the earlier steps formed for that column. Because the
+positions other than the pivot keep their relative order, and the norm stage puts the streams
+in ascending order, positions stay in ascending stream order among the columns that are not
+done. The pivot search of the next step, the lowest position on a tie, therefore picks the
+lowest stream on a tie, as stated under Column steps. Empty streams and done columns sort
+behind every live one, because they are never picked.
+
+Step ``k`` writes ``order[k]`` as the stream index of its position 0, ``r_diag[k]``,
+``r_gain[k]``, ``snr[k]`` and ``q[k]`` from position 0, and ``r_off(l, k)`` for ``l < k`` from
+the ``rv`` entries that position 0 carries. The permutation is one multiplexer per position on
+the pivot index, which is known from the previous step, and no search. The last step,
+``k = MAX_STREAMS - 1``, holds its pivot alone (one slot in the two-stream build's second
+step). A step of a pass with ``Nss <= k`` finds no live column and writes the zero layer with
+``order[k] = k``. The stream order is a permutation before and after every step, so layers
+from ``Nss`` up still carry ``order[l] = l``.
+
+No result changes with the slots. Every product, rounding and comparison of a column is the
+same as on its stream slot, only the place where it is computed moves.
+
 A tone's last layer is written 168 cycles after its read (92 in the two-stream build). In the
 ready order the last of 114 tones is read about 1,210 cycles after the last training sample, so
 the pass ends at about 1,385 cycles, before the first data symbol leaves the FFT at about 1,460
