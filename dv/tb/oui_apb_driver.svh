@@ -27,7 +27,7 @@ class oui_apb_driver;
   oui_apb_op         current;
   state_e            state     = IDLE;
 
-  // shadow told of completed writes
+  // register shadow
   oui_regs           regs;
 
   function new(virtual oui_apb_if vif, oui_tb_cfg cfg, oui_regs regs);
@@ -83,7 +83,7 @@ class oui_apb_driver;
   endfunction
 
   function void tick(longint now, bit rst_n_next);
-    // complete the access of the last edge
+    // complete the last access
     if (state == ACCESS && vif.done_q.size() > 0) begin
       logic [32:0] raw;
       raw = vif.done_q.pop_front();

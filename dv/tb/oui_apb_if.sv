@@ -16,7 +16,7 @@ interface oui_apb_if (
   logic        pready;
   logic        pslverr;
 
-  // record completed accesses at the clock edge
+  // record completed accesses
   logic [32:0] done_q  [$];
 
   always @(posedge clk) begin

@@ -13,7 +13,7 @@ class oui_checkpoint;
   bit          enabled;
   bit          required;
 
-  // event cycle from a model set index, an offset and a latency
+  // event timing
   oui_timeline timeline;
   int          time_value       = -1;
   int          time_offset;
@@ -21,7 +21,7 @@ class oui_checkpoint;
   int          n_late           = 0;
   oui_tb_cfg   cfg;
 
-  // value names and compared widths (0 skips a value)
+  // value labels and widths (0 skips)
   string       label       [$];
   int          width       [$];
 
@@ -48,7 +48,7 @@ class oui_checkpoint;
     time_cycles = cycles;
   endfunction
 
-  // predict the DUT event cycle, -1 if unknown
+  // predict the event cycle
   function longint expected_cycle(oui_rec ref_rec);
     longint strobe;
     if (time_value < 0 || time_value >= ref_rec.v.size()) return -1;

@@ -1,10 +1,10 @@
-// Test plan cover points
+// Test plan coverage
 
 typedef class oui_env;
 
 class oui_coverage;
 
-  // packet phase seen by the testbench
+  // packet phase
   typedef enum int {
     PHASE_IDLE,
     PHASE_DETECTED,
@@ -42,7 +42,7 @@ class oui_coverage;
 
   oui_env env;
 
-  // follow the packet, the ports and the reset
+  // packet, port and reset state
   phase_e phase = PHASE_IDLE;
   bit awaiting = 0;
   int det_count = 0;
@@ -55,17 +55,17 @@ class oui_coverage;
   longint run_stall = 0;
   bit overflow_seen = 0;
 
-  // header fields driven for the coming edge
+  // header fields for next edge
   int unsigned hdr_xfer_prev = 0;
   int hdr_tag;
   bit hdr_ok;
 
-  // agent and model counts of the last tick
+  // counts of the last tick
   int outcome_prev[4];
   int timeout_prev = 0;
   int pkt_end_prev[6];
 
-  // count modes at every data descriptor 0
+  // count modes per packet
   covergroup cg_mode with function sample (int bw40, int gi_short, int nss_m1, int modu);
     option.per_instance = 0;
     cp_bw: coverpoint bw40 {
@@ -79,7 +79,7 @@ class oui_coverage;
     x_mode: cross cp_bw, cp_gi, cp_nss, cp_mod;
   endgroup
 
-  // count the channel of every planned packet
+  // count planned channels
   covergroup cg_channel with function sample (
       int cfo_hz, int sfo_ppm_x100, int snr_x100, int chan, int spread_ns
   );
@@ -134,7 +134,7 @@ class oui_coverage;
     cp_slip: coverpoint slip {bins earlier = {-1}; bins later = {1};}
   endgroup
 
-  // count stalls per LLR block and per run
+  // count LLR stalls
   covergroup cg_block with function sample (int stall, bit header);
     option.per_instance = 0;
     cp_stall: coverpoint stall {
@@ -188,7 +188,7 @@ class oui_coverage;
     }
   endgroup
 
-  // count restarts and resets by phase
+  // count restarts and resets
   covergroup cg_restart with function sample (int at);
     option.per_instance = 0;
     cp_phase: coverpoint at {
@@ -228,7 +228,7 @@ class oui_coverage;
     cp_block: coverpoint block {bins partial = {1};}
   endgroup
 
-  // count register accesses by word address
+  // count register accesses
   covergroup cg_apb with function sample (int addr, bit write, bit slverr, bit [3:0] strb);
     option.per_instance = 0;
     cp_read: coverpoint addr iff (!write && !slverr) {
@@ -281,7 +281,7 @@ class oui_coverage;
     }
   endgroup
 
-  // count interrupt status bits read as set
+  // count interrupt bits read
   covergroup cg_irq with function sample (bit [6:0] status);
     option.per_instance = 0;
     cp_done: coverpoint status[0] {bins set = {1};}
@@ -351,12 +351,12 @@ class oui_coverage;
     end
     timeout_prev = env.hdr.n_timeout;
 
-    // keep the fields for the next edge
+    // keep the fields
     hdr_tag = int'(env.hdr_vif.tag);
     hdr_ok = env.hdr_vif.ok;
   endfunction
 
-  // follow the probe events of the last edge
+  // follow the probe events
   function void take_probe();
     virtual oui_probe_if probe;
     probe = env.probe;
@@ -390,7 +390,7 @@ class oui_coverage;
     if (probe.slip_valid) cg_slip.sample(int'(probe.slip));
     if (probe.tb_drop) cg_drop.sample(1'b1);
 
-    // end the packet at a fall of gain lock
+    // end the packet on unlock
     if (gain_prev && !probe.gain_lock) begin
       phase = PHASE_IDLE;
       awaiting = 0;
@@ -444,12 +444,12 @@ class oui_coverage;
     block_stall = 0;
   endfunction
 
-  // sample at the end of every testbench tick
+  // sample once per tick
   function void tick(longint now);
     bit window;
 
-    // Classify a reset asserted for the coming edge with the newest set of the last tick,
-    // because the driver has already cleared the timeline.
+    // Classify a reset by the newest set of the last tick, because the driver has already
+    // cleared the timeline.
     if (applied_rst_n && !env.rst_n_now) begin
       window = win_first >= 0 && newest_set >= win_first && newest_set < win_first + FFT_N;
       cg_reset.sample(phase, window, in_block);
@@ -481,7 +481,7 @@ class oui_coverage;
     applied_rst_n = env.rst_n_now;
   endfunction
 
-  // count channels and backpressure after the stream
+  // sample at the end
   function void run_end();
     foreach (env.pkts[i]) begin
       oui_pkt_item pkt;

@@ -2,13 +2,13 @@
 
 package oui_dpi_pkg;
 
-  // register map from sw/oui_rx_regs.h
+  // look up register symbols
   import "DPI-C" function int unsigned oui_regs_hdr(
     input  string name,
     output int    found
   );
 
-  // scenario setup
+  // set up the scenario
   import "DPI-C" function void oui_dpi_scn_reset(input int seed);
   import "DPI-C" function void oui_dpi_scn_noise(input int level_x100);
   import "DPI-C" function void oui_dpi_scn_gap(input int n_smp);
@@ -55,7 +55,7 @@ package oui_dpi_pkg;
     input int data_seed
   );
 
-  // scenario stream, built on the first of these calls
+  // The stream is built on the first call of this group.
   import "DPI-C" function int oui_dpi_scn_len();
   import "DPI-C" function void oui_dpi_scn_sample(
     input int n,
@@ -73,7 +73,7 @@ package oui_dpi_pkg;
     output int gi_short
   );
 
-  // receiver, run in lockstep with the DUT
+  // run the lockstep receiver
   import "DPI-C" function void oui_dpi_rx_reset(
     input int max_streams,
     input int bw40_en
@@ -113,7 +113,7 @@ package oui_dpi_pkg;
     input int keep
   );
 
-  // expected beats and records, popped in order
+  // pop expected beats and records
   import "DPI-C" function int oui_dpi_rx_beat(
     output bit [35:0] data,
     output bit [25:0] user,
@@ -126,7 +126,7 @@ package oui_dpi_pkg;
   );
   import "DPI-C" function int oui_dpi_rx_rec_val(input int j);
 
-  // record kinds, as enum oui_rec_kind of the model
+  // Keep these values equal to the model's oui_rec_kind.
   typedef enum int {
     REC_DET       = 0,
     REC_TIM       = 1,
@@ -155,7 +155,7 @@ package oui_dpi_pkg;
     REC_RESTART   = 24
   } rec_kind_e;
 
-  // header outcomes planned for the generator
+  // planned header outcomes
   localparam int HDR_PLAN_ACCEPT = 0;
   localparam int HDR_PLAN_INVALID = 1;
   localparam int HDR_PLAN_UNSUPPORTED = 2;

@@ -1,4 +1,4 @@
-// Top-level verification environment
+// Top-level environment
 
 typedef class oui_test;
 
@@ -34,7 +34,7 @@ class oui_env;
   longint              reset_end_cycle                = -1;
   oui_apb_op           touch_read;
 
-  // register writes the generator planned before each packet
+  // planned register writes
   int                  cfg_smp          [         $];
   int                  cfg_bw40         [         $];
   int                  cfg_gi_short     [         $];
@@ -71,7 +71,7 @@ class oui_env;
     sys.rst_n = 1'b0;
   endfunction
 
-  // descriptor fields in the order of the model's records
+  // Keep the descriptor fields in the order of the model records.
   string desc_label[$] = '{
       "tag",
       "bw40",
@@ -129,7 +129,7 @@ class oui_env;
     return rec;
   endfunction
 
-  // build the checkpoints after the test knobs
+  // build the checkpoints
   function void build_checkpoints();
     string tone_label[$];
     int tone_width[$];
@@ -139,7 +139,7 @@ class oui_env;
     string tb_sym_label[$];
     int tb_sym_width[$];
 
-    // Compare sync events on the o_info they leave. The model appends the event's sample,
+    // Compare sync events on the o_info they leave. The model appends the event sample,
     // which is logged and not compared.
     sync_label = '{"p0", "power", "coarse_freq", "fine_freq", "fine_angle", "sample"};
     chk[REC_DET] =
@@ -156,7 +156,7 @@ class oui_env;
     chk[REC_RESTART] = new("sync.restart", REC_RESTART, cfg.chk_sync, 0, cfg, sync_label,
                            '{16, 32, NCO_W, NCO_W, 0, 0});
 
-    // time sync events by the unit latencies
+    // time the sync events
     chk[REC_DET].set_timing(timeline, 5, 0, 21);
     chk[REC_TIM].set_timing(timeline, 5, 7, 31);
     chk[REC_FINE].set_timing(timeline, 5, -9, 41);
@@ -236,7 +236,7 @@ class oui_env;
     chk[REC_SLIP] = new("trk.slip", REC_SLIP, cfg.chk_corr, 0, cfg, '{"slip"}, '{2});
     chk[REC_SIGMA2] = new("chest.sigma2", REC_SIGMA2, cfg.chk_misc, 1, cfg, '{"sigma2"}, '{32});
 
-    // check derotated samples per accepted set
+    // check derotated samples
     chk[REC_ROT] = new(
         "cfo.rot",
         REC_ROT,
@@ -299,7 +299,7 @@ class oui_env;
     model.chk = chk;
   endfunction
 
-  // add a packet to the scenario
+  // add a packet
   function void add_packet(oui_pkt_item pkt);
     int ret;
     pkt.index = pkts.size();
@@ -324,7 +324,7 @@ class oui_env;
     if (ret < 0) oui_log::error($sformatf("model refused %0s", pkt.describe()));
     pkt.p0 = ret;
 
-    // keep early strobes out of the packet and its channel delay
+    // keep early strobes out
     if (ret >= 0) begin
       drv.busy_first.push_back(ret - 400);
       drv.busy_last.push_back(
@@ -373,9 +373,9 @@ class oui_env;
     void'(cfg_gi_short.pop_front());
   endfunction
 
-  // pass DUT events to the checkpoints
+  // pass probe events on
   function void take_probe_events(longint now);
-    // pass sync events and count drops
+    // pass sync events
     while (probe.event_q.size() > 0) begin
       oui_rec rec;
       int kind;
@@ -518,7 +518,7 @@ class oui_env;
     end
   endfunction
 
-  // hold i_rst_n low for the requested cycles
+  // drive the reset
   function bit reset_tick(longint now);
     bit next;
     next = (rst_hold > 0) ? 1'b0 : 1'b1;
@@ -533,7 +533,7 @@ class oui_env;
       oui_log::info($sformatf("reset asserted from cycle %0d", now + 1));
     end
 
-    // touch the ports after the release
+    // touch the ports on release
     if (next && !rst_n_now) begin
       reset_end_cycle = now + 1;
       oui_log::info($sformatf("reset released, first cycle %0d", now + 1));
@@ -549,7 +549,7 @@ class oui_env;
     return next;
   endfunction
 
-  // advance every component by one cycle
+  // advance one cycle
   function void tick(longint now);
     bit rst_n_next;
     take_probe_events(now);
@@ -571,7 +571,7 @@ class oui_env;
     end
   endtask
 
-  // test API
+  // test interface
   task wait_cycles(int n);
     repeat (n) @(negedge sys.clk);
   endtask
@@ -605,7 +605,7 @@ class oui_env;
     data = op.rdata;
   endtask
 
-  // run the whole stream and wait for the DUT to drain
+  // run the stream and drain
   task run(oui_test test);
     longint stream_cycles;
     longint quiet;
@@ -622,7 +622,7 @@ class oui_env;
     if (cfg.watchdog == 0) cfg.watchdog = 2 * stream_cycles + 200000;
     wd.limit = cfg.watchdog;
 
-    // reset from the start, then play
+    // reset, then play
     model.post_reset(0);
     regs.reset(0);
     rst_hold = 16;
@@ -637,7 +637,7 @@ class oui_env;
       test.body(this);
     join_none
 
-    // wait for the stream, then for the DUT to go quiet
+    // wait for the DUT to drain
     while (!drv.done() && !wd.fired) @(negedge sys.clk);
     quiet = 0;
     while (!wd.fired && quiet < cfg.drain_cycles) begin
@@ -652,7 +652,7 @@ class oui_env;
     cov.run_end();
   endtask
 
-  // stream sets from the first STF sample to the end of the channel of packet i
+  // find the span of a packet
   function void pkt_span(int i, output longint first, output longint last);
     int n_ltf;
     n_ltf = (pkts[i].nss > 2) ? 4 : pkts[i].nss;
@@ -661,7 +661,8 @@ class oui_env;
         pkts[i].len * ((pkts[i].gi_short ? GI_SHORT : GI_LONG) + FFT_N) + 16;
   endfunction
 
-  // no other packet reaches the header symbols of packet i, but for one 15 dB weaker or more
+  // check the header is clear
+  // Packets 15 dB weaker or more are ignored.
   function bit hdr_clear(int i);
     longint first;
     longint last;
@@ -679,7 +680,7 @@ class oui_env;
     bit [31:0] discard_cnt;
     bit [31:0] clip_cnt;
 
-    // check the status registers against what the testbench saw
+    // check the status registers
     read_reg(oui_regs::IRQ_STATUS, irq);
     read_reg(oui_regs::DROP_CNT, drop_cnt);
     read_reg(oui_regs::DISCARD_CNT, discard_cnt);
@@ -709,7 +710,7 @@ class oui_env;
           "DISCARD_CNT %0d, header returns not awaited since reset %0d", discard_cnt, hdr.n_discard
           ));
 
-    // compare decoded headers with the transmitted ones where nothing else reached them
+    // compare the clean headers
     foreach (hdr.decoded_info[i]) begin
       int sent;
       if (i >= pkts.size() || oui_dpi_scn_info(i, sent) != 0) continue;
@@ -725,7 +726,7 @@ class oui_env;
             "packet %0d: header decoded as %08h, sent %08h", i, hdr.decoded_info[i], sent));
     end
 
-    // fail if a planned packet did not complete
+    // check the completed packets
     if (cfg.expect_complete == -1) begin
       cfg.expect_complete = -hdr.n_lost;
       foreach (pkts[i])

@@ -6,8 +6,8 @@ class oui_hdr_agent;
 
   localparam int DEADLINE_SMP = MTF_START + MTF_LEN - 1;
 
-  // Match a timed packet to the nearest planned packet within one header symbol of sample 0,
-  // because timing under interference can land tens of sets early and still decode the header.
+  // Match a timed packet to the nearest plan within one header symbol of sample 0, because
+  // timing under interference can land tens of sets early and still decode the header.
   localparam int P0_TOLERANCE = HDR_LEN;
 
   // packet return plan
@@ -223,8 +223,8 @@ class oui_hdr_agent;
       foreach (combined[i]) combined[i] = 0;
     end
 
-    // Skip a header whose symbol 0 the tone buffer dropped, because it cannot be decoded. It
-    // gets no return and the packet times out.
+    // Skip a header whose symbol 0 the tone buffer dropped, because it cannot be decoded.
+    // It gets no return and the packet times out.
     if (symbol == 1 && (key_tag(key) != current_tag || hdr_beats[0] == 0)) begin
       if (beat.last)
         oui_log::info($sformatf("header agent: %0s without symbol 0, not decoded", key_name(key)));
@@ -381,7 +381,7 @@ class oui_hdr_agent;
         continue;
       end
 
-      // hold strobe returns for a strobe
+      // hold strobe returns
       with_strobe = timeline.count() > 0 && timeline.cycle_of(timeline.count() - 1) == next;
       if (ret.at > next || ret.at < next && !ret.on_strobe) continue;
       if (ret.on_strobe && !with_strobe) continue;

@@ -15,7 +15,7 @@ interface oui_hdr_if
   logic        [      1:0] modu;
   logic        [LEN_W-1:0] len;
 
-  // count transfers at the clock edge
+  // count transfers
   int unsigned             xfer_count;
 
   always @(posedge clk) begin
@@ -32,7 +32,7 @@ interface oui_hdr_if
   assert property (@(posedge clk) !$isunknown(ready))
   else $error("o_hdr_ready unknown");
 
-  // check ready is low in reset and high after it
+  // check ready around reset
   a_ready_in_reset :
   assert property (@(posedge clk) past_valid && $past(!rst_n) |-> !ready)
   else $error("o_hdr_ready high in reset");

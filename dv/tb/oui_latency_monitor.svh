@@ -1,4 +1,4 @@
-// Symbol latency from last sample to last LLR beat
+// Symbol latency monitor
 
 class oui_latency_monitor;
 
@@ -7,7 +7,7 @@ class oui_latency_monitor;
   oui_tb_cfg   cfg;
   oui_timeline timeline;
 
-  // full set index of each issued symbol's last sample, by block key
+  // last sample by block key
   longint      last_smp[int];
 
   int          n_measured     = 0;
@@ -21,8 +21,7 @@ class oui_latency_monitor;
     this.timeline = timeline;
   endfunction
 
-  // Store the symbol's last sample, which is WIN_BACKOFF sets after the model's last window
-  // sample.
+  // Add WIN_BACKOFF to the last window sample, because the symbol ends that many sets later.
   function void add_symbol(int tag, int hdr, int idx, int last_win);
     last_smp[make_key(tag, hdr, idx)] = timeline.full_index(last_win + WIN_BACKOFF);
   endfunction

@@ -1,4 +1,4 @@
-// LLR beat and its TUSER fields
+// LLR beat
 
 typedef struct {
   bit [LLR_DATA_W-1:0] data;
@@ -7,7 +7,7 @@ typedef struct {
   longint              cycle;
 } llr_beat_s;
 
-// block key of tag, header flag and symbol
+// split and build block keys
 function automatic int beat_key(bit [LLR_USER_W-1:0] user);
   return int'(user[LLR_USER_W-1:TONE_NUM_W+STREAM_W]);
 endfunction

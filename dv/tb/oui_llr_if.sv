@@ -13,7 +13,7 @@ interface oui_llr_if
   logic [         LLR_USER_W-1:0] tuser;
   logic                           tlast;
 
-  // record transfers at the clock edge
+  // record transfers
   logic [LLR_DATA_W+LLR_USER_W:0] xfer_q [$];
 
   always @(posedge clk) begin
@@ -25,7 +25,7 @@ interface oui_llr_if
 
   always @(posedge clk) past_valid <= 1'b1;
 
-  // check outputs are known out of reset
+  // check outputs are known
   a_tvalid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tvalid))
   else $error("tvalid unknown");
@@ -36,7 +36,7 @@ interface oui_llr_if
   ))
   else $error("LLR beat unknown while tvalid is high");
 
-  // check a stalled beat is held
+  // check stalled beats are held
   a_hold_valid :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid)
   else $error("tvalid dropped before the handshake");
@@ -47,7 +47,7 @@ interface oui_llr_if
   ))
   else $error("LLR beat changed before the handshake");
 
-  // check the port is quiet in reset
+  // check quiet in reset
   a_reset_quiet :
   assert property (@(posedge clk) past_valid && $past(!rst_n) |-> !tvalid)
   else $error("tvalid high in reset");

@@ -15,7 +15,7 @@ class oui_llr_monitor;
   int                 n_beats   = 0;
   int                 n_stall   = 0;
 
-  // extra TREADY hold set by a test
+  // test hold on TREADY
   bit                 hold      = 0;
 
   function new(virtual oui_llr_if vif, oui_tb_cfg cfg, oui_scoreboard sb, oui_latency_monitor lat,
@@ -28,7 +28,7 @@ class oui_llr_monitor;
     vif.tready = 1'b0;
   endfunction
 
-  // draw TREADY for the next cycle
+  // draw the next TREADY
   function bit next_ready();
     int depth;
     depth = LLR_BUF_DEPTH;
@@ -37,7 +37,7 @@ class oui_llr_monitor;
       BP_NONE:  return 1'b1;
       BP_LIGHT: return $urandom_range(99) >= 10;
 
-      // alternate runs with stalls under a quarter of the buffer
+      // alternate runs and short stalls
       BP_BUFFER: begin
         if (run_left == 0) begin
           run_ready = !run_ready;
@@ -56,7 +56,7 @@ class oui_llr_monitor;
   endfunction
 
   function void tick(longint now, bit rst_n_next);
-    // collect the last edge's transfers
+    // collect the transfers
     while (vif.xfer_q.size() > 0) begin
       logic [LLR_DATA_W+LLR_USER_W:0] raw;
       llr_beat_s beat;
@@ -72,7 +72,7 @@ class oui_llr_monitor;
       sb.put_actual(beat);
     end
 
-    // drive TREADY for the next edge
+    // drive TREADY
     vif.tready = rst_n_next ? next_ready() : 1'($urandom());
     if (!vif.tready) n_stall++;
   endfunction

@@ -1,4 +1,4 @@
-// Reference receiver run in lockstep with the DUT
+// Lockstep reference model
 
 class oui_model;
 
@@ -13,7 +13,7 @@ class oui_model;
     OP_TIMEOUT = 5
   } op_e;
 
-  // strobe to o_in_valid, then o_in_valid of the detection set to o_det_valid
+  // Count one cycle to o_in_valid and 20 more to o_det_valid.
   localparam int DET_VALID_CYCLES = 1 + 20;
 
   typedef struct {
@@ -32,7 +32,7 @@ class oui_model;
 
   event_s             event_q     [         $];
 
-  // record kinds that no check reads
+  // record kinds no check reads
   int                 unused_kinds[         $]  = '{5, 17, 18, 19, 25, 26, 27, 28};
   int                 n_pushed                  = 0;
   int                 n_beats                   = 0;
@@ -45,7 +45,7 @@ class oui_model;
     this.hdr = hdr;
   endfunction
 
-  // queue events by cycle, then by op
+  // queue by cycle, then op
   function void post(event_s entry);
     int at;
     at = event_q.size();
@@ -100,7 +100,7 @@ class oui_model;
     post(entry);
   endfunction
 
-  // copy the context in the cycle of o_det_valid of the detection on set det_smp
+  // copy the context at detection
   function void post_det(int det_smp);
     event_s entry;
     longint strobe;
@@ -115,7 +115,7 @@ class oui_model;
     post(entry);
   endfunction
 
-  // apply due events and collect the results
+  // apply due events
   function void tick(longint now);
     while (event_q.size() > 0 && event_q[0].cycle <= now) begin
       event_s entry;
@@ -210,7 +210,7 @@ class oui_model;
       sb.put_expected(beat);
     end
 
-    // pass issued symbols to latency and deadline
+    // pass the issued symbols
     for (rec = pop_rec(REC_SYM); rec != null; rec = pop_rec(REC_SYM)) begin
       if (rec.v.size() < 4) begin
         oui_log::error("model: SYM record with fewer than four values");

@@ -2,14 +2,14 @@
 
 class oui_pkt_item;
 
-  // channel codes of the scenario
+  // channel codes
   localparam int CHAN_IDENTITY = 0;
   localparam int CHAN_FLAT_RAYLEIGH = 1;
   localparam int CHAN_MULTIPATH = 2;
   localparam int CHAN_SAME_COLS = 3;
   localparam int CHAN_UNITARY = 4;
 
-  // fields of a packet where another one can start, the last 40 sets apart
+  // Fields where another packet can start. FIELD_LAST covers the last 40 sets.
   localparam int FIELD_PREAMBLE = 0;
   localparam int FIELD_HEADER = 1;
   localparam int FIELD_TRAINING = 2;
@@ -46,14 +46,14 @@ class oui_pkt_item;
   int               index         = -1;
   int               p0            = -1;
 
-  // keep the mode within the build
+  // keep within the build
   constraint c_build {
     nss inside {[1 : MAX_STREAMS]};
     !BW40_EN -> !bw40;
     modu inside {[0 : 3]};
   }
 
-  // favour short packets and normal gaps
+  // favour short packets
   constraint c_size {
     len inside {[1 : max_len]};
     max_len > 40 ->
@@ -73,7 +73,7 @@ class oui_pkt_item;
     };
   }
 
-  // draw the SNR from three bands (header often lost, marginal, clean)
+  // Draw the SNR from three bands, for a header often lost, a marginal one and a clean one.
   constraint c_channel {
     chan dist {
       CHAN_IDENTITY := 10,
@@ -101,7 +101,7 @@ class oui_pkt_item;
     data_seed = $urandom();
   endfunction
 
-  // set a plain packet without the solver
+  // set a plain packet
   function void set(bit bw40_in, bit gi_short_in, int nss_in, int modu_in, int len_in);
     bw40 = bw40_in;
     gi_short = gi_short_in;
@@ -118,7 +118,7 @@ class oui_pkt_item;
     data_seed = $urandom();
   endfunction
 
-  // sets from the STF to the start of a field, FIELD_LAST giving the end of the data
+  // Count sets from the STF to a field. FIELD_LAST gives the end of the data.
   function int field_start(int field);
     int n_ltf;
     int data_start;
@@ -133,7 +133,7 @@ class oui_pkt_item;
     endcase
   endfunction
 
-  // field of prev in which the STF of this packet starts
+  // find the overlapped field
   function int overlap_field(oui_pkt_item prev);
     if (overlap < prev.field_start(FIELD_HEADER)) return FIELD_PREAMBLE;
     if (overlap < prev.field_start(FIELD_TRAINING)) return FIELD_HEADER;

@@ -1,4 +1,4 @@
-// Internal nets of oui_rx watched by the checkpoint monitors
+// Internal net probe
 
 interface oui_probe_if
   import oui_pkg::*;
@@ -31,7 +31,7 @@ interface oui_probe_if
   logic                        sigma2_valid;
   logic        [         31:0] sigma2;
 
-  // derotated samples, descriptors and training events
+  // datapath and training events
   logic                        rot_valid;
   smp_set_t                    rot_data;
   logic        [SMP_IDX_W-1:0] rot_idx;
@@ -53,7 +53,7 @@ interface oui_probe_if
   logic        [    EXP_W-1:0] tb_sym_expo;
   logic                        tb_release;
 
-  // tone buffer drops and gain lock
+  // drops and gain lock
   logic                        tb_drop;
   logic                        gain_lock;
 
@@ -62,7 +62,7 @@ interface oui_probe_if
   qr_info_t    [ QR_BANKS-1:0] qr_info;
   logic                        qr_done;
 
-  // record events at the clock edge with the o_info they leave
+  // record events with their o_info
   typedef struct packed {
     logic [4:0]  kind;
     logic [31:0] p0;
@@ -121,7 +121,7 @@ interface oui_probe_if
     return '{kind, a, b, 32'd0, 32'd0, 32'd0};
   endfunction
 
-  // count slips not yet carried by a descriptor
+  // count open slips
   int slip_open;
 
   always @(posedge clk) begin
@@ -183,7 +183,7 @@ interface oui_probe_if
     end
   end
 
-  // pair each packet's data-pass QR with its first data tone
+  // pair data-pass QR and tone
   typedef struct packed {
     int     tag;
     int     bank;
@@ -242,7 +242,7 @@ interface oui_probe_if
         if (!rose) qr_done_lost++;
       end
 
-      // pair the first data tone with its data pass
+      // pair the first data tone
       if (first_data_tone) begin
         qr_pair_t pair;
         int tag;

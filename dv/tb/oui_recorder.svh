@@ -1,11 +1,11 @@
-// Port and beat recorder for the gate-level replay
+// Gate-level replay recorder
 
 class oui_recorder;
 
   static oui_recorder active = null;
 
-  // Field order of one line, most significant first. The replay testbench
-  // compares these lines with its own before it reads a cycle.
+  // Keep this field order, most significant first. The replay testbench compares these lines
+  // with its own before it reads a cycle.
   static function string input_fields();
     return {
       "# i_rst_n i_smp_valid i_smp_data[96] i_llr_tready i_hdr_valid i_hdr_tag[4] i_hdr_ok",
@@ -43,7 +43,7 @@ class oui_recorder;
     this.hdr_vif = hdr_vif;
     this.apb_vif = apb_vif;
 
-    // open both files with their field lines
+    // open the files
     input_fd = $fopen({dir, "/inputs.hex"}, "w");
     beat_fd = $fopen({dir, "/beats.hex"}, "w");
     if (input_fd == 0 || beat_fd == 0)
@@ -55,7 +55,7 @@ class oui_recorder;
     oui_log::info($sformatf("recorder: inputs and expected beats to %0s", dir));
   endfunction
 
-  // make the recorder when +record=<dir> is given
+  // create on +record=<dir>
   static function void create(virtual oui_sys_if sys, virtual oui_smp_if smp_vif,
                               virtual oui_llr_if llr_vif, virtual oui_hdr_if hdr_vif,
                               virtual oui_apb_if apb_vif);
@@ -64,8 +64,8 @@ class oui_recorder;
       active = new(dir, sys, smp_vif, llr_vif, hdr_vif, apb_vif);
   endfunction
 
-  // Sample the ports on every rising edge. The drivers change them on the
-  // falling edge, so these are the values the DUT registers.
+  // Sample the ports on the rising edge. The drivers change them on the falling edge, so
+  // these are the values the DUT registers.
   task run();
     running = 1;
     while (running) begin
@@ -80,7 +80,7 @@ class oui_recorder;
     end
   endtask
 
-  // write one beat the model expects
+  // write an expected beat
   function void put_beat(llr_beat_s beat);
     if (beat_fd == 0) return;
     $fdisplay(beat_fd, "%h %h %h", beat.data, beat.user, beat.last);
@@ -88,13 +88,13 @@ class oui_recorder;
     if (beat.last) n_blocks++;
   endfunction
 
-  // Expected beats forgotten by a reset in the test cannot be told apart in a
-  // replay, so a recording with any of them is refused.
+  // Refuse a recording that lost expected beats to a reset, because a replay cannot tell them
+  // apart.
   function void flush();
     if (n_beats > 0) n_lost++;
   endfunction
 
-  // close the files and refuse a recording the replay cannot check
+  // close and check the recording
   function void close(int compared, int dropped);
     int info_fd;
     running = 0;
@@ -104,7 +104,7 @@ class oui_recorder;
     input_fd = 0;
     beat_fd  = 0;
 
-    // check the scoreboard compared exactly the recorded beats
+    // check every beat was compared
     if (n_lost > 0)
       oui_log::error("recorder: a reset forgot expected beats, the recording cannot be replayed");
     if (dropped > 0 || compared != n_beats)
@@ -115,7 +115,7 @@ class oui_recorder;
                      dropped
                      ));
 
-    // write the counts for the replay
+    // write the replay counts
     info_fd = $fopen({dir, "/info.txt"}, "w");
     $fdisplay(info_fd, "cycles %0d", n_cycles);
     $fdisplay(info_fd, "beats %0d", n_beats);

@@ -36,7 +36,7 @@ class oui_regs;
   localparam int IRQ_SMP_ERR = 5;
   localparam int IRQ_LLR_OVF = 6;
 
-  // configuration fields in the order the model takes them
+  // Keep the fields in the order the model takes them.
   typedef enum int {
     F_ENABLE,
     F_BW40,
@@ -82,7 +82,7 @@ class oui_regs;
     reset_value[f] = reset;
   endfunction
 
-  // build a word from the shadow with one field replaced
+  // build a word for one field
   function bit [31:0] word_with(field_e f, int new_value);
     bit [31:0] word;
     word = '0;
@@ -95,20 +95,20 @@ class oui_regs;
     return word;
   endfunction
 
-  // return the shadow to the reset values
+  // reset the shadow
   function void reset(longint cycle);
     value = reset_value;
     model.post_cfg(cycle, value);
   endfunction
 
-  // update the shadow and the model on a completed write
+  // track a completed write
   function void write_done(longint cycle, bit [11:0] address, bit [31:0] data, bit [3:0] strb,
                            bit slverr);
     bit hit;
     bit [31:0] keep;
     hit  = 0;
 
-    // keep the bytes that pstrb leaves out
+    // keep unstrobed bytes
     keep = '0;
     for (int b = 0; b < 4; b++) if (!strb[b]) keep[8*b+:8] = 8'hff;
     for (int i = 0; i < F_COUNT; i++) begin
@@ -117,7 +117,7 @@ class oui_regs;
       break;
     end
 
-    // update the fields and the model
+    // update fields and model
     for (int i = 0; i < F_COUNT; i++) begin
       if (addr[i] != {address[11:2], 2'b00}) continue;
       value[i] = int'((data >> lsb[i]) & ((32'd1 << width[i]) - 1));

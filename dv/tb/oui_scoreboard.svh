@@ -9,7 +9,7 @@ class oui_scoreboard;
   bit        in_block             = 0;
   bit        exp_block_open       = 0;
 
-  // packets numbered by their first expected header beat
+  // packet numbers by tag
   int        pkt_of_tag[int];
   int        pkt_count            = 0;
 
@@ -65,7 +65,7 @@ class oui_scoreboard;
     return -1;
   endfunction
 
-  // find the expected block with this key, -1 if none
+  // find an expected block
   function int find_block(int key);
     bit start;
     start = 1;
@@ -76,7 +76,7 @@ class oui_scoreboard;
     return -1;
   endfunction
 
-  // drop the first n expected beats, which the DUT skipped as whole blocks
+  // drop skipped blocks
   function void skip_blocks(int n);
     for (int i = 0; i < n; i++) begin
       llr_beat_s beat;
@@ -133,7 +133,7 @@ class oui_scoreboard;
       llr_beat_s expected;
       actual = act_q[0];
 
-      // align a new DUT block with its expected block
+      // align a new block
       if (!in_block) begin
         int at;
         at = find_block(beat_key(actual.user));
@@ -151,7 +151,7 @@ class oui_scoreboard;
       void'(act_q.pop_front());
       n_beats++;
 
-      // count the LLR spread
+      // count the LLR ranges
       for (int k = 0; k < LLR_PER_BEAT; k++) begin
         logic signed [LLR_W-1:0] llr;
         llr = actual.data[LLR_W*k+:LLR_W];
@@ -165,7 +165,7 @@ class oui_scoreboard;
           expected.last !== actual.last)
         report_mismatch(expected, actual, "beat differs");
 
-      // close the block, resynchronising on an early TLAST
+      // Close the block. An early TLAST skips the rest of the expected block.
       if (actual.last || expected.last) begin
         if (actual.last && !expected.last)
           while (exp_q.size() > 0 && !exp_q[0].last) void'(exp_q.pop_front());
@@ -177,7 +177,7 @@ class oui_scoreboard;
     end
   endfunction
 
-  // count complete blocks still expected
+  // count pending blocks
   function int pending_blocks();
     int n;
     n = 0;

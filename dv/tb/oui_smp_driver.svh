@@ -1,4 +1,4 @@
-// Sample driver playing the model's ADC stream
+// Sample driver
 
 class oui_smp_driver;
 
@@ -19,7 +19,7 @@ class oui_smp_driver;
   int                n_early         = 0;
   int                n_clipped       = 0;
 
-  // stream ranges that hold packets, where no strobe is brought in early
+  // packet ranges
   int                busy_first [$];
   int                busy_last  [$];
 
@@ -38,14 +38,14 @@ class oui_smp_driver;
     running = 1;
   endfunction
 
-  // flag a set with any component at either end of the range
+  // detect a clipped set
   function bit clipped(bit [95:0] smp);
     for (int k = 0; k < 2 * NUM_ANT; k++)
     if (smp[SMP_W*k+:SMP_W] == 12'h800 || smp[SMP_W*k+:SMP_W] == 12'h7ff) return 1;
     return 0;
   endfunction
 
-  // tell whether set n lies in a packet
+  // check a set is in a packet
   function bit busy(int n);
     foreach (busy_first[i]) if (n >= busy_first[i] && n <= busy_last[i]) return 1;
     return 0;
@@ -55,14 +55,14 @@ class oui_smp_driver;
     return running && next >= total;
   endfunction
 
-  // forget the last accepted strobe and restart the set count
+  // restart the set count
   function void reset_begins();
     last_accept = -1;
     n_clipped   = 0;
     timeline.clear();
   endfunction
 
-  // move the next strobe to this cycle, earlier or later than planned
+  // move the next strobe
   function void strobe_at(longint cycle);
     next_cycle = cycle;
   endfunction
@@ -72,7 +72,7 @@ class oui_smp_driver;
     bit [95:0] smp;
     cycle = now + 1;
 
-    // drive junk between strobes, which the DUT must ignore
+    // Drive random data between strobes, because the DUT must ignore it.
     vif.valid = 1'b0;
     vif.data = {$urandom(), $urandom(), $urandom()};
     if (!running || next >= total) return;
@@ -83,7 +83,7 @@ class oui_smp_driver;
     vif.valid = 1'b1;
     vif.data  = smp;
 
-    // accept the strobe or count it as in reset or early
+    // accept or count the strobe
     if (rst_n_next && (last_accept < 0 || cycle - last_accept >= SMP_PERIOD)) begin
       last_accept = cycle;
       timeline.add(cycle, next);
@@ -101,7 +101,7 @@ class oui_smp_driver;
     next++;
     if (next < total) next_cycle = cycle + oui_dpi_scn_gap_cycles(next);
 
-    // bring every n-th strobe in early between packets
+    // bring strobes in early
     if (cfg.early_every > 0 && next < total && next % cfg.early_every == 0 && !busy(next))
       next_cycle = cycle + $urandom_range(SMP_PERIOD - 1, 1);
   endfunction

@@ -10,7 +10,7 @@ interface oui_smp_if
   logic                            valid;
   logic [NUM_ANT-1:0][2*SMP_W-1:0] data;
 
-  // check strobe and data are known
+  // check strobe and data known
   a_valid_known :
   assert property (@(posedge clk) !$isunknown(valid))
   else $error("sample strobe unknown");

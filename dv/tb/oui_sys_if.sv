@@ -1,4 +1,4 @@
-// Testbench clock, reset and cycle count
+// Testbench system port
 
 interface oui_sys_if (
     input logic clk

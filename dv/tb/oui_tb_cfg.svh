@@ -26,7 +26,7 @@ class oui_tb_cfg;
   bit          chk_corr         = 1;
   bit          chk_misc         = 1;
 
-  // let the plusargs override the test's settings
+  // apply the plusargs
   function void load_plusargs();
     string text;
     int value;
@@ -58,7 +58,7 @@ class oui_tb_cfg;
     if ($test$plusargs("no_chk_misc")) chk_misc = 0;
   endfunction
 
-  // read an integer plusarg for a test
+  // read a test plusarg
   function int arg_int(string name, int fallback);
     int value;
     if ($value$plusargs({name, "=%d"}, value)) return value;

@@ -13,7 +13,7 @@ module oui_tb_top;
   logic clk;
   logic rst_n;
 
-  // generate the clock and count cycles
+  // generate the clock
   initial begin
     clk = 1'b0;
     forever #(CLK_PERIOD / 2) clk = ~clk;
@@ -82,7 +82,7 @@ module oui_tb_top;
   );
 
 `ifndef OUI_GATE
-  // tap internal nets for the checkpoints
+  // tap the checkpoint nets
   assign probe.det_valid = u_dut.det_valid;
   assign probe.tim_valid = u_dut.tim_valid;
   assign probe.fine_valid = u_dut.fine_valid;
@@ -128,8 +128,8 @@ module oui_tb_top;
   assign probe.qr_info = u_dut.qr_info;
   assign probe.qr_done = u_dut.qr_done;
 `else
-  // A netlist has no internal nets, so hold the checkpoint strobes low and run
-  // with the checkpoints off (+no_chk_sync +no_chk_tone +no_chk_corr +no_chk_misc).
+  // A netlist has no internal nets, so the checkpoint strobes are held low. Run it with
+  // +no_chk_sync +no_chk_tone +no_chk_corr +no_chk_misc.
   assign probe.det_valid = '0;
   assign probe.tim_valid = '0;
   assign probe.fine_valid = '0;
@@ -159,7 +159,7 @@ module oui_tb_top;
 
   always @(posedge clk) past_valid <= 1'b1;
 
-  // check the interrupt and gain lock are quiet in reset
+  // check quiet outputs in reset
   a_irq_reset :
   assert property (@(posedge clk) past_valid && $past(!rst_n) |-> !irq)
   else $error("o_irq high in reset");
@@ -172,7 +172,7 @@ module oui_tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({irq, probe.gain_lock}))
   else $error("o_irq or o_gain_lock unknown");
 
-  // run the test named on the command line
+  // run the named test
   initial begin
     oui_env  env;
     oui_test test;
@@ -185,7 +185,7 @@ module oui_tb_top;
     oui_dpi_pkg::oui_dpi_scn_agc(0, 0);
     oui_dpi_pkg::oui_dpi_scn_noise(env.cfg.noise_x100);
 
-    // give the generator's own receiver the documented reset configuration
+    // configure the generator receiver
     oui_dpi_pkg::oui_dpi_scn_cfg(
         env.regs.reset_value[0], env.regs.reset_value[1], env.regs.reset_value[2],
         env.regs.reset_value[3], env.regs.reset_value[4], env.regs.reset_value[5],

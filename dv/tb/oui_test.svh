@@ -8,15 +8,15 @@ virtual class oui_test;
     this.name = name;
   endfunction
 
-  // set knobs and build the scenario
+  // build the scenario
   virtual function void configure(oui_env env);
   endfunction
 
-  // act while the stream plays
+  // act during the stream
   virtual task body(oui_env env);
   endtask
 
-  // check once the DUT has drained
+  // check after the drain
   virtual task check(oui_env env);
   endtask
 

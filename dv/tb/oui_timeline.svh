@@ -1,4 +1,4 @@
-// Strobe cycle and stream set of every accepted sample set since reset
+// Sample strobe timeline
 
 class oui_timeline;
 
@@ -19,7 +19,7 @@ class oui_timeline;
     return strobe.size();
   endfunction
 
-  // widen a 16-bit set index to the nearest full index
+  // widen a 16-bit set index
   function longint full_index(int idx16);
     longint n;
     longint k;
@@ -30,13 +30,13 @@ class oui_timeline;
     return k;
   endfunction
 
-  // look up the strobe cycle of full index k, -1 if not yet seen
+  // look up a strobe cycle
   function longint cycle_of(longint k);
     if (k < 0 || k >= strobe.size()) return -1;
     return strobe[k];
   endfunction
 
-  // stream set of full index k, counted on from the newest set when it lies ahead
+  // Look up a stream set. An index past the newest set is counted on from that set.
   function longint stream_of(longint k);
     if (k < 0 || strobe.size() == 0) return -1;
     if (k < strobe.size()) return stream_idx[k];
