@@ -1,6 +1,6 @@
-// Use case 2 packet
+// Error energy accuracy test
 
-// send one use case 2 packet and read ERR_ENERGY after every block
+// read ERR_ENERGY per block
 class oui_test_accuracy extends oui_test;
   localparam int REC_ERR = 25;
   localparam bit [11:0] ERR_ENERGY0 = 12'h080;
@@ -19,7 +19,7 @@ class oui_test_accuracy extends oui_test;
     super.new("accuracy");
   endfunction
 
-  // build the scenario of test_float.py for one packet, with the CFO in whole hertz
+  // Match the use case 2 scenario of test_float.py, with the CFO in whole hertz.
   virtual function void configure(oui_env env);
     oui_pkt_item pkt;
     bw40 = arg_bw40(env);
@@ -31,10 +31,10 @@ class oui_test_accuracy extends oui_test;
     env.cfg.auto_cfg = 0;
     foreach (energy[s]) energy[s] = 0;
 
-    // keep the model's error energy records for the reads
+    // keep the error energy records
     env.model.unused_kinds = '{5, 17, 18, 19, 26, 27, 28};
 
-    // set the AGC, noise and configuration
+    // set AGC, noise and configuration
     oui_dpi_scn_agc(1, -1500);
     oui_dpi_scn_noise(-4500);
     oui_dpi_scn_cfg(1, bw40, gi_short, smooth, 'h1800, 32, 16, 32, 3, 64, 'h99);
@@ -58,13 +58,13 @@ class oui_test_accuracy extends oui_test;
     oui_dpi_scn_gap(400);
   endfunction
 
-  // read the four error energies and check them against the model's record of the block
+  // check the error energies
   task read_energy(oui_env env, bit hdr);
     oui_rec rec;
     bit [31:0] value[4];
     string text;
 
-    // read the registers and the model record
+    // read registers and model record
     for (int s = 0; s < 4; s++) env.read_reg(ERR_ENERGY0 + 12'(4 * s), value[s]);
     n_err_read++;
     rec = env.model.pop_rec(rec_kind_e'(REC_ERR));
@@ -103,7 +103,7 @@ class oui_test_accuracy extends oui_test;
     end
   endtask
 
-  // read the error energy after every block, once it has settled
+  // Read the error energy 16 cycles after every block, once it has settled.
   virtual task body(oui_env env);
     int blocks;
     int hdr_blocks;
@@ -122,7 +122,7 @@ class oui_test_accuracy extends oui_test;
     end
   endtask
 
-  // check every data symbol was read
+  // check every data symbol read
   virtual task check(oui_env env);
     if (n_data_read != len)
       oui_log::error(

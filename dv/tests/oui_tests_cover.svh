@@ -1,6 +1,6 @@
-// Directed tests for the cover points
+// Cover point tests
 
-// sweep the CFO over +/-50 ppm at 5.9 GHz and past the short-training limit
+// sweep the CFO
 class oui_test_cover_cfo extends oui_test;
   function new();
     super.new("cover_cfo");
@@ -52,7 +52,7 @@ class oui_test_cover_cfo extends oui_test;
   endtask
 endclass
 
-// sweep the SNR from 3 dB up over Rayleigh channels
+// sweep the SNR up
 class oui_test_cover_snr extends oui_test;
   function new();
     super.new("cover_snr");
@@ -78,7 +78,7 @@ class oui_test_cover_snr extends oui_test;
   endtask
 endclass
 
-// return headers with a wrong tag, too many streams and a zero length
+// return bad headers
 class oui_test_cover_hdr extends oui_test;
   function new();
     super.new("cover_hdr");
@@ -96,7 +96,7 @@ class oui_test_cover_hdr extends oui_test;
     oui_dpi_scn_hdr_plan(2, HDR_PLAN_ZERO_LEN);
   endfunction
 
-  // find the queued return of the header just decoded
+  // find the pending return
   function int pending_return(oui_env env);
     foreach (env.hdr.ret_q[i]) if (!env.hdr.ret_q[i].stray) return i;
     oui_log::error("no header return queued after the decode");
@@ -107,7 +107,7 @@ class oui_test_cover_hdr extends oui_test;
     int at;
     oui_hdr_agent::ret_s stray;
 
-    // send another tag while packet 0 waits
+    // send another tag
     wait_headers(env, 1);
     at = pending_return(env);
     if (at >= 0) begin
@@ -121,13 +121,13 @@ class oui_test_cover_hdr extends oui_test;
           "return with tag %0d sent while tag %0d waits", stray.tag, env.hdr.ret_q[at+1].tag));
     end
 
-    // return too many streams for packet 1
+    // return too many streams
     wait_headers(env, 2);
     at = pending_return(env);
     if (at >= 0) env.hdr.ret_q[at].nss = MAX_STREAMS + 1;
     oui_log::info($sformatf("header of packet 1 returned with %0d streams", MAX_STREAMS + 1));
 
-    // return a zero length for packet 2
+    // return a zero length
     wait_headers(env, 3);
     at = pending_return(env);
     if (at >= 0) env.hdr.ret_q[at].len = 0;
@@ -146,7 +146,7 @@ class oui_test_cover_hdr extends oui_test;
   endtask
 endclass
 
-// detect loud noise under a low threshold and let fine timing reject it
+// reject a false alarm
 class oui_test_cover_false_alarm extends oui_test;
   function new();
     super.new("cover_false_alarm");
@@ -164,7 +164,7 @@ class oui_test_cover_false_alarm extends oui_test;
     int fails;
     fails = 0;
 
-    // lower the threshold during noise
+    // lower the threshold
     env.write_field(oui_regs::F_PLATEAU_LEN, 2);
     env.write_field(oui_regs::F_DET_THR, 'h0100);
     oui_log::info("threshold lowered while only noise is played");
@@ -184,9 +184,9 @@ class oui_test_cover_false_alarm extends oui_test;
   endtask
 endclass
 
-// reset at five points from idle to the data
+// reset at five points
 class oui_test_cover_reset extends oui_test;
-  // packets that take a reset, and the reset sample relative to their p = 0
+  // reset packets and offsets from p0
   int victim[5] = '{1, 2, 4, 6, 7};
   int offset[5] = '{-1100, -250, 350, 800, 1400};
   string point[5] = '{
@@ -220,14 +220,14 @@ class oui_test_cover_reset extends oui_test;
       at = env.pkts[victim[i]].p0 + offset[i];
       while (env.drv.next < at && !env.wd.fired) env.wait_cycles(1);
 
-      // Wait for a block that has started to leave before the LLR reset.
+      // Wait for a block to start leaving before the LLR reset.
       if (i == 4) while (!env.sb.in_block && !env.wd.fired) env.wait_cycles(1);
       oui_log::info($sformatf("asserting reset %0s, packet %0d", point[i], victim[i]));
       env.reset_pulse(16, 1);
     end
   endtask
 
-  // check that every packet without a reset completes
+  // check the other packets complete
   virtual task check(oui_env env);
     int clean;
     clean = env.pkts.size() - $size(victim);

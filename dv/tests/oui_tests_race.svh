@@ -1,8 +1,8 @@
 // Register race tests
 
-// Place APB accesses and header returns on chosen cycles, counted as the header agent counts
-// them. A transfer driven at the negedge of cycle n is in cycle n + 1, and an APB access that
-// completes at the negedge of cycle n had its setup cycle in n - 1.
+// Count cycles as the header agent does. A transfer driven at the negedge of cycle n is in
+// cycle n + 1, and an APB access that completes at the negedge of cycle n had its setup
+// cycle in n - 1.
 virtual class oui_test_race extends oui_test;
   localparam bit [11:0] STATUS_ADDR = 12'h040;
   localparam bit [11:0] LAST_HDR_ADDR = 12'h048;
@@ -10,7 +10,7 @@ virtual class oui_test_race extends oui_test;
   localparam bit [11:0] CNT_CLEAR_ADDR = 12'h07c;
   localparam bit [31:0] CLEAR_DISCARD = 32'h2;
 
-  // cycles from queueing an APB access to its setup cycle
+  // queue to setup lag
   int lag = -1;
   int n_trials = 0;
   string table_text = "";
@@ -19,7 +19,7 @@ virtual class oui_test_race extends oui_test;
     super.new(name);
   endfunction
 
-  // place one packet after a long quiet start
+  // start quietly
   function void quiet_start(oui_env env, int gap);
     oui_pkt_item pkt;
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
@@ -27,7 +27,7 @@ virtual class oui_test_race extends oui_test;
     env.add_packet(pkt);
   endfunction
 
-  // measure the driver's pickup lag once, then check every placement against it
+  // measure the pickup lag
   task calibrate(oui_env env);
     oui_apb_op op;
     longint queued;
@@ -40,7 +40,7 @@ virtual class oui_test_race extends oui_test;
     if (lag < 1 || lag > 2) oui_log::error($sformatf("APB pickup lag %0d outside 1 to 2", lag));
   endtask
 
-  // queue an access so that its setup cycle is s
+  // place a setup cycle
   task place(oui_env env, oui_apb_op op_in, longint s, output oui_apb_op op);
     while (env.sys.cycle < s - lag && !env.wd.fired) env.wait_cycles(1);
     if (env.sys.cycle != s - lag)
@@ -50,13 +50,13 @@ virtual class oui_test_race extends oui_test;
     op = op_in;
   endtask
 
-  // name a cycle relative to a reference (S-1)
+  // name a relative cycle
   function string relative(string base, longint delta);
     if (delta == 0) return base;
     return $sformatf("%0s%0s%0d", base, (delta > 0) ? "+" : "-", (delta > 0) ? delta : -delta);
   endfunction
 
-  // build an access without queueing it
+  // build an access
   function oui_apb_op new_op(bit write, bit [11:0] addr, bit [31:0] data);
     oui_apb_op op;
     op = new;
@@ -66,7 +66,7 @@ virtual class oui_test_race extends oui_test;
     return op;
   endfunction
 
-  // wait for an access and check its setup cycle
+  // wait and check the setup
   task wait_done(oui_env env, oui_apb_op op, longint s, string what);
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
     if (op.aborted || op.slverr) oui_log::error($sformatf("%0s: APB access failed", what));
@@ -74,7 +74,7 @@ virtual class oui_test_race extends oui_test;
       oui_log::error($sformatf("%0s: setup cycle %0d, planned %0d", what, op.done_cycle - 1, s));
   endtask
 
-  // count a trial and compare the read
+  // count a trial
   task expect_value(string what, bit [31:0] got, bit [31:0] mask, bit [31:0] want);
     n_trials++;
     if ((got & mask) != (want & mask))
@@ -84,7 +84,7 @@ virtual class oui_test_race extends oui_test;
   endtask
 endclass
 
-// read DISCARD_CNT around the increment of a discarded return
+// race a DISCARD_CNT read
 class oui_test_race_count_read extends oui_test_race;
   function new();
     super.new("race_count_read");
@@ -103,7 +103,7 @@ class oui_test_race_count_read extends oui_test_race;
       int count;
       bit [31:0] want;
 
-      // send a return that nothing awaits, which is discarded and counted in cycle h
+      // discard a return in cycle h
       count = env.hdr.n_discard;
       h = env.sys.cycle + 20;
       s = h - offset;
@@ -111,7 +111,7 @@ class oui_test_race_count_read extends oui_test_race;
       place(env, new_op(0, DISCARD_ADDR, 0), s, op);
       wait_done(env, op, s, "DISCARD_CNT read");
 
-      // check the read returns the count held in its setup cycle
+      // Expect the count held in the setup cycle of the read.
       want = (h <= s - 1) ? 32'(count + 1) : 32'(count);
       expect_value({"DISCARD_CNT read with the increment in cycle ", relative("S", h - s)},
                    op.rdata, 32'hffff, want);
@@ -127,7 +127,7 @@ class oui_test_race_count_read extends oui_test_race;
   endtask
 endclass
 
-// read STATUS and LAST_HDR around a header acceptance
+// race a STATUS read
 class oui_test_race_status_read extends oui_test_race;
   int nss [5] = '{1, 2, 1, 2, 1};
   int modu[5] = '{1, 2, 3, 0, 1};
@@ -160,7 +160,7 @@ class oui_test_race_status_read extends oui_test_race;
       int tag;
       bit [31:0] after;
 
-      // find the cycle h of the header transfer, which accepts the header
+      // find the accepting transfer
       offset = i - 2;
       wait_headers(env, i + 1);
       h = -1;
@@ -175,13 +175,13 @@ class oui_test_race_status_read extends oui_test_race;
       end
       s = h - offset;
 
-      // read STATUS in setup cycle s and LAST_HDR right behind it in s + 2
+      // read STATUS, then LAST_HDR
       place(env, new_op(0, STATUS_ADDR, 0), s, status_op);
       hdr_op = env.apb.read(LAST_HDR_ADDR);
       wait_done(env, status_op, s, "STATUS read");
       wait_done(env, hdr_op, s + 2, "LAST_HDR read");
 
-      // check HDR_WAIT falls and LAST_HDR changes in cycle h while BUSY stays high
+      // check HDR_WAIT, LAST_HDR and BUSY
       expect_value({"STATUS read with the header accepted in cycle ", relative("S", h - s)},
                    status_op.rdata, 32'h3, (h <= s - 1) ? 32'h1 : 32'h3);
       after = 32'h8000_0000 | (32'(tag) << 24) | (32'(len[i]) << 8) | (32'(modu[i]) << 4) |
@@ -193,7 +193,7 @@ class oui_test_race_status_read extends oui_test_race;
   endtask
 endclass
 
-// clear DISCARD_CNT around an increment
+// race a DISCARD_CNT clear
 class oui_test_race_clear extends oui_test_race;
   function new();
     super.new("race_clear");
@@ -215,13 +215,13 @@ class oui_test_race_clear extends oui_test_race;
       bit [31:0] want_now;
       bit [31:0] want_late;
 
-      // count one discard well ahead, so the clear has something to clear
+      // discard one ahead
       a = env.sys.cycle + 40;
       h = a + offset;
       env.hdr.stray_return(a - 20);
       env.hdr.stray_return(h);
 
-      // clear with access cycle a, then read with setup cycle a + 1
+      // clear in a, read in a + 1
       place(env, new_op(1, CNT_CLEAR_ADDR, CLEAR_DISCARD), a - 1, clear_op);
       read_op = env.apb.read(DISCARD_ADDR);
       wait_done(env, clear_op, a - 1, "CNT_CLEAR write");
@@ -233,7 +233,7 @@ class oui_test_race_clear extends oui_test_race;
       place(env, new_op(0, DISCARD_ADDR, 0), late_s, late_op);
       wait_done(env, late_op, late_s, "DISCARD_CNT read later");
 
-      // check an increment in A counts after the clear and one in A + 1 shows from A + 2
+      // Expect an increment in A to count after the clear, and one in A + 1 to show from A + 2.
       want_now  = (h == a) ? 32'd1 : 32'd0;
       want_late = (h >= a) ? 32'd1 : 32'd0;
       expect_value({"DISCARD_CNT in cycle A+1, increment in cycle ", relative("A", h - a)},
@@ -241,14 +241,14 @@ class oui_test_race_clear extends oui_test_race;
       expect_value({"DISCARD_CNT later, increment in cycle ", relative("A", h - a)}, late_op.rdata,
                    32'hffff, want_late);
 
-      // hand the expected count to the final check of DISCARD_CNT
+      // pass the count on
       env.hdr.n_discard = int'(want_late);
       env.wait_cycles(20);
     end
   endtask
 endclass
 
-// clear a saturated DISCARD_CNT around an increment
+// race a saturated clear
 class oui_test_race_clear_sat extends oui_test_race;
   localparam int CNT_MAX = 65535;
   localparam int BATCH = 200;
@@ -261,7 +261,7 @@ class oui_test_race_clear_sat extends oui_test_race;
     quiet_start(env, 24000);
   endfunction
 
-  // discard a header return in every cycle until the counter must have saturated
+  // saturate the counter
   task saturate(oui_env env);
     oui_apb_op op;
     longint s;
@@ -293,7 +293,7 @@ class oui_test_race_clear_sat extends oui_test_race;
 
       saturate(env);
 
-      // clear with access cycle a, then read with setup cycle a + 1
+      // clear in a, read in a + 1
       a = env.sys.cycle + 40;
       h = a + offset;
       env.hdr.stray_return(h);
@@ -308,14 +308,14 @@ class oui_test_race_clear_sat extends oui_test_race;
       place(env, new_op(0, DISCARD_ADDR, 0), late_s, late_op);
       wait_done(env, late_op, late_s, "DISCARD_CNT read later");
 
-      // check an increment in A counts after the clear of the saturated counter
+      // Expect an increment in A to count after the clear of the saturated counter.
       expect_value(
           {"saturated DISCARD_CNT in cycle A+1, increment in cycle ", relative("A", h - a)},
           read_op.rdata, 32'hffff, (h == a) ? 32'd1 : 32'd0);
       expect_value({"saturated DISCARD_CNT later, increment in cycle ", relative("A", h - a)},
                    late_op.rdata, 32'hffff, (h >= a) ? 32'd1 : 32'd0);
 
-      // hand the expected count to the final check of DISCARD_CNT
+      // pass the count on
       env.hdr.n_discard = (h >= a) ? 1 : 0;
       env.wait_cycles(20);
     end

@@ -14,7 +14,7 @@ class oui_test_random extends oui_test;
     RET_NEVER
   } ret_plan_e;
 
-  // Cap the stronger packet of an overlap at -6 dBFS, to avoid clipping most of it, and lower
+  // Cap the stronger packet of an overlap at -6 dBFS to avoid clipping most of it, and lower
   // the weaker one to keep the drawn margin.
   localparam int STRONG_LEVEL_MAX_X100 = -600;
 
@@ -25,7 +25,7 @@ class oui_test_random extends oui_test;
   bit smooth;
   int llr_scale;
 
-  // packet end watcher
+  // packet end watch
   bit stop_watch = 0;
   int n_end_checked = 0;
 
@@ -104,8 +104,8 @@ class oui_test_random extends oui_test;
     int pick;
     int margin;
 
-    // Start an overlap in the preamble at set 40 or later, and one in the last samples up to
-    // 8 sets past the end of the packet before.
+    // Start an overlap in the preamble at set 40 or later, and one in the last samples up to 8
+    // sets past the end of the packet before.
     field = $urandom_range(oui_pkt_item::FIELD_LAST);
     first = (field == oui_pkt_item::FIELD_PREAMBLE) ? 40 : prev.field_start(field);
     if (field == oui_pkt_item::FIELD_LAST) begin
@@ -118,7 +118,7 @@ class oui_test_random extends oui_test;
     end
     pkt.overlap = $urandom_range(last, first);
 
-    // Draw the margin below, around or above the 9 dB restart ratio.
+    // draw the restart margin
     pick = $urandom_range(99);
     if (pick < 30) margin = $urandom_range(700, 300);
     else if (pick < 60) margin = $urandom_range(1100, 700);
@@ -156,7 +156,7 @@ class oui_test_random extends oui_test;
     env.cfg.allow_drop = (env.cfg.bp == BP_HEAVY);
     env.cfg.drain_cycles = (env.cfg.bp == BP_HEAVY) ? 30000 : 4000;
 
-    // check latency without backpressure or gaps
+    // check latency when unstalled
     env.cfg.check_latency = (env.cfg.bp == BP_NONE && env.cfg.strobe_extra_max == 0);
 
     // let the model decide losses
@@ -236,7 +236,7 @@ class oui_test_random extends oui_test;
         oui_dpi_scn_delay_spread(pkt.delay_ns);
       env.add_packet(pkt);
 
-      // log the packet details
+      // log the packet
       spread = "none";
       if (pkt.chan inside {oui_pkt_item::CHAN_MULTIPATH, oui_pkt_item::CHAN_SAME_COLS})
         spread = $sformatf("%0d ns", pkt.delay_ns);
@@ -268,7 +268,7 @@ class oui_test_random extends oui_test;
 
   virtual task body(oui_env env);
     // Wait for the first bandwidth write to complete, because the CTRL word is built from the
-    // shadow, which takes that write only when it completes, and an earlier write would undo it.
+    // shadow, which takes a write only when it completes, and an earlier write would undo it.
     env.wait_cycles(1);
     while (env.apb.busy() && !env.wd.fired) env.wait_cycles(1);
 
@@ -293,8 +293,8 @@ class oui_test_random extends oui_test;
       if (cause < 0) continue;
       seen = env.model.n_pkt_end;
 
-      // Read 80 cycles on, because a false alarm reaches the DUT status 30 cycles after its
-      // sample, and the next end is hundreds of cycles away.
+      // Read 80 cycles on, because a false alarm reaches the DUT status 30 cycles after its sample
+      // and the next end is hundreds of cycles away.
       env.wait_cycles(80);
       env.read_reg(oui_regs::LAST_PKT, data);
       n_end_checked++;
@@ -316,7 +316,7 @@ class oui_test_random extends oui_test;
     // stop the end watcher
     stop_watch = 1;
 
-    // log the model packet ends
+    // log the model ends
     aborts = env.model.n_pkt_end[PKT_PREEMPTED] + env.model.n_pkt_end[PKT_HDR_INVALID] +
         env.model.n_pkt_end[PKT_UNSUPPORTED] + env.model.n_pkt_end[PKT_HDR_TIMEOUT];
     oui_log::info($sformatf(
@@ -331,7 +331,7 @@ class oui_test_random extends oui_test;
                   ));
     if (env.hdr.n_decoded == 0) oui_log::error("random run: no header was decoded");
 
-    // check the header comparison count
+    // check the header count
     oui_log::info($sformatf(
                   "random run: %0d accepted headers compared with the packets sent, %0d of no planned packet",
                   env.hdr.n_checked,

@@ -1,10 +1,10 @@
-// Design review tests
+// Tone buffer release test
 
-// Release an old symbol a few cycles before the next packet's symbol is accepted (review row
-// 14). Each step holds a packet's data symbol 2 in the tone buffer under TREADY low and lets the
-// next packet's header symbols drop, so that packet takes only a header pass. The held symbol
-// is then released gap cycles before header symbol 0 of the packet after that is accepted,
-// whose header pass waits on the held symbol's bank.
+// Release an old symbol a few cycles before the next packet's symbol is accepted. Each step
+// holds data symbol 2 of a packet in the tone buffer under TREADY low and lets the header
+// symbols of the next packet drop, so that packet takes only a header pass. The held symbol
+// is released gap cycles before header symbol 0 of the packet after that is accepted, whose
+// header pass waits on the bank of the held symbol.
 class oui_test_bank_window extends oui_test;
   localparam int HDR0_LAST = HDR_START + GI_LONG - WIN_BACKOFF + FFT_N - 1;
 
@@ -13,7 +13,7 @@ class oui_test_bank_window extends oui_test;
   int     calib_lead;
   int     pass_wait_max;
 
-  // delays measured on step 0 and used to place the later releases
+  // step 0 delays
   longint release_delay  = -1;
   longint accept_offset  = -1;
 
@@ -40,7 +40,7 @@ class oui_test_bank_window extends oui_test;
       env.add_packet(pkt);
       if (k == n_steps) break;
 
-      // the next packet's header symbols reach a full tone buffer, so it is never decoded
+      // The next packet meets a full tone buffer, so its header is never decoded.
       pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 2);
       pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
       pkt.gap = 400;
@@ -49,7 +49,7 @@ class oui_test_bank_window extends oui_test;
     end
   endfunction
 
-  // predict the strobe cycle of a set index from the newest strobe
+  // predict a strobe cycle
   function longint strobe_cycle(oui_env env, longint idx);
     longint newest;
     newest = env.timeline.count() - 1;
@@ -72,13 +72,13 @@ class oui_test_bank_window extends oui_test;
       longint pass_cycle;
       bit accept_bank;
 
-      // hold TREADY once the held packet's header has left, before its first data beat
+      // hold TREADY after the header
       wait_headers(env, k + 1);
       env.wait_cycles(200);
       env.mon.hold = 1;
       beats = env.mon.n_beats;
 
-      // wait for the detector to stall in data symbol 2 with symbols 0 and 1 in the buffer
+      // wait for data symbol 2
       while (!(env.probe.tb_sym_valid && env.probe.tb_sym_desc.kind == SYM_DATA &&
                env.probe.tb_sym_desc.idx == 2) && !env.wd.fired)
       env.wait_cycles(1);
@@ -90,7 +90,7 @@ class oui_test_bank_window extends oui_test;
                     held.qr_bank
                     ));
 
-      // find the packet whose header pass wants that bank from its long symbol 0
+      // find the next header pass
       while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_LTF &&
                env.probe.desc.idx == 0 && env.probe.desc.qr_bank == held.qr_bank &&
                env.probe.desc.ctx.tag != held.ctx.tag) && !env.wd.fired)
@@ -99,7 +99,7 @@ class oui_test_bank_window extends oui_test;
       p0 = env.timeline.full_index(int'(env.probe.desc.win)) + WIN_BACKOFF;
       hdr0_strobe = strobe_cycle(env, p0 + HDR0_LAST);
 
-      // place the release, far ahead on step 0 to measure the two delays
+      // Place the release. Step 0 places it far ahead to measure the two delays.
       gap = first_gap + k - 1;
       if (k == 0) begin
         release_at  = strobe_cycle(env, p0 + calib_lead);
@@ -117,7 +117,7 @@ class oui_test_bank_window extends oui_test;
                        ));
       while (env.sys.cycle < release_at && !env.wd.fired) env.wait_cycles(1);
 
-      // check the symbol was held, then release TREADY
+      // check the hold, then release
       if (env.mon.n_beats != beats)
         oui_log::error($sformatf(
                        "step %0d: %0d beats left under TREADY low", k, env.mon.n_beats - beats));
@@ -126,7 +126,7 @@ class oui_test_bank_window extends oui_test;
                        "step %0d: the held symbol left the tone buffer before TREADY rose", k));
       env.mon.hold = 0;
 
-      // watch the old release, the new symbol's first tone beat and the start of the pass
+      // watch release, accept and pass
       release_cycle = -1;
       accept_cycle = -1;
       pass_cycle = -1;
@@ -157,7 +157,7 @@ class oui_test_bank_window extends oui_test;
       end
       if (env.wd.fired) break;
 
-      // check the pass waited for the old symbol and the new symbol uses the same bank
+      // check the pass and bank
       if (pass_cycle <= release_cycle)
         oui_log::error($sformatf(
                        "step %0d: the header pass into bank %0d began at cycle %0d, before the held symbol's release at %0d",
@@ -175,7 +175,7 @@ class oui_test_bank_window extends oui_test;
                        held.qr_bank
                        ));
 
-      // measure the delays on step 0 and check the placement after it
+      // measure or check the placement
       if (k == 0) begin
         release_delay = release_cycle - release_at;
         accept_offset = accept_cycle - hdr0_strobe;
@@ -212,7 +212,7 @@ class oui_test_bank_window extends oui_test;
     end
   endtask
 
-  // check every later step was placed
+  // check every step was placed
   virtual task check(oui_env env);
     if (n_placed != n_steps - 1)
       oui_log::error(
