@@ -8,7 +8,7 @@ package oui_tests_pkg;
 
   localparam bit BW_MAX = BW40_EN;
 
-  // shared helpers
+  // build a plain packet
   function automatic oui_pkt_item make_pkt(bit bw40, bit gi_short, int nss, int modu, int len);
     oui_pkt_item pkt;
     pkt = new;
@@ -24,12 +24,12 @@ package oui_tests_pkg;
     return env.cfg.arg_int("gi_short", 1) != 0;
   endfunction
 
-  // wait until the header agent has decoded n headers
+  // wait for n headers
   task automatic wait_headers(oui_env env, int n);
     while (env.hdr.n_decoded < n && !env.wd.fired) env.wait_cycles(1);
   endtask
 
-  // read a register and compare masked bits
+  // compare a masked register
   task automatic expect_reg(oui_env env, bit [11:0] addr, bit [31:0] mask, bit [31:0] value,
                             string what);
     bit [31:0] data;
@@ -57,7 +57,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // send one stream at each modulation
+  // send every modulation
   class oui_test_one_stream extends oui_test;
     function new();
       super.new("one_stream");
@@ -74,7 +74,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // spread the LLRs over their range by a small scale and a moderate SNR
+  // spread the LLR range
   class oui_test_llr_range extends oui_test;
     function new();
       super.new("llr_range");
@@ -106,7 +106,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // run MRC through multipath with CFO and noise
+  // run MRC through multipath
   class oui_test_mrc extends oui_test;
     function new();
       super.new("mrc");
@@ -125,7 +125,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // send several streams through multipath with CFO, SFO and noise
+  // send several streams
   class oui_test_mimo extends oui_test;
     function new();
       super.new("mimo");
@@ -166,7 +166,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // check every symbol's latency with TREADY high
+  // check every symbol latency
   class oui_test_latency extends oui_test;
     function new();
       super.new("latency");
@@ -185,7 +185,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // check that backpressure within the buffer loses nothing
+  // stall within the buffer
   class oui_test_bp_buffer extends oui_test;
     function new();
       super.new("bp_buffer");
@@ -203,7 +203,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // check that heavy backpressure drops whole symbols only
+  // drop whole symbols only
   class oui_test_bp_heavy extends oui_test;
     function new();
       super.new("bp_heavy");
@@ -221,7 +221,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // return the header on the last allowed cycle
+  // return on the deadline
   class oui_test_hdr_deadline extends oui_test;
     function new();
       super.new("hdr_deadline");
@@ -249,7 +249,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // return the header one cycle late and expect the timeout abort
+  // return one cycle late
   class oui_test_hdr_late extends oui_test;
     function new();
       super.new("hdr_late");
@@ -293,7 +293,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // return an invalid and then a valid header in a strobe cycle
+  // return in a strobe cycle
   class oui_test_hdr_strobe extends oui_test;
     function new();
       super.new("hdr_strobe");
@@ -319,7 +319,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // clip the first STF samples until the AGC model steps the gain
+  // clip until the AGC steps
   class oui_test_clip_agc extends oui_test;
     function new();
       super.new("clip_agc");
@@ -343,7 +343,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // slip the window several times in long packets at the SFO limit
+  // slip at the SFO limit
   class oui_test_sfo_slip extends oui_test;
     function new();
       super.new("sfo_slip");
@@ -375,7 +375,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // step the SNR down and up by 20 dB between packets
+  // step the SNR by 20 dB
   class oui_test_snr_step extends oui_test;
     function new();
       super.new("snr_step");
@@ -395,7 +395,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // place the CFO near the fine-estimate range and the short-training limit
+  // test the CFO range edges
   class oui_test_cfo_edge extends oui_test;
     function new();
       super.new("cfo_edge");
@@ -433,7 +433,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // send every stream through antenna 0's channel, which is rank-deficient
+  // send a rank-deficient channel
   class oui_test_same_cols extends oui_test;
     function new();
       super.new("same_cols");
@@ -450,7 +450,7 @@ package oui_tests_pkg;
     endfunction
   endclass
 
-  // restart on a packet 20 dB stronger during a weaker one
+  // restart on a stronger packet
   class oui_test_restart extends oui_test;
     function new();
       super.new("restart");
@@ -479,9 +479,9 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // check the data-pass QR is done before the first data tone
+  // check the QR deadline
   class oui_test_qr_deadline extends oui_test;
-    // require the QR done before the first data tone
+    // Require the data-pass QR to finish at least one cycle before the first data tone.
     localparam longint QR_MARGIN_MIN = 1;
 
     function new();
@@ -517,7 +517,7 @@ package oui_tests_pkg;
                        "%0d qr_done pulses without a QR bank becoming ready", env.probe.qr_done_lost
                        ));
 
-      // check each packet's data-pass QR against its first data tone
+      // check each pair
       foreach (env.probe.qr_pair_q[i]) begin
         int     tag;
         longint tone_cycle;
@@ -567,7 +567,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // hold a four-stream packet's last symbols while the next packet trains
+  // stall into the next packet
   class oui_test_bp_stall_next extends oui_test;
     function new();
       super.new("bp_stall_next");
@@ -588,7 +588,7 @@ package oui_tests_pkg;
       env.add_packet(second);
     endfunction
 
-    // stall from the first packet's data until the second packet's header pass
+    // Stall from the data of the first packet until the header pass of the second.
     virtual task body(oui_env env);
       wait_headers(env, 1);
       env.wait_cycles(12000);
@@ -602,7 +602,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // change the configuration during each of three packets 16 us apart
+  // reconfigure during packets
   class oui_test_back_to_back extends oui_test;
     bit bw[3];
     bit gi[3];
@@ -642,7 +642,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // check that writes while searching apply to the next packet
+  // write while searching
   class oui_test_cfg_search extends oui_test;
     function new();
       super.new("cfg_search");
@@ -659,17 +659,17 @@ package oui_tests_pkg;
     endfunction
 
     virtual task body(oui_env env);
-      // write while searching before the first packet
+      // write before the first packet
       env.write_field(oui_regs::F_LLR_SCALE, 20);
       env.write_field(oui_regs::F_SIGMA2_FLOOR, 64);
       env.write_field(oui_regs::F_SMOOTH, 1);
 
-      // write during the first packet for the second
+      // write during packet 0
       wait_headers(env, 1);
       env.write_field(oui_regs::F_LLR_SCALE, 48);
       env.write_field(oui_regs::F_SMOOTH, 0);
 
-      // write in the gap after the second packet for the third
+      // write after packet 1
       wait_headers(env, 2);
       while (env.probe.gain_lock && !env.wd.fired) env.wait_cycles(1);
       env.wait_cycles(500);
@@ -678,7 +678,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // reset in mid-packet and touch every input in the first cycle after it
+  // reset in mid-packet
   class oui_test_reset_mid extends oui_test;
     function new();
       super.new("reset_mid");
@@ -698,13 +698,13 @@ package oui_tests_pkg;
     virtual task body(oui_env env);
       bit [31:0] ctrl_reset;
 
-      // reset after the first data block
+      // reset after a data block
       while (env.sb.n_blocks < 3 && !env.wd.fired) env.wait_cycles(1);
       env.wait_cycles(200);
       oui_log::info("asserting reset in mid-packet, after the first data block");
       env.reset_pulse(20, 1);
 
-      // check the read and the sample of the first cycle
+      // check the first cycle
       while (env.touch_read == null || !env.touch_read.done) env.wait_cycles(1);
       ctrl_reset = {28'd0, 1'b0, 1'b1, 1'(BW40_EN), 1'b1};
       if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
@@ -726,7 +726,7 @@ package oui_tests_pkg;
 
   `include "oui_tests_random.svh"
 
-  // look up a symbol of sw/oui_rx_regs.h
+  // look up a header symbol
   function automatic bit [31:0] hdr_sym(string name);
     int found;
     bit [31:0] value;
@@ -735,7 +735,7 @@ package oui_tests_pkg;
     return value;
   endfunction
 
-  // run one APB transfer to completion
+  // run one APB transfer
   task automatic apb_access(oui_env env, bit write, bit [11:0] addr, bit [31:0] data,
                             bit [3:0] strb, output oui_apb_op op);
     op = write ? env.apb.write(addr, data) : env.apb.read(addr);
@@ -744,7 +744,7 @@ package oui_tests_pkg;
     if (op.aborted) oui_log::error($sformatf("APB access to %03h aborted", addr));
   endtask
 
-  // check the register map, reset values, access types and collisions
+  // check the register map
   class oui_test_regs extends oui_test;
     typedef enum int {
       ACC_RO,
@@ -780,7 +780,7 @@ package oui_tests_pkg;
       reg_reset.push_back(reset);
     endfunction
 
-    // list the registers with their documented reset values
+    // list the registers
     function void build_table();
       bit [31:0] build_word;
       bit [31:0] ctrl_reset;
@@ -859,7 +859,7 @@ package oui_tests_pkg;
       return 0;
     endfunction
 
-    // read a register and compare it
+    // check a register read
     task expect_read(oui_env env, int i, bit [31:0] value, string what);
       oui_apb_op op;
       apb_access(env, 0, reg_offset[i], 0, 0, op);
@@ -875,7 +875,7 @@ package oui_tests_pkg;
                        ));
     endtask
 
-    // write a register without pslverr
+    // write without pslverr
     task write(oui_env env, int i, bit [31:0] data, bit [3:0] strb);
       oui_apb_op op;
       apb_access(env, 1, reg_offset[i], data, strb, op);
@@ -884,13 +884,13 @@ package oui_tests_pkg;
                        ));
     endtask
 
-    // check one RW register with patterns and byte strobes
+    // check one RW register
     task check_rw(oui_env env, int i);
       bit [31:0] pattern[4] = '{32'hffff_ffff, 32'ha5a5_a5a5, 32'h5a5a_5a5a, 32'h0000_0000};
       bit [31:0] expect_word;
       bit [31:0] low_enable;
 
-      // keep the search off while CTRL takes its patterns
+      // Keep the search off while CTRL takes its patterns.
       low_enable = (reg_name[i] == "CTRL") ? ~hdr_sym("CTRL_ENABLE_MASK") : '1;
       foreach (pattern[p]) begin
         write(env, i, pattern[p] & low_enable, 4'hf);
@@ -909,7 +909,7 @@ package oui_tests_pkg;
       write(env, i, 32'h0, 4'h0);
       expect_read(env, i, low_enable & reg_mask[i], "pstrb 0");
 
-      // clear the low byte alone, then restore the reset value
+      // clear and restore byte 0
       write(env, i, 32'h0, 4'h1);
       expect_read(env, i, 32'hffff_ff00 & low_enable & reg_mask[i], "pstrb 1 clear");
       write(env, i, reg_reset[i], 4'hf);
@@ -934,7 +934,7 @@ package oui_tests_pkg;
       bit [31:0] done_mask;
       bit [31:0] smp_err_mask;
 
-      // build the table and check the header
+      // build and check the table
       build_table();
       check_header();
       ctrl = index("CTRL");
@@ -947,7 +947,7 @@ package oui_tests_pkg;
       oui_log::info("reading every register against its reset value");
       foreach (reg_name[i]) expect_read(env, i, reg_reset[i], "reset value");
 
-      // check that address bits 1:0 are ignored
+      // ignore address bits 1:0
       for (int b = 1; b < 4; b++) begin
         apb_access(env, 0, reg_offset[0] | 12'(b), 0, 0, op);
         if (op.slverr || op.rdata != reg_reset[0])
@@ -957,13 +957,13 @@ package oui_tests_pkg;
               ));
       end
 
-      // write patterns to the RW registers
+      // write the RW patterns
       oui_log::info("writing patterns to the RW registers");
       write(env, ctrl, reg_reset[ctrl] & ~hdr_sym("CTRL_ENABLE_MASK"), 4'hf);
       foreach (reg_name[i]) if (reg_access[i] == ACC_RW && i != ctrl) check_rw(env, i);
       check_rw(env, ctrl);
 
-      // check that other registers ignore a write of the inverted reset value
+      // write the other registers
       oui_log::info("writing the RO, WO and W1C registers");
       foreach (reg_name[i]) begin
         if (reg_access[i] == ACC_RW) continue;
@@ -989,7 +989,7 @@ package oui_tests_pkg;
       end
       foreach (reg_name[i]) expect_read(env, i, reg_reset[i], "after unmapped writes");
 
-      // scan a W1C against a new event
+      // race W1C and event
       check_w1c_collision(env, irq_status, smp_err_mask);
 
       // wait for the DONE interrupt
@@ -1001,7 +1001,7 @@ package oui_tests_pkg;
       env.wait_cycles(4);
       check_irq(env, 0, "IRQ_ENABLE zero");
 
-      // enable, mask and clear the interrupt
+      // enable, mask and clear
       write(env, irq_enable, done_mask, 4'hf);
       check_irq(env, 1, "DONE enabled");
       apb_access(env, 0, reg_offset[irq_status], 0, 0, op);
@@ -1017,7 +1017,7 @@ package oui_tests_pkg;
       expect_read(env, irq_status, smp_err_mask, "W1C of DONE");
       check_irq(env, 0, "DONE cleared");
 
-      // check the last packet and header
+      // check LAST_PKT and LAST_HDR
       apb_access(env, 0, reg_offset[index("LAST_PKT")], 0, 0, op);
       if (!(op.rdata & hdr_sym(
               "LAST_PKT_VALID_MASK"
@@ -1045,7 +1045,7 @@ package oui_tests_pkg;
       write(env, irq_enable, 0, 4'hf);
     endtask
 
-    // check o_irq two cycles after the write
+    // check o_irq after two cycles
     task check_irq(oui_env env, bit expected, string what);
       env.wait_cycles(2);
       if (env.sys.irq !== expected)
@@ -1068,7 +1068,7 @@ package oui_tests_pkg;
         oui_apb_op read_op;
         int early;
 
-        // wait for a regular strobe, then bring the next one in four cycles later
+        // bring a strobe in early
         early = env.drv.n_early;
         while (env.sys.cycle != env.drv.last_strobe && !env.wd.fired) env.wait_cycles(1);
         env.drv.strobe_at(env.sys.cycle + 4);
@@ -1081,12 +1081,12 @@ package oui_tests_pkg;
         kept.push_back((read_op.rdata & smp_err_mask) != 0);
         text = {text, $sformatf(" %0d:%0d", offset[$], kept[$])};
 
-        // clear the bit for the next trial
+        // clear for the next trial
         write(env, irq_status, smp_err_mask, 4'hf);
       end
       oui_log::info($sformatf("W1C cycle after the strobe : bit kept,%0s", text));
 
-      // find one step at a set cycle 0 to 2 after the strobe
+      // find the set cycle
       found = 0;
       for (int set = 0; set <= 2; set++) begin
         bit match;
@@ -1105,7 +1105,7 @@ package oui_tests_pkg;
             $sformatf(
             "W1C of SMP_ERR around an early strobe (write cycle - strobe cycle : kept)%0s", text));
 
-      // leave SMP_ERR set, as the final check expects after early strobes
+      // Leave SMP_ERR set, because the final check expects it after early strobes.
       begin
         int early;
         early = env.drv.n_early;
@@ -1117,7 +1117,7 @@ package oui_tests_pkg;
     endtask
   endclass
 
-  // reset at several points of a packet, each followed by a clean packet
+  // reset at several points
   class oui_test_reset_points extends oui_test;
     string point[4] = '{"preamble", "header wait", "data", "elastic buffer full"};
 
@@ -1139,7 +1139,7 @@ package oui_tests_pkg;
       end
     endfunction
 
-    // wait for the chosen point of the packet that is starting
+    // wait for the reset point
     task wait_point(oui_env env, int i, int blocks);
       bit [31:0] status;
       bit [31:0] wait_mask;
@@ -1151,7 +1151,7 @@ package oui_tests_pkg;
           env.wait_cycles(100);
         end
         1: begin
-          // reset while the header is awaited
+          // reset awaiting the header
           wait_mask = hdr_sym("STATUS_HDR_WAIT_MASK");
           do begin
             env.read_reg(12'(hdr_sym("STATUS_OFFSET")), status);
@@ -1164,8 +1164,8 @@ package oui_tests_pkg;
         end
         default: begin
           // Hold TREADY low from the first data block until three blocks wait for the port. The
-          // buffer holds two blocks of the widest packet, and a reset after a tone buffer drop
-          // would leave the testbench's drop count against a cleared DROP_CNT.
+          // buffer holds two blocks of the widest packet, and a reset after a tone buffer drop would
+          // leave the drop count of the testbench against a cleared DROP_CNT.
           while (env.sb.n_blocks < blocks + 3 && !env.wd.fired) env.wait_cycles(1);
           drops = env.n_tb_drop;
           env.mon.hold = 1;
@@ -1188,11 +1188,11 @@ package oui_tests_pkg;
         wait_point(env, i, blocks);
         oui_log::info($sformatf("asserting reset in the %0s of packet %0d", point[i], 2 * i));
 
-        // release TREADY with the reset, so that the first cycle after it has TREADY high
+        // Release TREADY with the reset, so that the first cycle after it has TREADY high.
         env.mon.hold = 0;
         env.reset_pulse(12 + 4 * i, 1);
 
-        // check the read and the sample of the first cycle
+        // check the first cycle
         while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired)
         env.wait_cycles(1);
         if (env.touch_read.aborted || env.touch_read.slverr || env.touch_read.rdata != ctrl_reset)
@@ -1213,7 +1213,7 @@ package oui_tests_pkg;
                          env.reset_end_cycle + 1
                          ));
 
-        // wait for the clean packet after it
+        // wait for the clean packet
         decoded   = env.hdr.n_decoded;
         completed = env.model.n_pkt_end[PKT_OK];
         while (env.hdr.n_decoded == decoded && !env.wd.fired) env.wait_cycles(1);
