@@ -1164,8 +1164,8 @@ package oui_tests_pkg;
         end
         default: begin
           // Hold TREADY low from the first data block until three blocks wait for the port. The
-          // buffer holds two blocks of the widest packet, and a reset after a tone buffer drop would
-          // leave the drop count of the testbench against a cleared DROP_CNT.
+          // buffer holds two blocks of the widest packet, and a reset after a tone buffer drop
+          // would leave the drop count of the testbench against a cleared DROP_CNT.
           while (env.sb.n_blocks < blocks + 3 && !env.wd.fired) env.wait_cycles(1);
           drops = env.n_tb_drop;
           env.mon.hold = 1;

@@ -1,8 +1,8 @@
 // Release fault hunt
 
-// Block layout on the port, end causes in LAST_PKT and IRQ_STATUS after every end
+// check port layout and end causes
 class oui_release_test extends oui_hunt_test;
-  // data tones of each bandwidth in ascending order
+  // data tones in ascending order
   int tones_40[$];
   int tones_20[$];
 
@@ -12,7 +12,7 @@ class oui_release_test extends oui_hunt_test;
   int blk_tone[$];
   int blk_stream[$];
 
-  // blocks per packet, in the order of their header symbol 0
+  // blocks per packet
   int pkt_tag[$];
   int pkt_data_blocks[$];
   int pkt_nss[$];
@@ -21,7 +21,7 @@ class oui_release_test extends oui_hunt_test;
   int n_port_blocks = 0;
   int n_layout_errors = 0;
 
-  // interrupt bits that a clear during traffic left undecided
+  // undecided interrupt bits
   bit irq_unsure[3];
   int irq_base[3];
   int n_irq_checked = 0;
@@ -39,7 +39,7 @@ class oui_release_test extends oui_hunt_test;
     if (n_layout_errors <= 5) oui_log::error($sformatf("seed %0d: %0s", env.cfg.seed, what));
   endfunction
 
-  // close a block at TLAST and check its layout against the interface rules
+  // check a block layout
   function void close_block(oui_env env);
     int nss;
     int n;
@@ -55,7 +55,7 @@ class oui_release_test extends oui_hunt_test;
     name = key_name(blk_key);
     n_port_blocks++;
 
-    // streams per tone from the first tone's group
+    // count streams per tone
     nss = 0;
     while (nss < n && blk_tone[nss] == blk_tone[0]) nss++;
     if (nss < 1 || nss > MAX_STREAMS || (hdr && nss != 1))
@@ -89,7 +89,7 @@ class oui_release_test extends oui_hunt_test;
         end
     end
 
-    // order of blocks within the packet
+    // check the block order
     if (hdr && sym == 0) begin
       pkt_tag.push_back(tag);
       pkt_data_blocks.push_back(0);
@@ -115,7 +115,7 @@ class oui_release_test extends oui_hunt_test;
     open = 0;
   endfunction
 
-  // take every transfer on the port at the clock edge
+  // watch every port transfer
   task watch_port(oui_env env);
     forever begin
       @(posedge env.sys.clk);
@@ -166,7 +166,7 @@ class oui_release_test extends oui_hunt_test;
     return n;
   endfunction
 
-  // After every packet end, IRQ_STATUS holds its bit and o_irq is high, and a W1C clears it.
+  // check the end interrupts
   task watch_irq(oui_env env);
     int seen[6];
     longint reset_mark;
@@ -180,7 +180,7 @@ class oui_release_test extends oui_hunt_test;
       oui_apb_op op;
       env.wait_cycles(1);
 
-      // enable every bit again after a reset
+      // re-enable after a reset
       if (reset_mark != env.reset_end_cycle && env.sys.rst_n) begin
         reset_mark = env.reset_end_cycle;
         void'(env.apb.write(oui_regs::IRQ_ENABLE, 32'h7f));
@@ -215,7 +215,7 @@ class oui_release_test extends oui_hunt_test;
                        op.rdata[6:0]
                        ));
 
-      // clear the bit, then it reads clear unless another end of its class came
+      // Clear the bit. It must read clear unless another end of its class came.
       prior = ends_of_class(env, b);
       op = env.apb.write(oui_regs::IRQ_STATUS, 32'(1) << b);
       while (!op.done && !env.wd.fired) env.wait_cycles(1);
@@ -230,7 +230,8 @@ class oui_release_test extends oui_hunt_test;
         oui_log::error(
             $sformatf(
             "seed %0d: IRQ_STATUS %02h after a W1C of bit %0d", env.cfg.seed, op.rdata[6:0], b));
-      // an end that the model has seen and the DUT not yet can still set the bit
+      // Wait 40 cycles, because an end seen by the model and not yet by the DUT can still set
+      // the bit.
       env.wait_cycles(40);
       if (ends_of_class(env, b) != irq_base[b]) irq_unsure[b] = 1;
     end
@@ -248,7 +249,7 @@ class oui_release_test extends oui_hunt_test;
     start_release(env);
   endtask
 
-  // port layout totals, the end bits since their last clear, STATUS and o_irq
+  // check the release totals
   task check_release(oui_env env);
     bit [31:0] irq;
     bit [31:0] status;
@@ -301,9 +302,8 @@ class oui_release_test extends oui_hunt_test;
   endtask
 endclass
 
-// A copied field (+field: 0 LLR_SCALE, 1 CTRL.BW40) written with its access cycle +at cycles
-// from the detection of packet 0, counted from the cycle of o_det_valid that the model
-// predicts. The packet takes the new value when the write takes effect before that cycle.
+// write a copied field near detection
+// The packet takes the new value when the access cycle is before o_det_valid.
 class oui_test_release_cfg_det extends oui_release_test;
   int lag = -1;
   oui_regs::field_e field;
@@ -319,7 +319,7 @@ class oui_test_release_cfg_det extends oui_release_test;
 
   virtual function void configure(oui_env env);
     oui_pkt_item pkt;
-    // a low SNR keeps the LLRs of a small scale inside the six-bit range
+    // Use a low SNR to keep the LLRs of a small scale inside the six-bit range.
     pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 2);
     pkt.snr_x100 = 1500;
     pkt.gap = 1500;
@@ -330,7 +330,7 @@ class oui_test_release_cfg_det extends oui_release_test;
     env.add_packet(pkt);
   endfunction
 
-  // measure the driver's pickup lag, from queueing to the setup cycle
+  // measure the pickup lag
   task calibrate(oui_env env);
     oui_apb_op op;
     longint queued;
@@ -342,7 +342,7 @@ class oui_test_release_cfg_det extends oui_release_test;
     if (lag < 1 || lag > 2) oui_log::error($sformatf("APB pickup lag %0d outside 1 to 2", lag));
   endtask
 
-  // take the context of packet 0's long symbol 0
+  // take the context of LTF 0
   task watch_desc(oui_env env);
     while (desc_value < 0 && !env.wd.fired) begin
       env.wait_cycles(1);
@@ -366,7 +366,7 @@ class oui_test_release_cfg_det extends oui_release_test;
     join_none
     calibrate(env);
 
-    // wait for the model's detection, which names the DUT's cycle
+    // wait for the model detection
     while (env.chk[REC_DET].ref_q.size() == 0 && !env.wd.fired) env.wait_cycles(1);
     det_cycle = env.chk[REC_DET].expected_cycle(env.chk[REC_DET].ref_q[0]);
     access_cycle = det_cycle + at;
@@ -394,7 +394,7 @@ class oui_test_release_cfg_det extends oui_release_test;
           $sformatf("write had its access cycle in %0d, planned %0d", op.done_cycle, access_cycle));
   endtask
 
-  // the context follows the write by the cycle of o_det_valid (doc/ctl.rst)
+  // check the copied context
   virtual task check(oui_env env);
     int want;
     want = (access_cycle < det_cycle) ? new_value : old_value;
@@ -422,10 +422,9 @@ class oui_test_release_cfg_det extends oui_release_test;
   endtask
 endclass
 
-// Packets one after another, each ending as +chain gives: A accepted, I header invalid,
-// U unsupported, Z length zero, T header timeout. With +over the next STF starts +over sets
-// after the STF before it, otherwise +gap sets after the end of the one before. The stream
-// count is +nss, or 1 to MAX_STREAMS in turn.
+// chain the packet end causes
+// Letters of +chain: A accepted, I header invalid, U unsupported, Z length zero, T header
+// timeout.
 class oui_test_release_aborts extends oui_release_test;
   string chain;
 
@@ -457,7 +456,7 @@ class oui_test_release_aborts extends oui_release_test;
     end
   endfunction
 
-  // change the queued return of a U or Z packet
+  // patch U and Z returns
   task patch_returns(oui_env env);
     int done;
     done = 0;
@@ -524,8 +523,8 @@ class oui_test_release_aborts extends oui_release_test;
   endtask
 endclass
 
-// A header return with +ret_ok and +ret_nss +ret_off cycles after the strobe of set +ret_set,
-// on which a stronger packet pre-empts packet 0 (overlap and seed of hunt_restart_hdr_*)
+// return a header on pre-emption
+// The overlap and seed are those of hunt_restart_hdr_*.
 class oui_test_release_restart_abort extends oui_test_hunt_restart;
   oui_release_test layout;
   longint planned = -1;
@@ -567,7 +566,7 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
   task watch_restart(oui_env env);
     while (restart_cycle < 0 && !env.wd.fired) begin
       env.wait_cycles(1);
-      // a net read at the negedge belongs to the cycle that the next edge ends
+      // Count a net read at the negedge in the cycle that the next edge ends.
       if (env.probe.restart_valid) restart_cycle = env.sys.cycle + 1;
     end
   endtask
@@ -593,7 +592,7 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
                   restart_cycle,
                   planned
                   ));
-    // the restart comes with o_in_valid of its set, IN_LAT = 1 cycle after the strobe
+    // Expect the restart with o_in_valid of its set, one cycle (IN_LAT) after the strobe.
     if (env.cfg.arg_int("ret_off", 0) >= 1 && restart_cycle != planned + 1)
       oui_log::error(
           $sformatf("restart at cycle %0d, the test places it at %0d", restart_cycle, planned + 1));
@@ -604,7 +603,8 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
                      env.pkts.size(),
                      env.model.n_pkt_end[PKT_OK]
                      ));
-    // a header outcome on the restart's set ends the packet first, and the restart still runs
+    // Allow one extra restart, because a header outcome on the restart set ends the packet first
+    // and the restart still runs.
     if (env.chk[REC_RESTART].n_match < env.model.n_pkt_end[PKT_PREEMPTED] ||
         env.chk[REC_RESTART].n_match > env.model.n_pkt_end[PKT_PREEMPTED] + 1)
       oui_log::error($sformatf(
@@ -616,9 +616,9 @@ class oui_test_release_restart_abort extends oui_test_hunt_restart;
   endtask
 endclass
 
-// TREADY low from packet 0's first data descriptor, so the tone buffer drops symbols, and a
-// stronger packet +overlap sets after packet 0's STF that pre-empts it. TREADY comes back
-// +release cycles after the restart, and a third packet must complete.
+// overflow, then restart
+// TREADY is held low from the first data descriptor of packet 0 until after a stronger
+// packet pre-empts it, and a third packet must complete.
 class oui_test_release_ovf_restart extends oui_release_test;
   longint first_drop_set = -1;
   longint restart_set = -1;
@@ -702,8 +702,9 @@ class oui_test_release_ovf_restart extends oui_release_test;
   endtask
 endclass
 
-// TREADY held low for +hold cycles from a beat at a packet boundary (+at: 0 the TLAST beat of
-// packet 0's last block, 1 the first header beat of packet 1), packets +gap sets apart
+// stall at a packet boundary
+// With +at 0 the stall starts at the last TLAST of packet 0, with 1 at the first header
+// beat of packet 1.
 class oui_test_release_stall_edge extends oui_release_test;
   function new();
     super.new("release_stall_edge");
@@ -773,9 +774,9 @@ class oui_test_release_stall_edge extends oui_release_test;
   endtask
 endclass
 
-// Reset of one cycle +offset cycles after an event (+point: 0 a header transfer, 1 a restart,
-// 2 a tone buffer drop, 3 an APB write's access cycle, 4 a header deadline that passes), then
-// the first-cycle accesses and a packet that must complete
+// reset for one cycle after an event
+// Points of +point: 0 a header transfer, 1 a restart, 2 a tone buffer drop, 3 the access
+// cycle of an APB write, 4 a passed header deadline.
 class oui_test_release_reset1 extends oui_release_test;
   function new();
     super.new("release_reset1");
@@ -850,7 +851,7 @@ class oui_test_release_reset1 extends oui_release_test;
     env.reset_pulse(1, 1);
     mark_reset(env);
 
-    // count drops from the reset, as DROP_CNT does
+    // count drops as DROP_CNT does
     env.n_tb_drop = 0;
     env.sb.n_dropped = 0;
     while ((env.touch_read == null || !env.touch_read.done) && !env.wd.fired) env.wait_cycles(1);
@@ -873,9 +874,10 @@ class oui_test_release_reset1 extends oui_release_test;
   endtask
 endclass
 
-// ENABLE cleared during traffic (+mode: 0 in packet 0's data until it ends, 1 in packet 1's
-// STF for +off_for cycles, 2 from packet 0's data until packet 1's STF has passed), or
-// RESTART_RATIO set to 15 in packet 0's data before a stronger packet (mode 3)
+// clear ENABLE during traffic
+// With +mode 0 it is low in the data of packet 0 until the end, 1 in the STF of packet 1
+// for +off_for cycles, and 2 from the data of packet 0 past the STF of packet 1. Mode 3
+// sets RESTART_RATIO to 15 before a stronger packet instead.
 class oui_test_release_enable extends oui_release_test;
   longint off_from = -1;
   longint off_to = -1;
@@ -917,8 +919,8 @@ class oui_test_release_enable extends oui_release_test;
                   "register %03h written with %08h at cycle %0d", op.addr, op.data, op.done_cycle));
   endtask
 
-  // no detection from a sample searched while ENABLE is low (doc/sync.rst), which shows on
-  // o_det_valid 21 cycles after its strobe
+  // Check no sample searched with ENABLE low is detected. A detection shows on o_det_valid
+  // 21 cycles after its strobe.
   task watch_det(oui_env env);
     forever begin
       env.wait_cycles(1);
@@ -986,7 +988,7 @@ class oui_test_release_enable extends oui_release_test;
                   env.model.n_pkt_end[PKT_HDR_TIMEOUT],
                   env.model.n_pkt_end[PKT_FALSE_ALARM]
                   ));
-    // a running packet is not a search, so packet 0 completes, and so does the last packet
+    // Expect packet 0 to complete in mode 0, because a running packet is not a search.
     if (mode == 0 && env.model.n_pkt_end[PKT_OK] != 3)
       oui_log::error($sformatf("%0d packets completed, expected 3", env.model.n_pkt_end[PKT_OK]));
     if (mode == 2 && env.model.n_pkt_end[PKT_OK] != 2)
@@ -1003,7 +1005,7 @@ class oui_test_release_enable extends oui_release_test;
   endtask
 endclass
 
-// Packets of length 1, +len and 1 again with +nss streams, each data block counted
+// count blocks of long packets
 class oui_test_release_len extends oui_release_test;
   function new();
     super.new("release_len");
@@ -1059,8 +1061,8 @@ class oui_test_release_len extends oui_release_test;
   endtask
 endclass
 
-// The stream stops +after sets past the last data sample of its last packet, which must
-// complete and deliver every block without a further strobe
+// end the stream after a packet
+// The last packet must deliver every block without a further strobe.
 class oui_test_release_stream_end extends oui_release_test;
   longint last_smp = -1;
 
@@ -1091,13 +1093,14 @@ class oui_test_release_stream_end extends oui_release_test;
     int key;
     start_release(env);
 
-    // take the last sample from the model's record of the last data descriptor
+    // find the last data sample
     while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA &&
              env.probe.desc.last && env.probe.desc.ctx.tag == 1) && !env.wd.fired)
       env.wait_cycles(1);
     key = make_key(1, 0, env.pkts[1].len - 1);
 
-    // the DUT presents a descriptor a sample ahead of the model's issue
+    // Wait for the model record, because the DUT presents a descriptor a sample before the
+    // model issues it.
     for (int i = 0; i < 40 && !env.lat.last_smp.exists(key); i++) env.wait_cycles(1);
     if (!env.lat.last_smp.exists(key)) begin
       oui_log::error("no model record of the last data symbol");
@@ -1126,10 +1129,9 @@ class oui_test_release_stream_end extends oui_release_test;
   endtask
 endclass
 
-// CNT_CLEAR of DROP_CNT with its access cycle +at cycles from a tone buffer drop. TREADY is
-// held low from the first data symbol of a four-stream packet, so a symbol is dropped in
-// every symbol period, and the clear is placed on the third drop by the period of the first
-// two. The counts follow the register races of doc/interface.rst.
+// clear DROP_CNT near a drop
+// TREADY is held low in a four-stream packet, so a symbol drops every symbol period. The
+// clear is placed on the third drop by the period of the first two.
 class oui_test_release_drop_clear extends oui_release_test;
   int lag = -1;
   longint drops[$];
@@ -1155,7 +1157,7 @@ class oui_test_release_drop_clear extends oui_release_test;
   task watch_drops(oui_env env);
     forever begin
       env.wait_cycles(1);
-      // a net read at the negedge belongs to the cycle that the next edge ends
+      // Count a net read at the negedge in the cycle that the next edge ends.
       if (env.probe.tb_drop) drops.push_back(env.sys.cycle + 1);
     end
   endtask
@@ -1204,14 +1206,14 @@ class oui_test_release_drop_clear extends oui_release_test;
       watch_drops(env);
     join_none
 
-    // measure the driver's pickup lag
+    // measure the pickup lag
     env.wait_cycles(4);
     queued = env.sys.cycle;
     op = env.apb.read(oui_regs::ID);
     while (!op.done && !env.wd.fired) env.wait_cycles(1);
     lag = int'(op.done_cycle - 1 - queued);
 
-    // hold TREADY and time the first two drops
+    // time the first two drops
     while (!(env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == SYM_DATA) &&
            !env.wd.fired)
       env.wait_cycles(1);
@@ -1227,7 +1229,7 @@ class oui_test_release_drop_clear extends oui_release_test;
                   access_cycle
                   ));
 
-    // clear DROP_CNT with access cycle A, then read it with setup cycle A + 1
+    // clear in A, read in A + 1
     place(env, 1, oui_regs::CNT_CLEAR, 32'h1, access_cycle - 1, op);
     read_op = env.apb.read(oui_regs::DROP_CNT);
     wait_op(env, op, access_cycle - 1);
@@ -1237,7 +1239,7 @@ class oui_test_release_drop_clear extends oui_release_test;
     place(env, 0, oui_regs::DROP_CNT, 0, late_s, late_op);
     wait_op(env, late_op, late_s);
 
-    // check an increment in A counts after the clear and one in A + 1 shows from A + 2
+    // Expect an increment in A to count after the clear, and one in A + 1 to show from A + 2.
     if (drops.size() < 3 || drops[2] != predicted)
       oui_log::error($sformatf(
                      "third drop at cycle %0d, the test placed the clear for %0d",
@@ -1273,7 +1275,7 @@ class oui_test_release_drop_clear extends oui_release_test;
     env.mon.hold = 0;
   endtask
 
-  // the final check compares DROP_CNT with the drops after the clear
+  // Leave only the drops after the clear to the final check.
   virtual task check(oui_env env);
     int cleared;
     cleared = drops_from(0, access_cycle - 1);
