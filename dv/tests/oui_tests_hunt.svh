@@ -1,6 +1,6 @@
-// Directed tests at packet boundaries
+// Packet boundary tests
 
-// count samples up to the last data sample
+// count samples to the data end
 function automatic int pkt_samples(oui_pkt_item pkt);
   int n_ltf;
   int symbol_len;
@@ -212,8 +212,7 @@ class oui_test_hunt_b2b extends oui_hunt_test;
     env.cfg.check_latency = 0;
 
     // Start each packet +gap idle sets after the one before, or with +stf_at its STF that many
-    // samples after the last data sample of the one before, where 1 is the re-arm sample. The
-    // level is +level in dBFS x 100.
+    // samples after the last data sample of the one before, where 1 is the re-arm sample.
     for (int i = 0; i < n_pkt; i++) begin
       oui_pkt_item pkt;
       bit          bw;
@@ -265,7 +264,7 @@ class oui_test_hunt_restart extends oui_hunt_test;
     env.cfg.allow_drop = env.cfg.arg_int("hold", 0) > 0;
     env.cfg.drain_cycles = 20000;
 
-    // set the AGC to -15 dBFS
+    // set the AGC target
     oui_dpi_scn_agc(1, -1500);
     overlap2 = env.cfg.arg_int("overlap2", 0);
 
@@ -324,7 +323,7 @@ class oui_test_hunt_restart extends oui_hunt_test;
     int ret_set;
     start_watch(env);
 
-    // return the first header at +ret_set
+    // return at +ret_set
     ret_set = env.cfg.arg_int("ret_set", -1);
     if (ret_set > 0)
       fork
@@ -552,8 +551,8 @@ class oui_test_hunt_reset extends oui_hunt_test;
     reset_len = env.cfg.arg_int("rlen", 1);
     ctrl_reset = BW40_EN ? 32'h7 : 32'h5;
 
-    // Wait for fine timing, header descriptor 0, data descriptor 0 or the last data sample of
-    // packet 0. Point 4 also holds TREADY low from the first data block.
+    // wait for the reset point
+    // Point 4 also holds TREADY low from the first data block.
     case (point)
       0: while (!env.probe.tim_valid && !env.wd.fired) env.wait_cycles(1);
       1: while (!desc_of(env, SYM_HDR) && !env.wd.fired) env.wait_cycles(1);
@@ -594,7 +593,7 @@ class oui_test_hunt_reset extends oui_hunt_test;
     if (env.timeline.cycle_of(0) != env.reset_end_cycle + 1)
       oui_log::error("sample in the first cycle after reset was not taken");
 
-    // wait for a packet to complete
+    // wait for a completion
     while (env.model.n_pkt_end[PKT_OK] == completed && !env.wd.fired) env.wait_cycles(100);
     oui_log::info("a packet completed after the reset");
   endtask
@@ -709,7 +708,7 @@ class oui_test_hunt_strobe extends oui_hunt_test;
     return env.probe.desc_valid && env.probe.desc_ready && env.probe.desc.kind == kind;
   endfunction
 
-  // bring the strobe after the next one in early
+  // strobe the next but one early
   task early_strobe(oui_env env, string what);
     int n_early_before;
     n_early_before = env.drv.n_early;
@@ -807,7 +806,7 @@ class oui_test_hunt_apb extends oui_hunt_test;
         bit        lock_stable;
         bit        valid_stable;
 
-        // read one register while watching o_gain_lock and TVALID
+        // read while watching the port
         lock_before = env.probe.gain_lock;
         valid_before = env.llr_vif.tvalid;
         op = env.apb.read(read_addr[i]);

@@ -57,7 +57,7 @@ def run_one(test, build_dir, timeout):
     if not os.access(binary, os.X_OK):
         return name, False, 0.0, f"missing testbench {binary}"
 
-    # run the testbench with its seed
+    # run with the test seed
     seed = "1"
     for arg in plusargs:
         match = re.match(r"\+seed=(\d+)$", arg)
@@ -76,7 +76,7 @@ def run_one(test, build_dir, timeout):
             code = None
     seconds = time.time() - start
 
-    # read the verdict line, or the first error when there is none
+    # read the verdict
     with open(log_path, encoding="utf-8", errors="replace") as log:
         text = log.read()
     verdict = re.findall(r"^TEST \S+ SEED \d+: (PASS|FAIL.*)$", text, re.MULTILINE)
@@ -102,7 +102,7 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     args = parser.parse_args()
 
-    # read the list and select the tests
+    # select the tests
     try:
         tests = read_list(args.list)
         known = read_known(args.known)
@@ -117,7 +117,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # run the tests and report each as it ends
+    # run and report each test
     print(f"== top-level tests: {len(tests)} runs on {args.jobs} jobs", flush=True)
     passed = failed = known_failed = 0
     done = 0
@@ -140,7 +140,7 @@ def main():
                 failed += 1
                 print(f"[{done}/{len(tests)}] FAIL  {name}  {seconds:.1f} s  {summary}", flush=True)
 
-    # pass unless a failure is not a known issue
+    # fail on an unknown failure
     if known_failed:
         print(f"{known_failed} of the failures are listed known issues")
     print(f"{passed} passed, {failed} failed")
