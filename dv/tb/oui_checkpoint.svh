@@ -1,4 +1,4 @@
-// Internal-net checkpoint against model records
+// Internal net checkpoint
 
 class oui_rec;
   int     v     [$];

@@ -1,10 +1,9 @@
 // Tone buffer release test
 
-// Release an old symbol a few cycles before the next packet's symbol is accepted. Each step
-// holds data symbol 2 of a packet in the tone buffer under TREADY low and lets the header
-// symbols of the next packet drop, so that packet takes only a header pass. The held symbol
-// is released gap cycles before header symbol 0 of the packet after that is accepted, whose
-// header pass waits on the bank of the held symbol.
+// release a held bank late
+// Each step holds data symbol 2 of a packet in the tone buffer under TREADY low while the
+// header symbols of the next packet drop. The held symbol is released gap cycles before
+// header symbol 0 of the packet after that is accepted, whose header pass waits on its bank.
 class oui_test_bank_window extends oui_test;
   localparam int HDR0_LAST = HDR_START + GI_LONG - WIN_BACKOFF + FFT_N - 1;
 
