@@ -84,12 +84,16 @@ module oui_fft_tbuf
     end
   end
 
-  // hold the accepted symbol's descriptor and exponent
+  // hold the accepted symbol's descriptor
+  // Reset the descriptor because its bank and tag reach the hold in every idle cycle.
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      desc_r <= i_tone.desc;
-      exponent_r <= i_tone.expo;
-    end
+    if (!i_rst_n) desc_r <= '0;
+    else if (accept) desc_r <= i_tone.desc;
+  end
+
+  // hold the accepted symbol's exponent
+  always_ff @(posedge i_clk) begin
+    if (accept) exponent_r <= i_tone.expo;
   end
 
   oui_ram_1r1w #(
