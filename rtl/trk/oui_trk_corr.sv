@@ -169,8 +169,13 @@ module oui_trk_corr
   assign sum_re_base   = product_first ? '0 : sum_re_r;
   assign sum_im_base   = product_first ? '0 : sum_im_r;
 
+  // Reset the sums even though the first term never reads them. A mapped adder need not mask
+  // every old sum bit with the first mark, so an unknown sum would leak into gate-level runs.
   always_ff @(posedge i_clk) begin
-    if (product_valid) begin
+    if (!i_rst_n) begin
+      sum_re_r <= '0;
+      sum_im_r <= '0;
+    end else if (product_valid) begin
       if (product_negate) begin
         sum_re_r <= sum_re_base - ACC_W'(product_re_r);
         sum_im_r <= sum_im_base - ACC_W'(product_im_r);
