@@ -331,25 +331,31 @@ which for data symbol 0 gives zero.
 Gains
 ~~~~~
 
-``loop_gain`` is an 8-bit field of ``cfg_t``:
+``loop_gain`` is an 8-bit field of ``cfg_t``. ``oui_trk_loop`` holds it for the packet in
+``gain_r``, whose fields are named in the table:
 
 .. list-table::
    :header-rows: 1
 
    * - Bits
-     - Name
+     - Symbol
+     - Field of ``gain_r``
      - Meaning
    * - 1:0
      - ``kp``
+     - ``phase_proportional``
      - Phase proportional gain ``2^-(1 + kp)``
    * - 3:2
      - ``ki``
+     - ``phase_integral``
      - Phase integral gain ``2^-(3 + ki)``
    * - 5:4
      - ``kt``
+     - ``timing_proportional``
      - Timing proportional gain ``2^-(1 + kt)``
    * - 7:6
      - ``kd``
+     - ``timing_integral``
      - Timing integral gain ``2^-(3 + kd)``
 
 The reset value of ``LOOP_GAIN`` should be ``0x99``, which gives proportional gains of 1/4

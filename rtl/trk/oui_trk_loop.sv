@@ -39,10 +39,10 @@ module oui_trk_loop
 
   // gain fields
   typedef struct packed {
-    logic [GAIN_W-1:0] kd;
-    logic [GAIN_W-1:0] kt;
-    logic [GAIN_W-1:0] ki;
-    logic [GAIN_W-1:0] kp;
+    logic [GAIN_W-1:0] timing_integral;
+    logic [GAIN_W-1:0] timing_proportional;
+    logic [GAIN_W-1:0] phase_integral;
+    logic [GAIN_W-1:0] phase_proportional;
   } gain_t;
 
   // loop state
@@ -141,19 +141,21 @@ module oui_trk_loop
 
   always_ff @(posedge i_clk) begin
     if (update0_valid_r) begin
-      update1_phase_r <=
-          phase_r + FINE_W'(FINE_W'(residual_phase_r) <<< (FINE_SHIFT - 1 - int'(gain_r.kp)));
+      update1_phase_r <= phase_r + FINE_W'(
+          FINE_W'(residual_phase_r) <<< (FINE_SHIFT - 1 - int'(gain_r.phase_proportional)));
       update1_trim_product_r <= residual_phase_r * $signed({1'b0, reciprocal});
       update1_drift_r <= saturate_fine(
-          PART_W'(drift_r) + (PART_W'(residual_slope_r) <<< (FINE_SHIFT - 3 - int'(gain_r.kd)))
+          PART_W'(drift_r)
+          + (PART_W'(residual_slope_r) <<< (FINE_SHIFT - 3 - int'(gain_r.timing_integral)))
       );
       update1_slope_r <= PART_W'(slope_r)
-                         + (PART_W'(residual_slope_r) <<< (FINE_SHIFT - 1 - int'(gain_r.kt)));
+          + (PART_W'(residual_slope_r) <<< (FINE_SHIFT - 1 - int'(gain_r.timing_proportional)));
     end
   end
 
   // round the trim, add the drift to the slope
-  assign trim_round = update1_trim_product_r + (TRIM_PRODUCT_W'(1) <<< (10 + int'(gain_r.ki)));
+  assign trim_round = update1_trim_product_r
+                    + (TRIM_PRODUCT_W'(1) <<< (10 + int'(gain_r.phase_integral)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) update2_valid_r <= 1'b0;
@@ -162,7 +164,7 @@ module oui_trk_loop
 
   always_ff @(posedge i_clk) begin
     if (update1_valid_r) begin
-      update2_trim_r  <= FINE_W'(trim_round >>> (11 + int'(gain_r.ki)));
+      update2_trim_r  <= FINE_W'(trim_round >>> (11 + int'(gain_r.phase_integral)));
       update2_slope_r <= saturate_fine(update1_slope_r + PART_W'(update1_drift_r));
     end
   end
