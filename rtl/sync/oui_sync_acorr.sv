@@ -124,8 +124,13 @@ module oui_sync_acorr
     if (i_in_valid) begin
       current_r <= i_in_data;
       delayed_r <= history_r[DET_LAG-1];
-      meta_in_r <= i_meta;
     end
+  end
+
+  // take the search settings of the sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) meta_in_r <= '0;
+    else if (i_in_valid) meta_in_r <= i_meta;
   end
 
   // step through eight product slots, correlation first
@@ -165,15 +170,21 @@ module oui_sync_acorr
   );
 
   // sum the four antennas of each product kind
+  // Reset the sums because a mapped adder need not mask the old sum with the first slot.
   always_ff @(posedge i_clk) begin
-    if (slot_r[CMUL_LAT]) begin
+    if (!i_rst_n) begin
+      accumulator_re_r <= '0;
+      accumulator_im_r <= '0;
+    end else if (slot_r[CMUL_LAT]) begin
       accumulator_re_r <= ACC_W'(product_re);
       accumulator_im_r <= ACC_W'(product_im);
     end else if (|slot_r[CMUL_LAT+NUM_ANT-1:CMUL_LAT+1]) begin
       accumulator_re_r <= accumulator_re_r + ACC_W'(product_re);
       accumulator_im_r <= accumulator_im_r + ACC_W'(product_im);
     end
-    if (slot_r[CMUL_LAT+NUM_ANT]) begin
+    if (!i_rst_n) begin
+      accumulator_p_r <= '0;
+    end else if (slot_r[CMUL_LAT+NUM_ANT]) begin
       accumulator_p_r <= ACC_W'(product_re);
     end else if (|slot_r[SLOT_CHAIN-1:CMUL_LAT+NUM_ANT+1]) begin
       accumulator_p_r <= accumulator_p_r + ACC_W'(product_re);
@@ -181,7 +192,8 @@ module oui_sync_acorr
   end
 
   always_ff @(posedge i_clk) begin
-    if (slot_r[SLOTS-1]) meta_slot_r <= meta_in_r;
+    if (!i_rst_n) meta_slot_r <= '0;
+    else if (slot_r[SLOTS-1]) meta_slot_r <= meta_in_r;
   end
 
   // stage the valids after the last product
@@ -191,9 +203,13 @@ module oui_sync_acorr
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[0]) meta_r[0] <= meta_slot_r;
-    for (int s = 1; s < STAGES; s++) begin
-      if (stage_r[s]) meta_r[s] <= meta_r[s-1];
+    if (!i_rst_n) begin
+      for (int s = 0; s < STAGES; s++) meta_r[s] <= '0;
+    end else begin
+      if (stage_r[0]) meta_r[0] <= meta_slot_r;
+      for (int s = 1; s < STAGES; s++) begin
+        if (stage_r[s]) meta_r[s] <= meta_r[s-1];
+      end
     end
   end
 
@@ -287,7 +303,22 @@ module oui_sync_acorr
       normalized_p_delayed_r <= wide_p_delayed;
       normalized_re_r <= clamp_normalized(wide_re);
       normalized_im_r <= clamp_normalized(wide_im);
-      enough_r <= (sum_p_r >= DET_SUM_W'(DET_P_MIN)) && (sum_p_delayed_r >= DET_SUM_W'(DET_P_MIN));
+    end
+  end
+
+  // carry the power check to the compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enough_r         <= 1'b0;
+      enough_square_r  <= 1'b0;
+      enough_compare_r <= 1'b0;
+    end else begin
+      if (stage_r[4]) begin
+        enough_r <= (sum_p_r >= DET_SUM_W'(DET_P_MIN))
+                 && (sum_p_delayed_r >= DET_SUM_W'(DET_P_MIN));
+      end
+      if (stage_r[5]) enough_square_r <= enough_r;
+      if (stage_r[6]) enough_compare_r <= enough_square_r;
     end
   end
 
@@ -298,21 +329,20 @@ module oui_sync_acorr
       square_im_r <= SQUARE_W'(normalized_im_r * normalized_im_r);
       square_p_r <= DET_NORM_W'(
           (SQUARE_W'(normalized_p_r) * SQUARE_W'(normalized_p_delayed_r)) >> DET_NORM_W);
-      enough_square_r <= enough_r;
     end
   end
 
   // form both sides of the compare
   always_ff @(posedge i_clk) begin
     if (stage_r[6]) begin
-      left_side_r <= square_re_r + square_im_r;
+      left_side_r  <= square_re_r + square_im_r;
       right_side_r <= SQUARE_W'(meta_r[5].thr) * SQUARE_W'(square_p_r);
-      enough_compare_r <= enough_square_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[7]) ok_r <= enough_compare_r && (left_side_r > right_side_r);
+    if (!i_rst_n) ok_r <= 1'b0;
+    else if (stage_r[7]) ok_r <= enough_compare_r && (left_side_r > right_side_r);
   end
 
   always_ff @(posedge i_clk) begin

@@ -76,12 +76,19 @@ module oui_sync_fcfo
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_rot_valid) begin
-      current_r  <= i_rot_data;
-      relative_r <= i_rot_idx - p0_r;
-    end
+    if (i_rot_valid) current_r <= i_rot_data;
     if (chain_r[0]) old_r <= ram_read_data;
-    if (chain_r[1]) relative_hold_r <= relative_r;
+  end
+
+  // place the sample in the packet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      relative_r      <= '0;
+      relative_hold_r <= '0;
+    end else begin
+      if (i_rot_valid) relative_r <= i_rot_idx - p0_r;
+      if (chain_r[1]) relative_hold_r <= relative_r;
+    end
   end
 
   // step through the antennas
@@ -117,8 +124,12 @@ module oui_sync_fcfo
   );
 
   // sum the antennas
+  // Reset the sums because a mapped adder need not mask the old sum with the first antenna.
   always_ff @(posedge i_clk) begin
-    if (chain_r[1+CMUL_LAT]) begin
+    if (!i_rst_n) begin
+      accumulator_re_r <= '0;
+      accumulator_im_r <= '0;
+    end else if (chain_r[1+CMUL_LAT]) begin
       accumulator_re_r <= ACC_W'(product_re);
       accumulator_im_r <= ACC_W'(product_im);
     end else if (product_valid) begin
@@ -135,10 +146,14 @@ module oui_sync_fcfo
 
   always_ff @(posedge i_clk) begin
     if (chain_r[CHAIN-1]) begin
-      term_re_r       <= round_term(accumulator_re_r);
-      term_im_r       <= round_term(accumulator_im_r);
-      term_relative_r <= relative_hold_r;
+      term_re_r <= round_term(accumulator_re_r);
+      term_im_r <= round_term(accumulator_im_r);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) term_relative_r <= '0;
+    else if (chain_r[CHAIN-1]) term_relative_r <= relative_hold_r;
   end
 
   // accumulate over the second long symbol
@@ -162,9 +177,17 @@ module oui_sync_fcfo
     end
   end
 
+  // Reset p0 because every sample is placed against it, long before the first packet sets it.
   always_ff @(posedge i_clk) begin
-    if (i_start) p0_r <= i_p0;
-    if (active_r && term_valid_r && in_window) begin
+    if (!i_rst_n) p0_r <= '0;
+    else if (i_start) p0_r <= i_p0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_re_r <= '0;
+      sum_im_r <= '0;
+    end else if (active_r && term_valid_r && in_window) begin
       if (term_relative_r == SMP_IDX_W'(FINE_FIRST)) begin
         sum_re_r <= FINE_SUM_W'(term_re_r);
         sum_im_r <= FINE_SUM_W'(term_im_r);

@@ -186,7 +186,12 @@ module oui_sync_seq
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_det_valid) begin
+    if (!i_rst_n) begin
+      check_ok_r      <= 1'b0;
+      check_power_r   <= '0;
+      check_plateau_r <= '0;
+      check_index_r   <= '0;
+    end else if (i_det_valid) begin
       check_ok_r      <= i_det_ok;
       check_power_r   <= i_det_p >> i_det_meta.ratio;
       check_plateau_r <= plateau_min;
@@ -267,13 +272,23 @@ module oui_sync_seq
     end
   end
 
+  // hold the sample indices of the packet
   always_ff @(posedge i_clk) begin
-    if (detect) det_index_r <= i_det_meta.idx;
-    if (plateau_end) open_index_r <= i_det_meta.idx;
-    if (tim_pass) p0_r <= i_tim_p0;
-    if (fail) rearm_index_r <= i_tim_decide_index + SMP_IDX_W'(REARM_DELAY);
-    if (restart_take) restart_index_r <= check_index_r + SMP_IDX_W'(RESTART_DELAY);
-    if (settle_load_r) settle_index_r <= restart_index_r + settle_length;
+    if (!i_rst_n) begin
+      det_index_r     <= '0;
+      open_index_r    <= '0;
+      p0_r            <= '0;
+      rearm_index_r   <= '0;
+      restart_index_r <= '0;
+      settle_index_r  <= '0;
+    end else begin
+      if (detect) det_index_r <= i_det_meta.idx;
+      if (plateau_end) open_index_r <= i_det_meta.idx;
+      if (tim_pass) p0_r <= i_tim_p0;
+      if (fail) rearm_index_r <= i_tim_decide_index + SMP_IDX_W'(REARM_DELAY);
+      if (restart_take) restart_index_r <= check_index_r + SMP_IDX_W'(RESTART_DELAY);
+      if (settle_load_r) settle_index_r <= restart_index_r + settle_length;
+    end
   end
 
   // Hold the coarse load back from a first hit that must end as a false alarm before the

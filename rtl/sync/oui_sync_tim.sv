@@ -181,7 +181,8 @@ module oui_sync_tim
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rot_valid) index_r <= i_rot_idx;
+    if (!i_rst_n) index_r <= '0;
+    else if (i_rot_valid) index_r <= i_rot_idx;
   end
 
   // step through antenna and half-window slots
@@ -198,7 +199,8 @@ module oui_sync_tim
   end
 
   always_ff @(posedge i_clk) begin
-    if (slot_r[SLOTS-1]) index_slot_r <= index_r;
+    if (!i_rst_n) index_slot_r <= '0;
+    else if (slot_r[SLOTS-1]) index_slot_r <= index_r;
   end
 
   // weight each tap of the half window by the table signs
@@ -287,8 +289,11 @@ module oui_sync_tim
   end
 
   // sum over the antennas
+  // Reset the metric because a mapped adder need not mask the old metric at antenna 0.
   always_ff @(posedge i_clk) begin
-    if (tag_magnitude_r.valid) begin
+    if (!i_rst_n) begin
+      metric_r <= '0;
+    end else if (tag_magnitude_r.valid) begin
       if (tag_magnitude_r.antenna == '0) metric_r <= TIM_M_W'(magnitude_r);
       else metric_r <= metric_r + TIM_M_W'(magnitude_r);
     end
@@ -335,7 +340,11 @@ module oui_sync_tim
   end
 
   always_ff @(posedge i_clk) begin
-    if (metric_done_r) begin
+    if (!i_rst_n) begin
+      out_metric_r <= '0;
+      out_hit_r    <= 1'b0;
+      out_index_r  <= '0;
+    end else if (metric_done_r) begin
       out_metric_r <= metric_r;
       out_hit_r    <= metric_r > energy_limit_r;
       out_index_r  <= index_slot_r;
@@ -396,26 +405,37 @@ module oui_sync_tim
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      base_r <= i_start_index;
-    end
-    if (i_open) begin
-      open_index_r <= i_open_index;
-    end
-    if (out_valid_r && (search_r == SEARCH_HIT)) begin
-      best_metric_r <= out_metric_r;
-      best_index_r  <= out_index_r;
-      span_r        <= SPAN_W'(1);
-      found_r       <= first_hit;
-      decide_r      <= out_index_r;
-    end else if (out_valid_r && (search_r == SEARCH_PEAK)) begin
-      if (better) begin
+    if (!i_rst_n) begin
+      base_r        <= '0;
+      open_index_r  <= '0;
+      best_metric_r <= '0;
+      best_index_r  <= '0;
+      span_r        <= '0;
+      found_r       <= 1'b0;
+      p0_r          <= '0;
+      decide_r      <= '0;
+    end else begin
+      if (i_start) begin
+        base_r <= i_start_index;
+      end
+      if (i_open) begin
+        open_index_r <= i_open_index;
+      end
+      if (out_valid_r && (search_r == SEARCH_HIT)) begin
         best_metric_r <= out_metric_r;
         best_index_r  <= out_index_r;
+        span_r        <= SPAN_W'(1);
+        found_r       <= first_hit;
+        decide_r      <= out_index_r;
+      end else if (out_valid_r && (search_r == SEARCH_PEAK)) begin
+        if (better) begin
+          best_metric_r <= out_metric_r;
+          best_index_r  <= out_index_r;
+        end
+        span_r   <= span_r + 1'b1;
+        p0_r     <= peak_index + 1'b1;
+        decide_r <= out_index_r;
       end
-      span_r   <= span_r + 1'b1;
-      p0_r     <= peak_index + 1'b1;
-      decide_r <= out_index_r;
     end
   end
 
