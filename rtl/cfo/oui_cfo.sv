@@ -112,7 +112,10 @@ module oui_cfo
   end
 
   always_ff @(posedge i_clk) begin
-    if (trim_take) begin
+    if (!i_rst_n) begin
+      trim_freq_r <= '0;
+      trim_idx_r  <= '0;
+    end else if (trim_take) begin
       trim_freq_r <= i_trim_freq;
       trim_idx_r  <= i_trim_idx;
     end
@@ -134,11 +137,18 @@ module oui_cfo
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_in_valid) begin
-      data_r <= i_in_data;
-      idx_r  <= i_in_idx;
+    if (i_in_valid) data_r <= i_in_data;
+  end
+
+  // carry the sample index
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idx_r      <= '0;
+      idx_hold_r <= '0;
+    end else begin
+      if (i_in_valid) idx_r <= i_in_idx;
+      if (step_r) idx_hold_r <= idx_r;
     end
-    if (step_r) idx_hold_r <= idx_r;
   end
 
   oui_sincos #(
@@ -213,7 +223,8 @@ module oui_cfo
   end
 
   always_ff @(posedge i_clk) begin
-    if (prod_valid && (prod_ant == ANT_W'(NUM_ANT - 1))) rot_idx_r <= idx_hold_r;
+    if (!i_rst_n) rot_idx_r <= '0;
+    else if (prod_valid && (prod_ant == ANT_W'(NUM_ANT - 1))) rot_idx_r <= idx_hold_r;
   end
 
   assign o_rot_valid = rot_valid_r;
