@@ -111,8 +111,13 @@ module oui_fft_bf_ram
     if (i_valid) begin
       out_r <= second ? sum : delayed;
       store_r[antenna] <= second ? difference : raw;
-      if (antenna == ANT_W'(NUM_ANT - 1)) write_address_r <= set_position[ADDRESS_W-1:0];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) write_address_r <= '0;
+    else if (i_valid && (antenna == ANT_W'(NUM_ANT - 1)))
+      write_address_r <= set_position[ADDRESS_W-1:0];
   end
 
   assign o_valid = valid_r;

@@ -148,9 +148,15 @@ module oui_fft_in
     end
   end
 
+  // Reset the ring because its head window is compared in every cycle, loaded or not.
   always_ff @(posedge i_clk) begin
-    if (desc_take) desc_queue_r[desc_write_pointer_r] <= i_desc;
-    if (desc_pop) done_desc_r <= head_desc;
+    if (!i_rst_n) begin
+      for (int d = 0; d < DESC_DEPTH; d++) desc_queue_r[d] <= '0;
+      done_desc_r <= '0;
+    end else begin
+      if (desc_take) desc_queue_r[desc_write_pointer_r] <= i_desc;
+      if (desc_pop) done_desc_r <= head_desc;
+    end
   end
 
   // issue window reads, one set every four cycles
@@ -230,7 +236,11 @@ module oui_fft_in
 
   always_ff @(posedge i_clk) begin
     push_data_r <= set_full_r ? set_r[antenna_r] : '0;
-    if (flush_active_r && (flush_count_r == '0)) flush_desc_r <= done_desc_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flush_desc_r <= '0;
+    else if (flush_active_r && (flush_count_r == '0)) flush_desc_r <= done_desc_r;
   end
 
   assign o_desc_ready  = desc_ready_r;

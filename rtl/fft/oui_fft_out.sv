@@ -96,7 +96,8 @@ module oui_fft_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_flush_valid) desc_r <= i_flush_desc;
+    if (!i_rst_n) desc_r <= '0;
+    else if (i_flush_valid) desc_r <= i_flush_desc;
   end
 
   always_ff @(posedge i_clk) begin
@@ -154,8 +155,16 @@ module oui_fft_out
     end
   end
 
+  // Reset every field of the beat but the tones, because the receiving units decode them in
+  // every cycle and mask them only with the valid bit.
   always_ff @(posedge i_clk) begin
-    if (clamped_valid_r) begin
+    if (!i_rst_n) begin
+      tone_r.desc  <= '0;
+      tone_r.expo  <= '0;
+      tone_r.bin   <= '0;
+      tone_r.first <= 1'b0;
+      tone_r.last  <= 1'b0;
+    end else if (clamped_valid_r) begin
       tone_r.data[clamped_antenna_r] <= clamped_r;
       tone_r.desc                    <= desc_r;
       tone_r.expo                    <= exponent_r;
