@@ -142,8 +142,18 @@ module oui_chest
     end
   end
 
+  // Reset every field of the beat but the tones, because the fields are decoded in every cycle
+  // and masked only with the valid bit.
   always_ff @(posedge i_clk) begin
-    if (i_tone_valid) in_r <= i_tone;
+    if (!i_rst_n) begin
+      in_r.desc  <= '0;
+      in_r.expo  <= '0;
+      in_r.bin   <= '0;
+      in_r.first <= 1'b0;
+      in_r.last  <= 1'b0;
+    end else if (i_tone_valid) begin
+      in_r <= i_tone;
+    end
   end
 
   // keep used training beats, marking the first and last of each symbol
@@ -238,7 +248,8 @@ module oui_chest
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_h_rd_en) sqrd_tone_r <= i_h_rd_tone;
+    if (!i_rst_n) sqrd_tone_r <= '0;
+    else if (i_h_rd_en) sqrd_tone_r <= i_h_rd_tone;
   end
 
   assign port_free  = !i_h_rd_en && !left_r && !right_r;

@@ -87,14 +87,19 @@ module oui_chest_queue
     end
   end
 
+  // Reset the beat fields of the skid entries, because the head is decoded ahead of its valid.
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < SKID_DEPTH; i++) begin
-      if (pop) begin
-        if (i < SKID_DEPTH - 1) skid_r[i] <= skid_r[i+1];
+    if (!i_rst_n) begin
+      for (int i = 0; i < SKID_DEPTH; i++) skid_r[i].info <= '0;
+    end else begin
+      for (int i = 0; i < SKID_DEPTH; i++) begin
+        if (pop) begin
+          if (i < SKID_DEPTH - 1) skid_r[i] <= skid_r[i+1];
+        end
       end
-    end
-    if (read_valid_r) begin
-      skid_r[int'(skid_count_r)-int'(pop)] <= beat_t'(ram_read_data);
+      if (read_valid_r) begin
+        skid_r[int'(skid_count_r)-int'(pop)] <= beat_t'(ram_read_data);
+      end
     end
   end
 
