@@ -107,8 +107,18 @@ module oui_trk
     else beat_valid_r <= i_tone_valid;
   end
 
+  // Reset every field of the beat but the tones, because the fields are decoded in every cycle
+  // and masked only with the valid bit.
   always_ff @(posedge i_clk) begin
-    if (i_tone_valid) beat_r <= i_tone;
+    if (!i_rst_n) begin
+      beat_r.desc  <= '0;
+      beat_r.expo  <= '0;
+      beat_r.bin   <= '0;
+      beat_r.first <= 1'b0;
+      beat_r.last  <= 1'b0;
+    end else if (i_tone_valid) begin
+      beat_r <= i_tone;
+    end
   end
 
   // fold the polarity index mod 127, since 128 = 1 mod 127
@@ -171,6 +181,14 @@ module oui_trk
   always_ff @(posedge i_clk) begin
     if (beat_valid_r && track_r && pilot_hit && !beat_r.first) begin
       capture_y_r[capture_count_r[PILOT_IDX_W-1:0]] <= beat_r.data;
+    end
+  end
+
+  // Reset the pilot numbers, because they select the channel and the signs in every cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_number_r <= '0;
+    end else if (beat_valid_r && track_r && pilot_hit && !beat_r.first) begin
       capture_number_r[capture_count_r[PILOT_IDX_W-1:0]] <= pilot_number;
     end
   end
@@ -242,7 +260,11 @@ module oui_trk
 
   // hold the symbol fields for the result
   always_ff @(posedge i_clk) begin
-    if (issue_valid && issue_last) begin
+    if (!i_rst_n) begin
+      pass_tag_r   <= '0;
+      pass_kind_r  <= SYM_LTF;
+      pass_index_r <= '0;
+    end else if (issue_valid && issue_last) begin
       pass_tag_r   <= symbol_r.tag;
       pass_kind_r  <= symbol_r.kind;
       pass_index_r <= symbol_r.idx;
@@ -320,7 +342,11 @@ module oui_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (fit_valid) begin
+    if (!i_rst_n) begin
+      correction_r.tag  <= '0;
+      correction_r.kind <= SYM_LTF;
+      correction_r.idx  <= '0;
+    end else if (fit_valid) begin
       correction_r.tag   <= pass_tag_r;
       correction_r.kind  <= pass_kind_r;
       correction_r.idx   <= pass_index_r;

@@ -177,8 +177,12 @@ module oui_trk_fit
   assign residual_base = moment_first ? '0 : residual_sum_r;
   assign moment_base   = moment_first ? '0 : moment_sum_r;
 
+  // Reset the sums because a mapped adder need not mask the old sum with the first mark.
   always_ff @(posedge i_clk) begin
-    if (moment_valid) begin
+    if (!i_rst_n) begin
+      residual_sum_r <= '0;
+      moment_sum_r   <= '0;
+    end else if (moment_valid) begin
       residual_sum_r <= residual_base + SR_W'(moment_residual_r);
       moment_sum_r   <= moment_base + SK_W'(moment_product_r);
     end

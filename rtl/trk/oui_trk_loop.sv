@@ -173,7 +173,8 @@ module oui_trk_loop
   assign update2_slip_slope = PART_W'(update2_slope_r) + (PART_W'(pending_slip_r) <<< SAMPLE_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    if (update2_valid_r) slip_slope_r <= update2_slip_slope;
+    if (!i_rst_n) slip_slope_r <= '0;
+    else if (update2_valid_r) slip_slope_r <= update2_slip_slope;
   end
 
   always_comb begin
@@ -195,7 +196,8 @@ module oui_trk_loop
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_symbol_valid) event_desc_r <= i_symbol_desc;
+    if (!i_rst_n) event_desc_r <= '0;
+    else if (i_symbol_valid) event_desc_r <= i_symbol_desc;
   end
 
   assign event_data = (event_desc_r.kind == SYM_DATA);
@@ -219,7 +221,10 @@ module oui_trk_loop
   end
 
   always_ff @(posedge i_clk) begin
-    if (event_valid_r) begin
+    if (!i_rst_n) begin
+      current_tag_r   <= '0;
+      current_index_r <= '0;
+    end else if (event_valid_r) begin
       current_tag_r   <= event_desc_r.ctx.tag;
       current_index_r <= event_desc_r.idx;
     end
@@ -247,8 +252,14 @@ module oui_trk_loop
   end
 
   always_ff @(posedge i_clk) begin
-    if (event_valid_r && event_send) begin
-      trim_freq_r  <= update2_trim_r;
+    if (event_valid_r && event_send) trim_freq_r <= update2_trim_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trim_index_r <= '0;
+      slip_r       <= '0;
+    end else if (event_valid_r && event_send) begin
       trim_index_r <= event_desc_r.win + SMP_IDX_W'(TRIM_LEAD) + SMP_IDX_W'(slip_direction);
       slip_r       <= slip_direction;
     end
