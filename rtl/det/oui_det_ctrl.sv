@@ -122,8 +122,17 @@ module oui_det_ctrl
     end
   end
 
+  // Reset the symbol fields of the queue, because the head is compared in every cycle.
   always_ff @(posedge i_clk) begin
-    if (correction_push) correction_queue_r[correction_write_r] <= i_corr;
+    if (!i_rst_n) begin
+      for (int c = 0; c < CORR_DEPTH; c++) begin
+        correction_queue_r[c].tag  <= '0;
+        correction_queue_r[c].kind <= SYM_LTF;
+        correction_queue_r[c].idx  <= '0;
+      end
+    end else if (correction_push) begin
+      correction_queue_r[correction_write_r] <= i_corr;
+    end
   end
 
   // capture the symbol at its start
@@ -228,7 +237,11 @@ module oui_det_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (enter) begin
+    if (!i_rst_n) begin
+      read_bin_r  <= '0;
+      read_tone_r <= '0;
+      row_meta_r  <= '0;
+    end else if (enter) begin
       read_bin_r       <= BIN_W'(signed_tone);
       read_tone_r      <= used_r;
       row_meta_r.row   <= symbol_r.nss_m1;

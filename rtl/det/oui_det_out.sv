@@ -81,7 +81,15 @@ module oui_det_out
   // write the rows of a tone by stream, the last row (layer 0) closes the tone
   always_ff @(posedge i_clk) begin
     if (i_valid) buffer_data_r[write_bank_r][slot_in] <= data;
-    if (i_valid && (i_meta.row == '0)) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        buffer_tone_r[b] <= '0;
+        buffer_last_r[b] <= 1'b0;
+      end
+    end else if (i_valid && (i_meta.row == '0)) begin
       buffer_tone_r[write_bank_r] <= i_meta.tone;
       buffer_last_r[write_bank_r] <= i_meta.last;
     end
@@ -116,7 +124,10 @@ module oui_det_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (emit_r) begin
+    if (!i_rst_n) begin
+      llr_r.user <= '0;
+      llr_r.last <= 1'b0;
+    end else if (emit_r) begin
       llr_r.user.tag    <= i_symbol.tag;
       llr_r.user.hdr    <= i_symbol.hdr;
       llr_r.user.sym    <= i_symbol.idx;
@@ -130,8 +141,13 @@ module oui_det_out
   // accumulate the error energy of each stream over the symbol
   assign energy_sum_nxt = (i_meta.first ? '0 : energy_sum_r[slot_in]) + ERR_ACC_W'(i_energy);
 
+  // Reset the sums because a mapped adder need not mask the old sum with the first mark.
   always_ff @(posedge i_clk) begin
-    if (i_valid) energy_sum_r[slot_in] <= energy_sum_nxt;
+    if (!i_rst_n) begin
+      for (int s = 0; s < MAX_STREAMS; s++) energy_sum_r[s] <= '0;
+    end else if (i_valid) begin
+      energy_sum_r[slot_in] <= energy_sum_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
