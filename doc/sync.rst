@@ -616,6 +616,111 @@ Latency
      - ``o_restart_valid``, fall of ``o_gain_lock``
      - 0
 
+Reset
+-----
+
+Reset puts the search in ``ST_SEARCH`` with the gain lock low, clears the NCO commands, the
+events and ``o_info``, and zeroes every history of the detector and the timing search. Every
+other register whose value can reach a detection, a restart, a coarse or fine load, the gain
+lock or the timing search is reset too, even where the RTL always loads it before reading it.
+A netlist that starts from X does not always mask such a register with the valid bit or the
+state that guards it, and a sum restarted by ``first ? '0 : sum`` can keep X bits of the old
+sum after mapping. The reset values never reach an output of the RTL, so the unit stays
+bit-exact with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 10 44
+
+   * - Register
+     - Module
+     - Flops
+     - Reason for the reset
+   * - ``meta_in_r``, ``meta_slot_r``, ``meta_r``
+     - ``oui_sync_acorr``
+     - 470
+     - Carry the search flag, epoch, index, plateau, ratio and threshold of each sample to
+       the detection and restart decisions
+   * - ``accumulator_re_r``, ``accumulator_im_r``, ``accumulator_p_r``
+     - ``oui_sync_acorr``
+     - 81
+     - Antenna sums restarted at the first slot. An X kept at a restart would enter the
+       running window sums and stay there
+   * - ``enough_r``, ``enough_square_r``, ``enough_compare_r``, ``ok_r``
+     - ``oui_sync_acorr``
+     - 4
+     - Power check and threshold result read by the detection
+   * - ``check_ok_r``, ``check_power_r``, ``check_plateau_r``, ``check_index_r``
+     - ``oui_sync_seq``
+     - 47
+     - Restart check, read one cycle after the detector result
+   * - ``det_index_r``, ``open_index_r``, ``p0_r``, ``rearm_index_r``, ``restart_index_r``,
+       ``settle_index_r``
+     - ``oui_sync_seq``
+     - 96
+     - Sample indices of the coarse load, fine load, timing window, re-arm, restart and settle
+       decisions
+   * - ``index_r``, ``index_slot_r``, ``out_index_r``, ``base_r``, ``open_index_r``,
+       ``best_index_r``, ``p0_r``, ``decide_r``
+     - ``oui_sync_tim``
+     - 128
+     - Sample indices of the search window, the peak and the decision
+   * - ``metric_r``, ``out_metric_r``, ``out_hit_r``, ``best_metric_r``
+     - ``oui_sync_tim``
+     - 91
+     - Metric restarted at antenna 0, and the hit and peak compares of the search
+   * - ``span_r``, ``found_r``
+     - ``oui_sync_tim``
+     - 4
+     - Peak span count and the found flag of ``o_found``
+   * - ``p0_r``, ``relative_r``, ``relative_hold_r``, ``term_relative_r``
+     - ``oui_sync_fcfo``
+     - 64
+     - Place each sample in the packet for the window and the done strobe. ``p0_r`` is read
+       at every sample, long before the first packet loads it
+   * - ``accumulator_re_r``, ``accumulator_im_r``, ``sum_re_r``, ``sum_im_r``
+     - ``oui_sync_fcfo``
+     - 102
+     - Sums restarted at the first antenna and at the first window sample. An X kept there
+       would reach the NCO and every later derotated sample
+
+These registers are left without reset:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Register
+     - Module
+     - Reason
+   * - ``data_r``
+     - ``oui_sync_in``
+     - Sample set, read only behind ``o_in_valid``
+   * - ``current_r``, ``delayed_r``, ``correlation_r``, ``difference_*_r``, the normalizing
+       and squaring stages
+     - ``oui_sync_acorr``
+     - Data loaded by the slot and stage strobes before the next stage reads them
+   * - Term, partial, half, ``first_*_r``, ``x_*_r``, square, magnitude and energy stages
+     - ``oui_sync_tim``
+     - Data that either follows the reset history in every cycle or is loaded by the slot
+       strobes ahead of use
+   * - ``current_r``, ``old_r``, ``term_re_r``, ``term_im_r``
+     - ``oui_sync_fcfo``
+     - Data read only behind the chain and term strobes
+   * - ``coarse_freq_r``, ``fine_total_r``, ``fine_angle_r``, ``cordic_re_r``,
+       ``cordic_im_r``
+     - ``oui_sync_seq``
+     - NCO values and CORDIC operands, loaded before the load strobe or the CORDIC valid
+       that reads them
+   * - Stage registers
+     - ``oui_cordic``, ``oui_cmul``, ``oui_sincos``
+     - Feed-forward stages behind their own valid pipelines
+
+Note that the history RAM of ``oui_sync_fcfo`` returns X for the first 128 samples after a
+power-up, because its words have not been written. Those products reach the antenna sums, and
+only a netlist that masks the old sum at each restart clears them. A reset cannot remove this
+X, so look here first if a gate-level run shows an unknown fine CFO.
+
 Measured acquisition
 --------------------
 
