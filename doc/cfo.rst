@@ -117,3 +117,31 @@ Output
 ``o_rot_idx`` is its ``i_in_idx``. ``o_rot_valid`` pulses exactly 12 cycles after
 ``i_in_valid``, so the derotated set of a sample is complete before the next sample arrives
 when strobes come every ten cycles, and the unit never stalls.
+
+Reset
+-----
+
+Reset clears the increment, the phase, the load flag, the pending trim and every valid bit.
+The registers below are reset as well, although the RTL loads each before reading it, because a
+netlist that starts from X does not always mask them with the flag or valid bit that guards
+them. An unknown increment would stay in the phase until the next clear and reach every
+derotated sample, and with it the timing search of ``oui_sync``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 10 55
+
+   * - Register
+     - Flops
+     - Reason
+   * - ``trim_freq_r``, ``trim_idx_r``
+     - 40
+     - Trim and its sample, read by the due test and added to the increment
+   * - ``idx_r``, ``idx_hold_r``, ``rot_idx_r``
+     - 48
+     - Sample index carried to ``o_rot_idx``, which places samples in the FFT window and the
+       timing search
+
+The sample set ``data_r``, the output set ``rot_r`` and the stages of ``oui_sincos`` and
+``oui_cmul`` are data read only behind their valid bits and are not reset. The antenna delay
+follows the reset slot register in every cycle, so it is known before reset is released.
