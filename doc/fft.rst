@@ -414,6 +414,52 @@ beat, because only the results of real frames are sent. The RAMs are neither wri
 while ``i_rst_n`` is low, whatever the state before reset. No descriptor is accepted during
 reset (``o_desc_ready`` is low), and sets on ``i_rot_valid`` are ignored.
 
+Every register that holds a descriptor, a bank, a tag, a bin or a first or last mark is reset
+as well, although the RTL loads each before a valid bit lets it out. The downstream units
+decode these fields in every cycle and mask them only with the valid bit, which a netlist that
+starts from X does not always do. The tone buffer hold is one such case. It copies the bank and
+tag of ``desc_r`` in every idle cycle, so without the reset ``o_tb_hold`` carried an unknown
+bank and tag from reset to the first symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 10 40
+
+   * - Register
+     - Module
+     - Flops
+     - Reason
+   * - ``desc_queue_r``, ``done_desc_r``
+     - ``oui_fft_in``
+     - 210
+     - The head window is compared with the head index in every cycle, and the finished
+       descriptor feeds the flush
+   * - ``flush_desc_r``
+     - ``oui_fft_in``
+     - 70
+     - Descriptor of ``o_flush_desc``
+   * - ``desc_r``
+     - ``oui_fft_out``
+     - 70
+     - Descriptor of the beats of a symbol
+   * - ``tone_r`` except ``data``
+     - ``oui_fft_out``
+     - 83
+     - Descriptor, exponent, bin and marks of the beat on the tone stream
+   * - ``write_address_r``
+     - ``oui_fft_bf_ram``
+     - 6
+     - Delay RAM write address
+   * - ``desc_r``
+     - ``oui_fft_tbuf``
+     - 70
+     - Descriptor of the held symbol, whose bank and tag reach ``o_tb_hold``
+
+The FIFO set ``set_r``, the pushed value, the butterfly and twiddle stages, the squares of the
+exponent and the read word of the tone buffer are data behind valid bits and are not reset.
+The tone buffer keeps its exponent ``exponent_r`` in its own register without reset. It is
+read only with ``o_tb_sym_valid`` and only scales the data.
+
 Assertions
 ----------
 

@@ -84,8 +84,7 @@ module oui_fft_tbuf
     end
   end
 
-  // hold the accepted symbol's descriptor
-  // Reset the descriptor because its bank and tag reach the hold in every idle cycle.
+  // Reset the held descriptor, because its bank and tag reach the hold in every idle cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) desc_r <= '0;
     else if (accept) desc_r <= i_tone.desc;
