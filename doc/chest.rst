@@ -294,3 +294,32 @@ Reset
 Reset returns the pass state, the queue, the ready count and every valid output to zero. The
 contents of the H store are not reset, and a read of a tone that is not final returns an
 undefined word.
+
+The registers below are reset as well, because their fields are decoded in every cycle and
+masked only with a valid bit, which a netlist that starts from X does not always do. The reset
+values never reach an output of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 10 40
+
+   * - Register
+     - Module
+     - Flops
+     - Reason
+   * - ``in_r`` except ``data``
+     - ``oui_chest``
+     - 83
+     - Descriptor, bin and marks of the input beat, decoded into the push and the used count
+   * - ``sqrd_tone_r``
+     - ``oui_chest``
+     - 7
+     - Tone of the smoothing reads on the shared read port
+   * - ``skid_r[i].info``
+     - ``oui_chest_queue``
+     - 138
+     - Beat fields of the skid entries, decoded by the update at the head
+
+The tones of ``in_r`` and of the skid entries, the stages of ``oui_chest_update``,
+``oui_chest_read`` and ``oui_chest_noise``, and the read word of the H store are data behind
+valid bits and are not reset.
