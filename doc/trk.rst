@@ -465,6 +465,67 @@ Reset clears the capture state, the pass in progress, the loop state and the out
 The pilot channel copies are data and are not reset. A symbol whose tone stream is cut by
 reset gets no correction, and the loops restart at the next data symbol 0.
 
+Every register whose value can reach a strobe, a tag, kind or index match, or a pilot select
+is reset too, even where the RTL loads it before reading it. A netlist that starts from X does
+not always mask such a register with the valid bit that guards it. The sums restarted by
+``first ? '0 : sum`` are reset for the same reason. A mapped adder need not mask every old sum
+bit at the restart, so an unknown sum could keep X bits in every later angle. The reset values
+never reach an output of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 16 10 42
+
+   * - Register
+     - Module
+     - Flops
+     - Reason
+   * - ``sum_re_r``, ``sum_im_r``
+     - ``oui_trk_corr``
+     - 80
+     - Pilot correlator sums, restarted at the first term of each pilot or header
+   * - ``residual_sum_r``, ``moment_sum_r``
+     - ``oui_trk_fit``
+     - 44
+     - Fit sums, restarted at the first angle of a symbol
+   * - ``beat_r`` except ``data``
+     - ``oui_trk``
+     - 83
+     - Descriptor, bin and marks of the beat, decoded into the pilot match and the symbol
+   * - ``capture_number_r``
+     - ``oui_trk``
+     - 18 (12 in the minimum build)
+     - Pilot numbers, which select the channel, the signs and the tone in every cycle
+   * - ``pass_tag_r``, ``pass_kind_r``, ``pass_index_r``
+     - ``oui_trk``
+     - 19
+     - Symbol of the pass, copied into the correction
+   * - ``correction_r`` except ``phase`` and ``slope``
+     - ``oui_trk``
+     - 19
+     - Tag, kind and index of ``o_corr``, matched by ``oui_det`` against the held symbol
+   * - ``event_desc_r``
+     - ``oui_trk_loop``
+     - 70
+     - Descriptor of the next symbol, decoded into start, continue and send
+   * - ``current_tag_r``, ``current_index_r``
+     - ``oui_trk_loop``
+     - 16
+     - Symbol in the loops, compared with the next one
+   * - ``slip_slope_r``
+     - ``oui_trk_loop``
+     - 26
+     - Slope for the slip decision, which sets ``o_slip_valid``
+   * - ``trim_index_r``, ``slip_r``
+     - ``oui_trk_loop``
+     - 18
+     - Sample of the trim and the slip direction
+
+The captured pilot tones, the pilot channel copies, the correlator products, the angle and fit
+stages, the header phase and the loop products are data behind valid bits and are not reset.
+The term marks of the correlator and the fit travel in delay lines without reset. Their inputs
+come from reset registers, so they are known before reset is released.
+
 Assertions
 ----------
 
