@@ -516,6 +516,48 @@ Reset returns the detector to idle, empties the correction queue, sets the credi
 abandoned without a release. The pipeline registers of the datapath are not reset and never
 reach a valid beat.
 
+The registers below are reset as well, because their fields are decoded in every cycle or
+carried into the beat fields, and a netlist that starts from X does not always mask them with
+the count or valid bit that guards them. The reset values never reach an output of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 10 40
+
+   * - Register
+     - Module
+     - Flops
+     - Reason
+   * - ``correction_queue_r`` tag, kind and index
+     - ``oui_det_ctrl``
+     - 76
+     - The head is matched against the held symbol in every cycle
+   * - ``read_bin_r``, ``read_tone_r``
+     - ``oui_det_ctrl``
+     - 14
+     - Read addresses of the tone buffer and the QR store
+   * - ``row_meta_r``
+     - ``oui_det_ctrl``
+     - 12
+     - Row, tone and marks that travel with each row to the beat
+   * - ``buffer_tone_r``, ``buffer_last_r``
+     - ``oui_det_out``
+     - 16
+     - Tone and last mark of a closed tone, read by the emit and the error strobe
+   * - ``llr_r`` except ``data``
+     - ``oui_det_out``
+     - 27
+     - TUSER and TLAST fields of the beat
+   * - ``energy_sum_r``
+     - ``oui_det_out``
+     - 160 (80 in the minimum build)
+     - Error sums restarted by ``first ? '0 : sum``, which a mapped adder need not mask
+
+The phase and slope of the queued corrections, the LLR data of the beat and of the reorder
+buffer, ``error_energy_r`` and the stages of the rotation, row, cancellation and LLR
+pipelines are data behind valid bits and are not reset. ``oui_ctl`` copies the error energy
+only with ``o_err_valid``.
+
 Assertions
 ----------
 
