@@ -409,6 +409,16 @@ counter to 0 and the next header-pass bank to 0, and clears the status, counters
 interrupt. The first cycle out of reset is the one after the first clock edge at which
 ``i_rst_n`` is sampled high. In it ``o_hdr_ready`` and ``o_apb_pready`` are high.
 
+No register of the unit needed a reset added for gate-level runs from X. The storage words of
+the output queue (``oui_fifo``) and of the elastic buffer RAM are the only state without
+reset. The queue head is taken only when the queue is not empty, and a buffer word is read
+only after the detector has written it.
+
+The library modules shared with the other units keep their data registers without reset.
+``oui_delay`` resets only its valid bits, ``oui_fifo`` only its pointers and count, and
+``oui_ram_1r1w`` nothing. Each unit that uses them either feeds them from reset registers or
+reads them only behind a reset valid bit.
+
 Assertions
 ----------
 
