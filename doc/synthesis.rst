@@ -232,28 +232,33 @@ this offset. The results are listed below, and in none of them does a strobe go 
        configuration outputs known at every strobe
 
 The phase of ``oui_trk`` is unknown from the header on because of X-pessimism, not because of a
-fault. The pilot correlator in ``oui_trk_corr`` gives its sum registers no reset and starts
-each sum with ``product_first ? '0 : sum``, which does not depend on the old sum. In the
+fault. In the replayed RTL, the pilot correlator in ``oui_trk_corr`` gave its sum registers no
+reset and started each sum with ``product_first ? '0 : sum``, which does not depend on the old
+sum. In the
 netlist, the mapped adder logic does not mask every old sum bit with the first mark, so the
 first term of the header sum leaves some bits of the sum X. The X spreads through the following
 terms from cycle 14,355, and every later angle inherits it. With the 80 sum flops loaded with 0
 after reset, and again with 1, the gate-level unit delivers all four corrections known and
 equal to the RTL's. The RTL unit, run in Verilator with all-zero, all-one and two random
-initial states, gives the same corrections every time.
+initial states, gives the same corrections every time. The present RTL resets the sums.
 
 One other unknown that the RTL run cannot show was found and ruled out. The tone buffer of
-``oui_fft`` loads its descriptor register only when it accepts a symbol and gives it no reset,
-so ``o_tb_sym_desc`` is X from reset to the first symbol. ``oui_fft_tbuf`` and ``oui_det_ctrl``
+``oui_fft`` loaded its descriptor register only when it accepted a symbol and gave it no reset,
+so ``o_tb_sym_desc`` was X from reset to the first symbol. ``oui_fft_tbuf`` and ``oui_det_ctrl``
 copy its bank and tag into their hold outputs in every idle cycle with the hold's valid bit
 low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the netlist until then.
-``oui_sqrd`` replayed with both in that state keeps its outputs known. A reset for the register
-was not added, because it needs the descriptor split from the exponent register, which is more
-than a one-line change.
+``oui_sqrd`` replayed with both in that state keeps its outputs known. The present RTL resets
+the descriptor and keeps the exponent in its own register without reset.
 
 Because no unit alone turns a strobe X, the unknown valid comes from a combination that the
 single-unit runs do not reproduce, or from ``oui_sync``, which was not replayed. The whole
 netlist was not replayed again. The unit replays were one-off diagnostic runs and are not part
 of the make targets.
+
+After these replays, every unit but ``oui_sqrd`` was searched for registers without reset whose
+value can reach a valid, state, bank, tag, pointer or count decision, and those found were
+given a reset. The Reset section of each unit document lists them with the registers that were
+left. No netlist of the RTL with these resets has been synthesized or replayed.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
 as netlists against the model. A run of the first three together was stopped after 55 minutes

@@ -207,7 +207,9 @@ second line).
   the RTL run, every unit but `oui_sync` keeps its strobes known, so the cause is open
   (`doc/synthesis.rst`). The unknown phase of the `oui_trk` corrections in the netlist is
   X-pessimism of the cell models on an unreset correlator sum: forced to 0 or to 1, the sum
-  gives the RTL's corrections. The earlier route, `make gate-sim` with the class-based
+  gives the RTL's corrections. The present RTL resets that sum, the tone-buffer descriptor and
+  the other registers of the reset audit in the unit documents, but no netlist of it has been
+  synthesized or replayed. The earlier route, `make gate-sim` with the class-based
   testbench in Verilator, did not build the whole netlist (out of memory at 9 GB, and stopped
   after 32 minutes at 10.2 GB). With `GATE_UNITS` lists, `smoke` passed with `oui_fft`,
   `oui_trk`, `oui_cfo` and `oui_ctl` as netlists before their pipelining.
