@@ -556,7 +556,8 @@ the count or valid bit that guards them. The reset values never reach an output 
 The phase and slope of the queued corrections, the LLR data of the beat and of the reorder
 buffer, ``error_energy_r`` and the stages of the rotation, row, cancellation and LLR
 pipelines are data behind valid bits and are not reset. ``oui_ctl`` copies the error energy
-only with ``o_err_valid``.
+only with ``o_err_valid``. If you add a field to the row metadata or the beat, give it a reset
+too.
 
 Assertions
 ----------

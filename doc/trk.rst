@@ -524,7 +524,8 @@ never reach an output of the RTL.
 The captured pilot tones, the pilot channel copies, the correlator products, the angle and fit
 stages, the header phase and the loop products are data behind valid bits and are not reset.
 The term marks of the correlator and the fit travel in delay lines without reset. Their inputs
-come from reset registers, so they are known before reset is released.
+come from reset registers, so they are known before reset is released. If you add a sum that
+restarts with a first mark, give it a reset too.
 
 Assertions
 ----------
