@@ -673,11 +673,11 @@ bit-exact with the model.
      - ``oui_sync_tim``
      - 4
      - Peak span count and the found flag of ``o_found``
-   * - ``p0_r``, ``relative_r``, ``relative_hold_r``, ``term_relative_r``
+   * - ``p0_r``, ``index_r``, ``index_hold_r``, ``term_relative_r``
      - ``oui_sync_fcfo``
      - 64
-     - Place each sample in the packet for the window and the done strobe. ``p0_r`` is read
-       at every sample, long before the first packet loads it
+     - Place each term in the packet for the window and the done strobe. ``p0_r`` is read
+       at every term, long before the first packet loads it
    * - ``accumulator_re_r``, ``accumulator_im_r``, ``sum_re_r``, ``sum_im_r``
      - ``oui_sync_fcfo``
      - 102

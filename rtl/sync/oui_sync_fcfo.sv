@@ -27,7 +27,7 @@ module oui_sync_fcfo
   smp_set_t                     current_r;
   smp_set_t                     old_r;
   smp_set_t                     ram_read_data;
-  logic        [ SMP_IDX_W-1:0] relative_r;
+  logic        [ SMP_IDX_W-1:0] index_r;
   logic        [     CHAIN-1:0] chain_r;
   logic        [ ANTENNA_W-1:0] antenna;
 
@@ -42,7 +42,7 @@ module oui_sync_fcfo
   logic signed [  FINE_C_W-1:0] term_im_r;
   logic                         term_valid_r;
   logic        [ SMP_IDX_W-1:0] term_relative_r;
-  logic        [ SMP_IDX_W-1:0] relative_hold_r;
+  logic        [ SMP_IDX_W-1:0] index_hold_r;
 
   // window sum
   logic                         active_r;
@@ -80,14 +80,14 @@ module oui_sync_fcfo
     if (chain_r[0]) old_r <= ram_read_data;
   end
 
-  // place the sample in the packet
+  // carry the sample index with its term
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      relative_r      <= '0;
-      relative_hold_r <= '0;
+      index_r      <= '0;
+      index_hold_r <= '0;
     end else begin
-      if (i_rot_valid) relative_r <= i_rot_idx - p0_r;
-      if (chain_r[1]) relative_hold_r <= relative_r;
+      if (i_rot_valid) index_r <= i_rot_idx;
+      if (chain_r[1]) index_hold_r <= index_r;
     end
   end
 
@@ -151,9 +151,11 @@ module oui_sync_fcfo
     end
   end
 
+  // Place the term in the packet only as it leaves the chain, so that a term already in
+  // flight at a start is placed against the new p0 and falls outside the window.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) term_relative_r <= '0;
-    else if (chain_r[CHAIN-1]) term_relative_r <= relative_hold_r;
+    else if (chain_r[CHAIN-1]) term_relative_r <= index_hold_r - p0_r;
   end
 
   // accumulate over the second long symbol
