@@ -341,55 +341,103 @@ The H word of a tone enters a norm stage, which forms the starting norms and the
 and streams the eight rows one per cycle through one stage group per column step. Reads are
 issued on a fixed eight-cycle grid. Each step accumulates ``P`` as the rows go in, writes
 them to a row buffer of 1R1W RAM, and reads them back once ``rv`` is known, about 30 cycles
-later. The pivot, the norms and the rows of ``R`` found so far travel with the tone through a
-small 1R1W RAM in each step. A step passes row ``r`` on 38 cycles after it took it, which is
-6 modulo 8, so the four steps use the shared reciprocal square root in four different cycles
-of the tone slot. Each step writes its own layer of the QR store, whose words are split into
-one RAM per layer and read in parallel, so the read port stays as stated under QR store.
-
-Column slots
-~~~~~~~~~~~~
-
-Step ``k`` can only work on the columns that are not yet done, which are its pivot and
-``MAX_STREAMS - k - 1`` others, so it holds ``W = MAX_STREAMS - k`` column slots and no more.
-The mathematics above is written on the stream index ``s``. The hardware works on slot
-positions, and a small map carries the stream index of each position with the tone.
-
-In the norm stage, position ``i`` holds stream ``i`` and the empty streams of a pass with fewer
-than ``MAX_STREAMS`` streams are marked done. Before the rows of a tone enter step ``k``, they
-are permuted once, from the ``W + 1`` positions that step ``k - 1`` passes on (the ``W``
-positions of the norm stage for step 0), as follows.
-
-- Position 0 takes the pivot.
-- Position ``1 + i`` takes the ``i``-th position other than the pivot, in ascending position
-  order.
-- Step ``k - 1`` drops its own pivot, position 0, when it passes the rows on, so the
-  permutation of step ``k`` sees only columns that step ``k - 1`` did not take.
-
-Every position carries its column's entries, its downdated norm, its done mark, its stream
-index and the entries ``rv`` that the earlier steps formed for that column. Because the
-positions other than the pivot keep their relative order, and the norm stage puts the streams
-in ascending order, positions stay in ascending stream order among the columns that are not
-done. The pivot search of the next step, the lowest position on a tie, therefore picks the
-lowest stream on a tie, as stated under Column steps. Empty streams and done columns sort
-behind every live one, because they are never picked.
-
-Step ``k`` writes ``order[k]`` as the stream index of its position 0, ``r_diag[k]``,
-``r_gain[k]``, ``snr[k]`` and ``q[k]`` from position 0, and ``r_off(l, k)`` for ``l < k`` from
-the ``rv`` entries that position 0 carries. The permutation is one multiplexer per position on
-the pivot index, which is known from the previous step, and no search. The last step,
-``k = MAX_STREAMS - 1``, holds its pivot alone (one slot in the two-stream build's second
-step). A step of a pass with ``Nss <= k`` finds no live column and writes the zero layer with
-``order[k] = k``. The stream order is a permutation before and after every step, so layers
-from ``Nss`` up still carry ``order[l] = l``.
-
-No result changes with the slots. Every product, rounding and comparison of a column is the
-same as on its stream slot, only the place where it is computed moves.
+later. The norms, the stream order and the entries of ``R`` found so far travel with the tone
+through a small 1R1W RAM in each step. A step passes row ``r`` on 38 cycles after it took it,
+which is 6 modulo 8, so the four steps use the shared reciprocal square root in four
+different cycles of the tone slot. Each step writes its own layer of the QR store, whose
+words are split into one RAM per layer and read in parallel, so the read port stays as stated
+under QR store. The RAM of layer ``l`` holds only the ``l`` entries ``r_off(j, l)``, ``j < l``,
+that the layer can have, and a read returns the others as zero.
 
 A tone's last layer is written 168 cycles after its read (92 in the two-stream build). In the
 ready order the last of 114 tones is read about 1,210 cycles after the last training sample, so
 the pass ends at about 1,385 cycles, before the first data symbol leaves the FFT at about 1,460
 cycles with the 0.4 us GI.
+
+Column slots
+~~~~~~~~~~~~
+
+Step ``k`` can only work on the columns that are not yet done, which are its pivot and
+``MAX_STREAMS - k - 1`` others, so it holds ``W = MAX_STREAMS - k`` column positions and no
+more. The mathematics above is written on the stream index ``s``. The hardware works on
+positions, and each position carries the stream index of its column with the tone.
+
+In the norm stage, position ``i`` holds stream ``i``, and the empty streams of a pass with
+fewer than ``MAX_STREAMS`` streams are marked done. The norm stage, and every step for the
+step after it, passes on ``W`` positions and the pivot index among them. Step ``k`` permutes
+them in its input register, with the pivot index taken with row 0 and held for rows 1 to 7:
+
+- Position 0 takes the pivot.
+- Position ``1 + i`` takes the ``i``-th position other than the pivot, in ascending position
+  order.
+
+Each position is one multiplexer on the pivot index, and no search. Step ``k`` passes on
+positions 1 to ``W - 1`` only, so the pivot it took never reaches the next step.
+
+Every position carries its column's entries, its downdated norm, its done mark, its stream
+index and the entries ``rv`` that the earlier steps formed for that column, the entry of step
+``l`` at index ``l``. Because the positions other than the pivot keep their relative order,
+and the norm stage puts the streams in ascending order, the positions stay in ascending
+stream order. The pivot search, the lowest position on a tie, therefore picks the lowest
+stream on a tie, as stated under Column steps. Empty streams sit behind every live one and
+are never picked. When no position is live, the search returns position 0 and the
+permutation leaves the order as it is.
+
+With the pivot in position 0, step ``k`` has these products:
+
+- ``P[p]`` is the pivot norm, accumulated from the two squares of ``a[r][p]``, because its
+  imaginary part is zero.
+- ``P``, ``c``, ``rv``, the downdate squares and the row update exist for positions 1 to
+  ``W - 1`` only, because ``rv[p]`` is zero and the pivot column becomes zero.
+- ``g`` and ``q`` come from position 0 without a multiplexer.
+
+The last step, ``k = MAX_STREAMS - 1``, holds its pivot alone (the second step of the
+two-stream build). It has no row update and passes nothing on.
+
+Step ``k`` writes ``order[k]`` as the stream index of its position 0, ``r_diag[k]``,
+``r_gain[k]``, ``snr[k]`` and ``q[k]`` from position 0, and ``r_off(l, k)`` for ``l < k`` from
+the ``rv`` entries that position 0 carries. A step of a pass with ``Nss <= k`` finds no live
+column and writes the zero layer with ``order[k] = k``, so layers from ``Nss`` up still carry
+``order[l] = l``.
+
+No result changes with the positions. Every product, rounding and comparison of a column is
+the same as on its stream slot, only the place where it is computed moves. The multipliers of
+each step, counted as ``oui_sqrd_mul`` instances in the Yosys elaboration (a complex product
+is four), are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Step
+     - Positions (default build)
+     - Multipliers (default build)
+     - Positions (two-stream build)
+     - Multipliers (two-stream build)
+   * - 0
+     - 4
+     - 40
+     - 2
+     - 16
+   * - 1
+     - 3
+     - 28
+     - 1
+     - 4
+   * - 2
+     - 2
+     - 16
+     -
+     -
+   * - 3
+     - 1
+     - 4
+     -
+     -
+
+Each step also has four inline partial products for ``g`` and the product ``m y``, which the
+table does not count. Before this layout every step had 50 in the default build and 26 in the
+two-stream build.
 
 Pipeline
 ~~~~~~~~
@@ -418,9 +466,14 @@ In a column step, with row 0 entering in cycle 0, the paths are:
      - Stages
      - Stages in order
      - Result in cycle
+   * - Permutation
+     - 1
+     - One multiplexer per position on the pivot index, into the input register
+     - Row ``r`` in ``r + 1``
    * - ``conj(a[r][p]) a[r][s]`` and ``P``
      - 4
-     - Partial products, products, sums, accumulation
+     - Partial products, products, sums, accumulation, the pivot norm from two squares in
+       the same stages
      - ``P`` complete in 12
    * - Request of the shared unit
      - 1
@@ -449,7 +502,7 @@ In a column step, with row 0 entering in cycle 0, the paths are:
    * - Downdate and next pivot
      - 3 after ``rv``, then 2
      - Partial products and squares of ``rv`` (23 by 23), sum, then the downdate and the next
-       pivot, with all pairs of slots compared at once
+       pivot, with all pairs of positions compared at once
      - Downdate in ``R + 6``, next pivot in ``R + 7``
    * - ``g``
      - 3
@@ -527,6 +580,49 @@ The reciprocal square root, good to about ``2^-13.7``, dominates these errors, s
 much weaker than the strongest column (a nearly rank deficient channel, ``c > 64``, which
 the test draws on purpose for about 15% of its tones) has ``r_kk`` and ``q`` dominated by
 rounding. Its ``r_kk`` never falls below the ``sigma^2`` floor, so its LLRs stay finite.
+
+Reset
+-----
+
+Every valid, state, pointer and count register of the unit has a synchronous reset. Registers
+that carry the payload of a tone have none. Some of them hold a control field, and every
+decision that reads one is qualified by a valid bit that is reset or by a load that precedes
+it, so an unknown value before the first load cannot reach a decision. These registers are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 28 38
+
+   * - Register
+     - Control field
+     - Qualified by
+   * - Read tag delay of ``oui_sqrd``
+     - Bank, last mark and tone of a read
+     - Its own valid, ``rd_valid``
+   * - ``next_tone_r``
+     - H read address
+     - ``o_h_rd_en``, and it is loaded in every cycle from reset registers
+   * - Tag delay of the shared reciprocal square root
+     - Requester and the one-stream tone metadata
+     - Its own valid
+   * - Row index delays of each step
+     - Row index
+     - The valid of the same delay line
+   * - ``pivot_held_r`` of each step
+     - Pivot index of rows 1 to 7
+     - Loaded with row 0 of the same tone
+   * - Side RAM, ``side_r``, ``side_held_r`` and ``layer_meta_r`` of each step
+     - Bank, last mark and tone of a layer
+     - ``o_layer_valid`` of the step, and the pass completion that reads it
+   * - Two-entry buffer of ``oui_sqrd_coef``
+     - Exponent ``j`` and the active mark of a tone
+     - The pointers of the buffer, which are reset
+
+The row index that a step passes on (``out_idx_r``) is reset. The next step loads it in every
+cycle into its own row index register, so without the reset that register would be unknown
+after reset for steps 1 and up. It reached no decision without its valid, and no result
+changes. The bank and tag of ``i_tb_hold`` and ``i_det_hold`` can be unknown until the first
+symbol, and the unit reads them only together with their valid bit.
 
 Ports
 -----
