@@ -133,16 +133,13 @@ module oui_sqrd
   logic                           norm_valid;
   logic        [   ROW_IDX_W-1:0] norm_idx;
   row_t                           norm_row;
-  side_t                          norm_side;
-  logic        [       STREAMS:0] step_valid;
-  logic        [   ROW_IDX_W-1:0] step_idx           [STREAMS+1];
-  row_t                           step_row           [STREAMS+1];
-  side_t                          step_side          [STREAMS+1];
+  logic        [      SLOT_W-1:0] norm_pivot;
+  logic        [   side_w(0)-1:0] norm_side;
   logic        [     STREAMS-1:0] step_rs_valid;
-  logic        [      RS_X_W-1:0] step_rs_x          [  STREAMS];
+  logic        [      RS_X_W-1:0] step_rs_x          [STREAMS];
   logic        [     STREAMS-1:0] step_layer_valid;
-  meta_t                          step_layer_meta    [  STREAMS];
-  layer_t                         step_layer         [  STREAMS];
+  meta_t                          step_layer_meta    [STREAMS];
+  layer_t                         step_layer         [STREAMS];
 
   // layer writes
   logic        [     STREAMS-1:0] wr_en;
@@ -423,16 +420,44 @@ module oui_sqrd
       .o_valid  (norm_valid),
       .o_row_idx(norm_idx),
       .o_row    (norm_row),
+      .o_pivot  (norm_pivot),
       .o_side   (norm_side)
   );
 
-  assign step_valid[0] = norm_valid;
-  assign step_idx[0]   = norm_idx;
-  assign step_row[0]   = norm_row;
-  assign step_side[0]  = norm_side;
-
-  // chain one stage group per column step
+  // Chain one stage group per column step. Step k holds the MAX_STREAMS - k columns that are
+  // left, and passes all but its pivot on.
   for (genvar k = 0; k < STREAMS; k++) begin : g_step
+    localparam int WIDTH = STREAMS - k;
+    localparam int OUT_WIDTH = (WIDTH > 1) ? WIDTH - 1 : 1;
+
+    logic                     valid;
+    logic [    ROW_IDX_W-1:0] idx;
+    v_t   [        WIDTH-1:0] row;
+    logic [       SLOT_W-1:0] pivot;
+    logic [    side_w(k)-1:0] side;
+    // The last step passes no rows on.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                     out_valid;
+    logic [    ROW_IDX_W-1:0] out_idx;
+    v_t   [    OUT_WIDTH-1:0] out_row;
+    logic [       SLOT_W-1:0] out_pivot;
+    logic [side_w(k + 1)-1:0] out_side;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (k == 0) begin : g_first
+      assign valid = norm_valid;
+      assign idx   = norm_idx;
+      assign row   = norm_row;
+      assign pivot = norm_pivot;
+      assign side  = norm_side;
+    end else begin : g_next
+      assign valid = g_step[k-1].out_valid;
+      assign idx   = g_step[k-1].out_idx;
+      assign row   = g_step[k-1].out_row;
+      assign pivot = g_step[k-1].out_pivot;
+      assign side  = g_step[k-1].out_side;
+    end
+
     oui_sqrd_step #(
         .STEP(k)
     ) u_step (
@@ -440,20 +465,22 @@ module oui_sqrd
         .i_rst_n      (i_rst_n),
         .i_floor_v    (floor_v_r),
         .i_inv_m      (pass_inv_m_r),
-        .i_valid      (step_valid[k]),
-        .i_row_idx    (step_idx[k]),
-        .i_row        (step_row[k]),
-        .i_side       (step_side[k]),
+        .i_valid      (valid),
+        .i_row_idx    (idx),
+        .i_row        (row),
+        .i_pivot      (pivot),
+        .i_side       (side),
         .o_rs_valid   (step_rs_valid[k]),
         .o_rs_x       (step_rs_x[k]),
         .i_rs_valid   (rs_valid && (rs_tag[RS_TAG_W-1-:ID_W] == ID_STEP + ID_W'(k))),
         .i_rs_m       (rs_m),
         .i_rs_j       (rs_j),
         .i_rs_y       (rs_y),
-        .o_valid      (step_valid[k+1]),
-        .o_row_idx    (step_idx[k+1]),
-        .o_row        (step_row[k+1]),
-        .o_side       (step_side[k+1]),
+        .o_valid      (out_valid),
+        .o_row_idx    (out_idx),
+        .o_row        (out_row),
+        .o_pivot      (out_pivot),
+        .o_side       (out_side),
         .o_layer_valid(step_layer_valid[k]),
         .o_layer_meta (step_layer_meta[k]),
         .o_layer      (step_layer[k])
@@ -516,11 +543,6 @@ module oui_sqrd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {tone_rs_valid, step_rs_valid}
   ));
-
-  // every column has been taken once the rows leave the last step
-  a_rows_consumed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_valid[STREAMS] |-> (step_row[STREAMS] == '0) && (step_side[STREAMS].done == '1 || step_idx[STREAMS] != '0));
 
   // a header pass averages the two long symbols
   a_header_shift :

@@ -16,7 +16,8 @@ module oui_sqrd_norm
     output logic                    o_valid,
     output logic    [ROW_IDX_W-1:0] o_row_idx,
     output row_t                    o_row,
-    output side_t                   o_side
+    output logic    [   SLOT_W-1:0] o_pivot,
+    output logic    [side_w(0)-1:0] o_side
 );
 
   localparam int SQUARE_W = 2 * H_W;
@@ -27,48 +28,50 @@ module oui_sqrd_norm
   localparam int CARRY_W = $bits(meta_t) + NSS_W + $bits(h_word_t) + V_W;
 
   // the tone, taken in stage 1, 3, 5 and 6
-  logic                                                                   valid1;
-  meta_t                                                                  meta1;
-  logic    [         NSS_W-1:0]                                           nss1;
-  h_word_t                                                                h1;
-  logic    [           V_W-1:0]                                           sigma1;
-  logic                                                                   valid3;
-  meta_t                                                                  meta3;
-  logic    [         NSS_W-1:0]                                           nss3;
-  h_word_t                                                                h3;
-  logic    [           V_W-1:0]                                           sigma3;
-  logic                                                                   valid5;
-  meta_t                                                                  meta5;
-  logic    [         NSS_W-1:0]                                           nss5;
-  h_word_t                                                                h5;
-  logic    [           V_W-1:0]                                           sigma5;
-  logic                                                                   valid6;
-  meta_t                                                                  meta6;
-  logic    [         NSS_W-1:0]                                           nss6;
-  h_word_t                                                                h6;
-  logic    [           V_W-1:0]                                           sigma6;
-  logic    [        H_COLS-1:0][ NUM_ANT-1:0][         1:0][SQUARE_W-1:0] square_r;
-  logic    [        H_COLS-1:0][ NUM_ANT-1:0][  SQUARE_W:0]               antenna_r;
-  logic    [        H_COLS-1:0][         1:0][SQUARE_W+1:0]               pair_r;
-  logic    [        H_COLS-1:0][SQUARE_W+2:0]                             column_r;
-  logic    [SIGMA_SQUARE_W-1:0]                                           sigma_square;
-  norm_t                                                                  norm6_r;
-  logic    [   MAX_STREAMS-1:0]                                           done;
-  logic    [        SLOT_W-1:0]                                           pivot;
+  logic                                                                      valid1;
+  meta_t                                                                     meta1;
+  logic       [         NSS_W-1:0]                                           nss1;
+  h_word_t                                                                   h1;
+  logic       [           V_W-1:0]                                           sigma1;
+  logic                                                                      valid3;
+  meta_t                                                                     meta3;
+  logic       [         NSS_W-1:0]                                           nss3;
+  h_word_t                                                                   h3;
+  logic       [           V_W-1:0]                                           sigma3;
+  logic                                                                      valid5;
+  meta_t                                                                     meta5;
+  logic       [         NSS_W-1:0]                                           nss5;
+  h_word_t                                                                   h5;
+  logic       [           V_W-1:0]                                           sigma5;
+  logic                                                                      valid6;
+  meta_t                                                                     meta6;
+  logic       [         NSS_W-1:0]                                           nss6;
+  h_word_t                                                                   h6;
+  logic       [           V_W-1:0]                                           sigma6;
+  logic       [        H_COLS-1:0][ NUM_ANT-1:0][         1:0][SQUARE_W-1:0] square_r;
+  logic       [        H_COLS-1:0][ NUM_ANT-1:0][  SQUARE_W:0]               antenna_r;
+  logic       [        H_COLS-1:0][         1:0][SQUARE_W+1:0]               pair_r;
+  logic       [        H_COLS-1:0][SQUARE_W+2:0]                             column_r;
+  logic       [SIGMA_SQUARE_W-1:0]                                           sigma_square;
+  norm_t                                                                     norm6_r;
+  logic       [   MAX_STREAMS-1:0]                                           done;
+  logic       [        SLOT_W-1:0]                                           pivot;
 
   // emission of the held tone
-  logic                                                                   emit_r;
-  logic    [     ROW_IDX_W-1:0]                                           emit_idx_r;
-  meta_t                                                                  emit_meta_r;
-  logic    [         NSS_W-1:0]                                           emit_nss_r;
-  h_word_t                                                                emit_h_r;
-  logic    [           V_W-1:0]                                           emit_sigma_r;
-  norm_t                                                                  emit_norm_r;
-  logic    [        SLOT_W-1:0]                                           emit_pivot_r;
-  logic                                                                   out_valid_r;
-  logic    [     ROW_IDX_W-1:0]                                           out_idx_r;
-  row_t                                                                   out_row_r;
-  side_t                                                                  out_side_r;
+  logic                                                                      emit_r;
+  logic       [     ROW_IDX_W-1:0]                                           emit_idx_r;
+  meta_t                                                                     emit_meta_r;
+  logic       [         NSS_W-1:0]                                           emit_nss_r;
+  h_word_t                                                                   emit_h_r;
+  logic       [           V_W-1:0]                                           emit_sigma_r;
+  norm_t                                                                     emit_norm_r;
+  logic       [        SLOT_W-1:0]                                           emit_pivot_r;
+  logic                                                                      out_valid_r;
+  logic       [     ROW_IDX_W-1:0]                                           out_idx_r;
+  row_t                                                                      out_row_r;
+  logic       [        SLOT_W-1:0]                                           out_pivot_r;
+  tone_side_t                                                                out_tone_r;
+  column_t    [   MAX_STREAMS-1:0]                                           out_column_r;
 
   // carry the tone through the norm
   oui_delay #(
@@ -227,19 +230,22 @@ module oui_sqrd_norm
       end
     end
     if (emit_r && emit_idx_r == '0) begin
-      out_side_r        <= '0;
-      out_side_r.meta   <= emit_meta_r;
-      out_side_r.nss_m1 <= emit_nss_r;
-      out_side_r.norm   <= emit_norm_r;
-      out_side_r.pivot  <= emit_pivot_r;
-      for (int s = 0; s < MAX_STREAMS; s++) out_side_r.done[s] <= (s > int'(emit_nss_r));
+      out_pivot_r       <= emit_pivot_r;
+      out_tone_r.meta   <= emit_meta_r;
+      out_tone_r.nss_m1 <= emit_nss_r;
+      for (int s = 0; s < MAX_STREAMS; s++) begin
+        out_column_r[s].norm   <= emit_norm_r[s];
+        out_column_r[s].done   <= (s > int'(emit_nss_r));
+        out_column_r[s].stream <= SLOT_W'(s);
+      end
     end
   end
 
   assign o_valid   = out_valid_r;
   assign o_row_idx = out_idx_r;
   assign o_row     = out_row_r;
-  assign o_side    = out_side_r;
+  assign o_pivot   = out_pivot_r;
+  assign o_side    = {out_column_r, out_tone_r};
 
 `ifndef SYNTHESIS
   // tones arrive on the grid, never while the last one is still leaving

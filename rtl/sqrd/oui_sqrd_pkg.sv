@@ -44,8 +44,6 @@ package oui_sqrd_pkg;
     logic signed [RV_W-1:0] im;
   } rv_t;
 
-  typedef rv_t [MAX_STREAMS-1:0] rv_row_t;
-
   // tone metadata of a pass
   typedef struct packed {
     logic                  bank;
@@ -55,17 +53,29 @@ package oui_sqrd_pkg;
 
   // what travels with a tone from step to step
   typedef struct packed {
-    meta_t                             meta;
-    logic [NSS_W-1:0]                  nss_m1;
-    logic [MAX_STREAMS-1:0][NRM_W-1:0] norm;
-    logic [MAX_STREAMS-1:0]            done;
-    logic [SLOT_W-1:0]                 pivot;
-    rv_row_t [MAX_STREAMS-1:0]         rrow;
-  } side_t;
+    meta_t            meta;
+    logic [NSS_W-1:0] nss_m1;
+  } tone_side_t;
 
-  // correlations P of a tone with its pivot, re and im per slot
+  // Each column position carries a column_t and, above it, the rv entries of the steps before,
+  // the entry of step l at l * $bits(rv_t) above the column_t.
+  typedef struct packed {
+    logic [NRM_W-1:0]  norm;
+    logic              done;
+    logic [SLOT_W-1:0] stream;
+  } column_t;
+
+  // size the side data that enters column step k
+  function automatic int column_w(int k);
+    return $bits(column_t) + k * $bits(rv_t);
+  endfunction
+
+  function automatic int side_w(int k);
+    return $bits(tone_side_t) + (MAX_STREAMS - k) * column_w(k);
+  endfunction
+
+  // correlations P of a tone with its pivot, re and im
   typedef logic signed [P_W-1:0] p_t;
-  typedef p_t [MAX_STREAMS-1:0][1:0] p_word_t;
 
   // one layer of the QR store
   typedef struct packed {
@@ -105,8 +115,8 @@ package oui_sqrd_pkg;
 
   localparam logic [(1<<SEED_IDX_W)-1:0][RS_Y_W-1:0] SEED = seed_table();
 
-  // Pick the slot that is not done with the smallest norm, the lowest slot on a tie, and slot 0
-  // when every slot is done. All pairs are compared at once.
+  // Pick the position that is not done with the smallest norm, the lowest position on a tie, and
+  // position 0 when every position is done. All pairs are compared at once.
   function automatic logic [SLOT_W-1:0] pick_pivot(logic [MAX_STREAMS-1:0][NRM_W-1:0] norm,
                                                    logic [MAX_STREAMS-1:0] done);
     logic [MAX_STREAMS-1:0] best;
