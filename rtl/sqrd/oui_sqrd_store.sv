@@ -28,67 +28,83 @@ module oui_sqrd_store
 
   localparam int DEPTH = QR_BANKS * MAX_USED;
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam int LAYER_W = $bits(layer_t);
+  localparam int R_COL_W = $bits(r_t);
+  localparam int HEAD_W = $bits(layer_t) - MAX_STREAMS * R_COL_W;
 
-  logic     [MAX_STREAMS-1:0][ ADDR_W-1:0] wr_addr;
-  logic     [     ADDR_W-1:0]              rd_addr;
-  logic     [MAX_STREAMS-1:0][LAYER_W-1:0] ram_data;
-  layer_t   [MAX_STREAMS-1:0]              layer_r;
-  logic                                    rd_valid_r;
-  logic     [   QR_BANKS-1:0]              ready_r;
-  qr_info_t [   QR_BANKS-1:0]              info_r;
-  logic                                    run_bank_r;
-  logic                                    done_r;
+  logic     [MAX_STREAMS-1:0][ADDR_W-1:0] wr_addr;
+  logic     [     ADDR_W-1:0]             rd_addr;
+  layer_t   [MAX_STREAMS-1:0]             layer;
+  logic                                   rd_valid_r;
+  logic     [   QR_BANKS-1:0]             ready_r;
+  qr_info_t [   QR_BANKS-1:0]             info_r;
+  logic                                   run_bank_r;
+  logic                                   done_r;
 
   // place bank b at address b * MAX_USED
   assign rd_addr = i_rd_bank ? ADDR_W'(i_rd_tone) + ADDR_W'(MAX_USED) : ADDR_W'(i_rd_tone);
 
-  // keep one RAM per layer, so that every column step writes its own layer
+  // Keep one RAM per layer, so that every column step writes its own layer. Layer l stores
+  // only the l entries of R above its diagonal, r_col[0] to r_col[l - 1].
   for (genvar l = 0; l < MAX_STREAMS; l++) begin : g_layer
+    localparam int KEPT_W = HEAD_W + l * R_COL_W;
+
+    logic [KEPT_W-1:0] wr_data;
+    logic [KEPT_W-1:0] ram_data;
+    logic [KEPT_W-1:0] layer_r;
+
     assign wr_addr[l] = i_wr_meta[l].bank ? ADDR_W'(i_wr_meta[l].tone) + ADDR_W'(MAX_USED)
                                           : ADDR_W'(i_wr_meta[l].tone);
+
+    // drop the entries of r_col that the layer never holds, and read them back as zero
+    if (l == 0) begin : g_head
+      assign wr_data  = i_wr_layer[l][$bits(layer_t)-1-:HEAD_W];
+      assign layer[l] = layer_t'({layer_r, {(MAX_STREAMS * R_COL_W) {1'b0}}});
+    end else begin : g_entries
+      assign wr_data = {i_wr_layer[l][$bits(layer_t)-1-:HEAD_W], i_wr_layer[l][l*R_COL_W-1:0]};
+      assign layer[l] = layer_t'({
+        layer_r[KEPT_W-1-:HEAD_W], {((MAX_STREAMS - l) * R_COL_W) {1'b0}}, layer_r[l*R_COL_W-1:0]
+      });
+    end
 
     // Gate the RAM enables with the reset, so that state left over from before reset never
     // reaches the RAM.
     oui_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(LAYER_W)
+        .WIDTH(KEPT_W)
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (i_wr_en[l] && i_rst_n),
         .i_wr_addr(wr_addr[l]),
-        .i_wr_data(i_wr_layer[l]),
+        .i_wr_data(wr_data),
         .i_rd_en  (i_rd_en && i_rst_n),
         .i_rd_addr(rd_addr),
-        .o_rd_data(ram_data[l])
+        .o_rd_data(ram_data)
     );
+
+    // register the RAM output
+    always_ff @(posedge i_clk) begin
+      if (rd_valid_r) layer_r <= ram_data;
+    end
   end
 
-  // register the RAM outputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rd_valid_r <= 1'b0;
     else rd_valid_r <= i_rd_en;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_valid_r) begin
-      for (int l = 0; l < MAX_STREAMS; l++) layer_r[l] <= layer_t'(ram_data[l]);
-    end
   end
 
   // gather the word, column j of R above the diagonal coming from layer j
   always_comb begin
     o_rd_data = '0;
     for (int l = 0; l < MAX_STREAMS; l++) begin
-      o_rd_data.q[l]      = layer_r[l].q;
-      o_rd_data.r_diag[l] = layer_r[l].r_diag;
-      o_rd_data.r_gain[l] = layer_r[l].r_gain;
-      o_rd_data.order[l]  = layer_r[l].order;
-      o_rd_data.snr[l]    = layer_r[l].snr;
+      o_rd_data.q[l]      = layer[l].q;
+      o_rd_data.r_diag[l] = layer[l].r_diag;
+      o_rd_data.r_gain[l] = layer[l].r_gain;
+      o_rd_data.order[l]  = layer[l].order;
+      o_rd_data.snr[l]    = layer[l].snr;
     end
     for (int i = 0; i < MAX_STREAMS; i++) begin
       for (int j = i + 1; j < MAX_STREAMS; j++) begin
-        o_rd_data.r_off[i*(2*MAX_STREAMS-i-1)/2+j-i-1] = layer_r[j].r_col[i];
+        o_rd_data.r_off[i*(2*MAX_STREAMS-i-1)/2+j-i-1] = layer[j].r_col[i];
       end
     end
   end
