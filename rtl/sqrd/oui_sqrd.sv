@@ -72,7 +72,7 @@ module oui_sqrd
   qr_info_t                       begin_info;
   logic        [    USED_IDX_W:0] count_r;
   logic        [    USED_IDX_W:0] used;
-  logic        [       GAP_W-1:0] gap_r;
+  logic        [       GAP_W-1:0] read_gap_r;
   logic        [  USED_IDX_W-1:0] next_tone_r;
   logic                           issue;
   meta_t                          rd_meta_in;
@@ -119,7 +119,7 @@ module oui_sqrd
   h_t          [     NUM_ANT-1:0] column0;
 
   // sorted QR
-  logic                           mgs_r;
+  logic                           sorted_r;
   logic        [      GRID_W-1:0] grid_r;
   logic        [         V_W-1:0] sigma_v_r;
   logic        [       NRM_W-1:0] floor_v_r;
@@ -253,9 +253,9 @@ module oui_sqrd
                          (i_det_hold.valid && (i_det_hold.bank == request_bank_r) &&
                           (i_det_hold.tag != request_tag_r));
   assign begin_pass = (state_r == PASS_WAIT) && !held_by_older && inv_ready_r;
-  assign issue      = (state_r == PASS_READ) && (gap_r == '0) && (i_ready_cnt > count_r) &&
-                      (!mgs_r || (grid_r == '0));
-  assign complete   = mgs_r ? step_layer_valid[STREAMS-1] && step_layer_meta[STREAMS-1].last
+  assign issue      = (state_r == PASS_READ) && (read_gap_r == '0) && (i_ready_cnt > count_r) &&
+                      (!sorted_r || (grid_r == '0));
+  assign complete   = sorted_r ? step_layer_valid[STREAMS-1] && step_layer_meta[STREAMS-1].last
                                : result_valid && result_meta.last;
 
   always_comb begin
@@ -279,9 +279,9 @@ module oui_sqrd
       request_bw40_r   <= 1'b0;
       request_smooth_r <= 1'b0;
       count_r          <= '0;
-      gap_r            <= '0;
+      read_gap_r       <= '0;
       pass_inv_m_r     <= '0;
-      mgs_r            <= 1'b0;
+      sorted_r         <= 1'b0;
     end else begin
       if (i_pass_valid) begin
         request_tag_r    <= i_pass.tag;
@@ -292,7 +292,7 @@ module oui_sqrd
         request_bw40_r   <= i_pass_bw40;
         request_smooth_r <= i_pass_smooth;
       end
-      if (gap_r != '0) gap_r <= gap_r - 1'b1;
+      if (read_gap_r != '0) read_gap_r <= read_gap_r - 1'b1;
       case (state_r)
         PASS_IDLE: begin
           if (i_pass_valid) state_r <= PASS_WAIT;
@@ -302,15 +302,15 @@ module oui_sqrd
           if (begin_pass) begin
             state_r      <= PASS_READ;
             count_r      <= '0;
-            gap_r        <= GAP_W'(2);
+            read_gap_r   <= GAP_W'(2);
             pass_inv_m_r <= inv_m_r;
-            mgs_r        <= (request_nss_m1_r != '0);
+            sorted_r     <= (request_nss_m1_r != '0);
           end
         end
         PASS_READ: begin
           if (issue) begin
             count_r <= count_r + 1'b1;
-            gap_r   <= GAP_W'(READ_GAP - 1);
+            read_gap_r <= GAP_W'(READ_GAP - 1);
             if (count_r == used - 1'b1) state_r <= PASS_DRAIN;
           end
         end
@@ -355,7 +355,7 @@ module oui_sqrd
   ) u_single (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (rd_valid && !mgs_r),
+      .i_valid   (rd_valid && !sorted_r),
       .i_meta    (rd_meta),
       .i_h       (column0),
       .o_rs_valid(tone_rs_valid),
@@ -412,7 +412,7 @@ module oui_sqrd
   oui_sqrd_norm u_norm (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (rd_valid && mgs_r),
+      .i_valid  (rd_valid && sorted_r),
       .i_meta   (rd_meta),
       .i_nss_m1 (request_nss_m1_r),
       .i_h      (i_h_rd_data),
@@ -490,10 +490,10 @@ module oui_sqrd
   // write layers from the one-stream path or the column steps
   always_comb begin
     for (int l = 0; l < STREAMS; l++) begin
-      wr_en[l]    = mgs_r ? step_layer_valid[l] : result_valid;
-      wr_meta[l]  = mgs_r ? step_layer_meta[l] : result_meta;
+      wr_en[l]    = sorted_r ? step_layer_valid[l] : result_valid;
+      wr_meta[l]  = sorted_r ? step_layer_meta[l] : result_meta;
       wr_layer[l] = step_layer[l];
-      if (!mgs_r) begin
+      if (!sorted_r) begin
         wr_layer[l]       = '0;
         wr_layer[l].order = STREAM_W'(l);
         if (l == 0) begin

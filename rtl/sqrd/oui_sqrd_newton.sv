@@ -43,7 +43,7 @@ module oui_sqrd_newton
   logic [  Y_SQUARE_W-1:0] y_square_r;
   logic [         T_W-1:0] t_r;
   logic [       M_T_W-1:0] m_t_r;
-  logic [         U_W-1:0] u_r;
+  logic [         U_W-1:0] m_t_rounded_r;
   logic [CORRECTION_W-1:0] v_r;
   logic [       Y_V_W-1:0] y_v_r;
   logic [      RS_Y_W-1:0] y_out_r;
@@ -95,10 +95,10 @@ module oui_sqrd_newton
   // multiply by the input
   always_ff @(posedge i_clk) m_t_r <= M_T_W'(m2) * M_T_W'(t_r);
 
-  always_ff @(posedge i_clk) u_r <= U_W'((m_t_r + M_T_W'(1 << 14)) >> 15);
+  always_ff @(posedge i_clk) m_t_rounded_r <= U_W'((m_t_r + M_T_W'(1 << 14)) >> 15);
 
   // subtract the product from three, clamped at zero
-  assign difference = THREE - (U_W + 1)'(u_r);
+  assign difference = THREE - (U_W + 1)'(m_t_rounded_r);
 
   always_ff @(posedge i_clk) v_r <= difference[U_W] ? '0 : CORRECTION_W'(difference);
 
