@@ -363,9 +363,10 @@ more. The mathematics above is written on the stream index ``s``. The hardware w
 positions, and each position carries the stream index of its column with the tone.
 
 In the norm stage, position ``i`` holds stream ``i``, and the empty streams of a pass with
-fewer than ``MAX_STREAMS`` streams are marked done. The norm stage, and every step for the
-step after it, passes on ``W`` positions and the pivot index among them. Step ``k`` permutes
-them in its input register, with the pivot index taken with row 0 and held for rows 1 to 7:
+fewer than ``MAX_STREAMS`` streams are marked done. The norm stage hands step 0 its ``W``
+positions and the pivot index among them, and every step does the same for the step after it.
+Step ``k`` permutes the positions in its input register, with the pivot index taken with row 0
+and held for rows 1 to 7:
 
 - Position 0 takes the pivot.
 - Position ``1 + i`` takes the ``i``-th position other than the pivot, in ascending position
