@@ -4,7 +4,8 @@ Design review
 The design plan was checked against the requirements before design work started. Each finding
 below was shown with a concrete failing case and fixed in the plan, and the last column names
 the test or run that covers it. A second reading of the plan added the cases in the second
-table, and work on the design added the last row. Every test named here exists and passes in
+table, work on the design added the rows after it, and the last table holds the reading of
+the column slots of ``oui_sqrd``. Every test named here exists and passes in
 this release unless the README's known-issues list says otherwise.
 
 Findings of the first review
@@ -191,3 +192,58 @@ Cases of the second reading
      - ``random_restart_data`` (minimum build), the ``trim_after_clear`` case of
        ``test-unit-sync`` (trims with a clear, after it and before the next coarse load
        dropped, a trim with the coarse load kept), and the ``cfo`` part of ``test-model``
+
+Review of the column slots
+--------------------------
+
+The change that gives each column step of ``oui_sqrd`` only its live columns was read before
+it was built, against ``doc/sqrd.rst`` alone. Its mathematics was worked through with a
+stream-indexed and a position-indexed model of the pass on 6,032 tones (ties at every step,
+identical and zero columns, one to four streams, both builds, exponent differences from -15 to
++15), and the two agreed in every field of the QR word. The findings are cases in which the
+first wording of the change, built as read, gives a wrong word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 19
+     - Step ``k`` was said to permute the ``W + 1`` positions that step ``k - 1`` passes on,
+       although step ``k - 1`` drops its pivot. Built with the old pivot kept and the first
+       ``W`` outputs taken, four streams with column norms 100, 5000, 2500 and 1500 lose stream
+       2 at step 1, ``order`` becomes 0 3 1 1 and ``r_diag`` 100 1500 3010 0.
+     - Medium
+     - Each step passes on positions 1 to ``W - 1`` only, and the next step permutes exactly
+       those ``W - 1`` positions.
+     - ``make test-unit-sqrd``, 8 sorted cases of 2 to 4 streams bit for bit against the
+       integer model, and ``sic_*`` and ``mimo_*`` on both builds
+   * - 20
+     - The pivot index that selects the multiplexers was not said to be counted among the
+       positions passed on. Taken as the position within step ``k - 1``, the columns 100, 900,
+       4000 and 2500 give ``order`` 0 2 3 1 instead of 0 1 3 2.
+     - Medium
+     - The norm stage and every step hand on the pivot index among the positions they pass
+       on, with row 0, held for rows 1 to 7.
+     - ``make test-unit-sqrd`` and ``same_cols``, ``same_cols_40db`` on both builds
+   * - 21
+     - No rule gave the pivot when no column is live. A search that returns the last position
+       makes a two-stream pass of the default build write ``order`` 0 1 3 2, which is a
+       permutation but not the stated ``order[l] = l`` for empty layers.
+     - Low
+     - The search returns position 0 when no position is live, and the permutation then keeps
+       the order. A step with ``Nss <= k`` writes the zero layer with ``order[k] = k``.
+     - ``make test-unit-sqrd``, whose default build draws two-stream cases (5 of the 8)
+       and compares ``order`` bit for bit
+   * - 22
+     - The permutation was given no place in the step's 38 cycles. A stage added for it
+       changes the step latency, and at 36 or 40 cycles two steps ask the shared reciprocal
+       square root in one cycle of the eight-cycle slot.
+     - Low
+     - The permutation sits in the step's input register, within the 38 cycles, because the
+       pivot is known in cycle 37 and row 0 leaves in 38.
+     - ``qr_deadline`` and ``latency`` on both builds, with unchanged margins
