@@ -284,6 +284,13 @@ saturate in practice, and every ``det_thr`` up to ``0xFFFF`` can be met. The flo
 window powers (an average ``p`` of 1) keeps an idle input of a few LSB from detecting.
 ``det_thr`` is the value of ``i_cfg.det_thr`` in the cycle of ``o_in_valid`` of sample ``n``.
 
+The three histories of the detector (32 input sets, 64 values of ``c`` and ``p``, and 32
+values of ``P`` for ``Pd``) share one RAM of 96 words of 96 bits through ``oui_ram_1r1w``.
+Each sample makes three reads and two writes. Accepted samples are at least ten cycles apart,
+so no two samples use a port in the same cycle, and the assertion ``a_history_spacing``
+checks that spacing. Until 32 and 64 samples have arrived after reset, the RAM is read as
+zero, which gives the zero histories of Notation.
+
 The detector never stops. It runs from reset through every packet, so that it can find a
 stronger packet during reception (see "Restart on a stronger packet").
 

@@ -26,6 +26,12 @@ module oui_sync_acorr
   localparam int TOP_W = $clog2(DET_SUM_W);
   localparam int WIDE_W = DET_SUM_W + DET_NORM_W;
   localparam int NORMALIZED_TOP = DET_NORM_W - 2;
+  localparam int HISTORY_DEPTH = DET_WIN + DET_LAG;
+  localparam int ADDRESS_W = $clog2(HISTORY_DEPTH);
+  localparam int HISTORY_W = $bits(smp_set_t);
+  localparam int SET_PTR_W = $clog2(DET_LAG);
+  localparam int WINDOW_PTR_W = $clog2(DET_WIN);
+  localparam int FILL_W = $clog2(DET_WIN + 1);
 
   typedef struct packed {
     logic signed [DET_C_W-1:0] re;
@@ -33,13 +39,32 @@ module oui_sync_acorr
     logic [DET_P_W-1:0]        p;
   } correlation_t;
 
-  // history and the sample under work
-  smp_set_t                         history_r              [DET_LAG];
+  // window word of the history RAM
+  typedef struct packed {
+    correlation_t         correlation;
+    logic [DET_SUM_W-1:0] power;
+  } window_t;
+
+  // history RAM, window words below the lag-32 sets
+  logic                             history_write;
+  logic         [    ADDRESS_W-1:0] history_write_address;
+  logic         [    HISTORY_W-1:0] history_write_data;
+  logic                             history_read;
+  logic         [    ADDRESS_W-1:0] history_read_address;
+  logic         [    HISTORY_W-1:0] history_read_data;
+  window_t                          window_read;
+  logic         [    SET_PTR_W-1:0] set_pointer_r;
+  logic         [ WINDOW_PTR_W-1:0] window_pointer_r;
+  logic         [       FILL_W-1:0] fill_r;
+  logic                             lag_full_r;
+  logic                             window_full_r;
+
+  // the sample under work
   smp_set_t                         current_r;
-  smp_set_t                         delayed_r;
+  smp_set_t                         delayed;
   det_meta_t                        meta_in_r;
   det_meta_t                        meta_slot_r;
-  det_meta_t                        meta_r                 [ STAGES];
+  det_meta_t                        meta_r                 [STAGES];
   logic         [   SLOT_CHAIN-1:0] slot_r;
   logic         [       STAGES-1:0] stage_r;
 
@@ -59,7 +84,7 @@ module oui_sync_acorr
 
   // window sums
   correlation_t                     correlation_r;
-  correlation_t                     correlation_history_r  [DET_WIN];
+  correlation_t                     oldest_r;
   logic signed  [        DET_C_W:0] difference_re_r;
   logic signed  [        DET_C_W:0] difference_im_r;
   logic signed  [        DET_P_W:0] difference_p_r;
@@ -68,7 +93,7 @@ module oui_sync_acorr
   logic         [    DET_SUM_W-1:0] sum_p_r;
 
   // normalized compare
-  logic         [    DET_SUM_W-1:0] power_history_r        [DET_LAG];
+  logic         [    DET_SUM_W-1:0] power_lag_r;
   logic         [    DET_SUM_W-1:0] sum_p_delayed_r;
   logic         [    DET_SUM_W-1:0] both_p;
   logic         [        TOP_W-1:0] top;
@@ -110,22 +135,93 @@ module oui_sync_acorr
     return DET_NORM_W'(value);
   endfunction
 
-  // capture the sample and its lag-32 partner, shift the history
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < DET_LAG; k++) history_r[k] <= '0;
-    end else if (i_in_valid) begin
-      history_r[0] <= i_in_data;
-      for (int k = 1; k < DET_LAG; k++) history_r[k] <= history_r[k-1];
-    end
-  end
-
+  // capture the sample
   always_ff @(posedge i_clk) begin
     if (i_in_valid) begin
       current_r <= i_in_data;
-      delayed_r <= history_r[DET_LAG-1];
       meta_in_r <= i_meta;
     end
+  end
+
+  // Share one RAM between the three histories. A sample reads its lag-32 set in cycle 0 and
+  // two window words in cycles 5 and 6, and writes its set in cycle 5 and its window word in
+  // cycle 14. Samples are at least ten cycles apart, so two samples never meet on a port.
+  // The lag-32 set is taken straight from the RAM output in the first four product slots.
+  always_comb begin
+    history_read = 1'b0;
+    history_read_address = '0;
+    if (i_in_valid) begin
+      history_read = 1'b1;
+      history_read_address = {2'b10, set_pointer_r};
+    end else if (slot_r[4]) begin
+      history_read = 1'b1;
+      history_read_address = {1'b0, window_pointer_r};
+    end else if (slot_r[5]) begin
+      history_read = 1'b1;
+      history_read_address = {1'b0, window_pointer_r ^ WINDOW_PTR_W'(DET_LAG)};
+    end
+  end
+
+  always_comb begin
+    history_write = 1'b0;
+    history_write_address = '0;
+    history_write_data = '0;
+    if (slot_r[4]) begin
+      history_write = 1'b1;
+      history_write_address = {2'b10, set_pointer_r};
+      history_write_data = current_r;
+    end else if (stage_r[3]) begin
+      history_write = 1'b1;
+      history_write_address = {1'b0, window_pointer_r};
+      history_write_data = HISTORY_W'(window_t'{correlation: correlation_r, power: sum_p_r});
+    end
+  end
+
+  oui_ram_1r1w #(
+      .DEPTH(HISTORY_DEPTH),
+      .WIDTH(HISTORY_W)
+  ) u_history (
+      .i_clk    (i_clk),
+      .i_wr_en  (history_write),
+      .i_wr_addr(history_write_address),
+      .i_wr_data(history_write_data),
+      .i_rd_en  (history_read),
+      .i_rd_addr(history_read_address),
+      .o_rd_data(history_read_data)
+  );
+
+  assign window_read = window_t'(history_read_data[$bits(window_t)-1:0]);
+
+  // step the pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_pointer_r    <= '0;
+      window_pointer_r <= '0;
+    end else begin
+      if (slot_r[4]) set_pointer_r <= set_pointer_r + 1'b1;
+      if (stage_r[3]) window_pointer_r <= window_pointer_r + 1'b1;
+    end
+  end
+
+  // Read the histories as zero until they fill, because the window sums start from zero.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r        <= '0;
+      lag_full_r    <= 1'b0;
+      window_full_r <= 1'b0;
+    end else if (i_in_valid) begin
+      if (fill_r != FILL_W'(DET_WIN)) fill_r <= fill_r + 1'b1;
+      lag_full_r    <= (fill_r >= FILL_W'(DET_LAG));
+      window_full_r <= (fill_r == FILL_W'(DET_WIN));
+    end
+  end
+
+  assign delayed = lag_full_r ? smp_set_t'(history_read_data) : '0;
+
+  // hold the oldest window term and the power of 32 samples back
+  always_ff @(posedge i_clk) begin
+    if (slot_r[5]) oldest_r <= window_full_r ? window_read.correlation : '0;
+    if (slot_r[6]) power_lag_r <= lag_full_r ? window_read.power : '0;
   end
 
   // step through eight product slots, correlation first
@@ -144,8 +240,8 @@ module oui_sync_acorr
   assign mul_valid = |slot_r[SLOTS-1:0];
   assign mul_a_re  = current_r[slot_index[1:0]].re;
   assign mul_a_im  = current_r[slot_index[1:0]].im;
-  assign mul_b_re  = slot_index[2] ? current_r[slot_index[1:0]].re : delayed_r[slot_index[1:0]].re;
-  assign mul_b_im  = slot_index[2] ? current_r[slot_index[1:0]].im : delayed_r[slot_index[1:0]].im;
+  assign mul_b_re  = slot_index[2] ? current_r[slot_index[1:0]].re : delayed[slot_index[1:0]].re;
+  assign mul_b_im  = slot_index[2] ? current_r[slot_index[1:0]].im : delayed[slot_index[1:0]].im;
 
   oui_cmul #(
       .A_W(SMP_W),
@@ -208,25 +304,10 @@ module oui_sync_acorr
 
   // subtract the oldest term of the window
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < DET_WIN; k++) correlation_history_r[k] <= '0;
-    end else if (stage_r[1]) begin
-      correlation_history_r[0] <= correlation_r;
-      for (int k = 1; k < DET_WIN; k++) correlation_history_r[k] <= correlation_history_r[k-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (stage_r[1]) begin
-      difference_re_r <= (DET_C_W + 1)'(correlation_r.re)
-                         - (DET_C_W + 1)'(correlation_history_r[DET_WIN-1].re);
-      difference_im_r <= (DET_C_W + 1)'(correlation_r.im)
-                         - (DET_C_W + 1)'(correlation_history_r[DET_WIN-1].im);
-      difference_p_r <= $signed(
-          {1'b0, correlation_r.p}
-      ) - $signed(
-          {1'b0, correlation_history_r[DET_WIN-1].p}
-      );
+      difference_re_r <= (DET_C_W + 1)'(correlation_r.re) - (DET_C_W + 1)'(oldest_r.re);
+      difference_im_r <= (DET_C_W + 1)'(correlation_r.im) - (DET_C_W + 1)'(oldest_r.im);
+      difference_p_r  <= $signed({1'b0, correlation_r.p}) - $signed({1'b0, oldest_r.p});
     end
   end
 
@@ -243,18 +324,8 @@ module oui_sync_acorr
     end
   end
 
-  // keep the window power of 32 samples back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < DET_LAG; k++) power_history_r[k] <= '0;
-    end else if (stage_r[3]) begin
-      power_history_r[0] <= sum_p_r;
-      for (int k = 1; k < DET_LAG; k++) power_history_r[k] <= power_history_r[k-1];
-    end
-  end
-
   // scale both powers to put the top bit of the larger at bit 14, and the correlation with them
-  assign both_p = sum_p_r | power_history_r[DET_LAG-1];
+  assign both_p = sum_p_r | power_lag_r;
 
   always_comb begin
     top = '0;
@@ -265,7 +336,7 @@ module oui_sync_acorr
 
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
-      sum_p_delayed_r <= power_history_r[DET_LAG-1];
+      sum_p_delayed_r <= power_lag_r;
       shift_right_r <= top >= TOP_W'(NORMALIZED_TOP);
       shift_amount_r <= (top >= TOP_W'(NORMALIZED_TOP)) ? top - TOP_W'(NORMALIZED_TOP) :
                                                            TOP_W'(NORMALIZED_TOP) - top;
@@ -331,6 +402,11 @@ module oui_sync_acorr
   // one sample in the product slots at a time
   a_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> !(|slot_r[SLOTS-2:0]));
+
+  // the history RAM needs ten cycles per sample
+  a_history_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_in_valid |-> !(|slot_r[SLOT_CHAIN-2:0]));
 
   // the cmul output lines up with the accumulation slots
   a_product_align :
