@@ -492,7 +492,7 @@ cancellation are smaller than a 16 x 16 product and are not split.
      - ``oui_det_rotate``
      - 6
    * - Interference cancellation
-     - ``oui_det_sic``
+     - ``oui_det_sic``, a delay line for layer 0
      - 4 per layer, ``MAX_STREAMS`` layers
    * - Axis functions
      - ``oui_det_axis``
@@ -503,6 +503,11 @@ cancellation are smaller than a 16 x 16 product and are not split.
    * - Reorder to stream order
      - ``oui_det_out``
      - 2
+
+Layer 0 has no layer below it, so its stage would subtract zero from every row, and it is
+a delay line of four cycles. Entry ``j`` of the cancellation coefficients is needed only up to
+the stage of layer ``j``, so each ``oui_det_sic`` passes on the entries ``1`` to
+``MAX_STREAMS-2-i`` only, with ``i`` the stage number. Entry 0 is never formed.
 
 The credit of a tone is taken when it enters the pipeline and comes back only when its beat
 leaves the elastic buffer, so every beat in flight is counted whatever the depth of the

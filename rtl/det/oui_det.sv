@@ -67,11 +67,11 @@ module oui_det
   logic        [STREAM_W-1:0] stream_at_g;
   logic        [STREAM_W-1:0] stream_at_llr;
   logic                       sic_valid       [MAX_STREAMS+1];
-  logic        [STREAM_W-1:0] sic_row         [MAX_STREAMS+1];
+  logic        [STREAM_W-1:0] sic_row         [  MAX_STREAMS];
   logic signed [     V_W-1:0] sic_re          [MAX_STREAMS+1];
   logic signed [     V_W-1:0] sic_im          [MAX_STREAMS+1];
   logic        [     D_W-1:0] sic_level       [MAX_STREAMS+1];
-  det_coefs_t                 sic_coefficients[MAX_STREAMS+1];
+  det_coefs_t                 sic_coefficients[  MAX_STREAMS];
   logic signed [     V_W-1:0] cancelled_re;
   logic signed [     V_W-1:0] cancelled_im;
   det_levels_t                levels;
@@ -238,8 +238,10 @@ module oui_det
   assign sic_re[0]    = v_re;
   assign sic_im[0]    = v_im;
 
-  for (genvar i = 0; i < MAX_STREAMS; i++) begin : g_sic
-    oui_det_sic u_sic (
+  for (genvar i = 0; i < MAX_STREAMS - 1; i++) begin : g_sic
+    oui_det_sic #(
+        .CARRY(MAX_STREAMS - 2 - i)
+    ) u_sic (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_enable      (i <= int'(symbol.nss_m1)),
@@ -259,6 +261,20 @@ module oui_det
         .o_coefficients(sic_coefficients[i+1])
     );
   end
+
+  // Delay the rows through the stage of layer 0 without arithmetic. No row lies below
+  // layer 0, so that stage would subtract zero from every row.
+  oui_delay #(
+      .WIDTH(2 * V_W + D_W),
+      .DEPTH(SIC_STAGE_LAT)
+  ) u_last_layer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sic_valid[MAX_STREAMS-1]),
+      .i_data ({sic_re[MAX_STREAMS-1], sic_im[MAX_STREAMS-1], sic_level[MAX_STREAMS-1]}),
+      .o_valid(sic_valid[MAX_STREAMS]),
+      .o_data ({sic_re[MAX_STREAMS], sic_im[MAX_STREAMS], sic_level[MAX_STREAMS]})
+  );
 
   assign cancelled_re = sic_re[MAX_STREAMS];
   assign cancelled_im = sic_im[MAX_STREAMS];
@@ -361,9 +377,9 @@ module oui_det
       .o_err_energy(o_err_energy)
   );
 
-  // the last stage passes coefficients and rows that nothing reads
+  // rows and coefficients after the last cancelling stage are not read
   logic unused_sic;
-  assign unused_sic = ^{sic_coefficients[MAX_STREAMS], sic_row[MAX_STREAMS]};
+  assign unused_sic = ^{sic_coefficients[MAX_STREAMS-1], sic_row[MAX_STREAMS-1]};
 
 `ifndef SYNTHESIS
   // datapath valids line up with the row control

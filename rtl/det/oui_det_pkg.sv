@@ -128,7 +128,8 @@ package oui_det_pkg;
     logic signed [COEF_W-1:0] im;
   } det_coef_t;
 
-  typedef det_coef_t [MAX_STREAMS-1:0] det_coefs_t;
+  // coefficients of layers 1 and up, because no row lies below layer 0
+  typedef det_coef_t [MAX_STREAMS-1:1] det_coefs_t;
 
   // r_off index of the pair (i, j), i < j
   function automatic int pair_index(int i, int j);

@@ -57,7 +57,7 @@ module oui_det_row
   logic        [             D_W-1:0] d_out;
   logic        [             C_W-1:0] c_out;
   logic        [             R_W-1:0] gain;
-  r_t          [     MAX_STREAMS-1:0] coefficient_source;
+  r_t          [     MAX_STREAMS-1:1] coefficient_source;
   logic signed [     COEF_PROD_W-1:0] coefficient_product_re[MAX_STREAMS];
   logic signed [     COEF_PROD_W-1:0] coefficient_product_im[MAX_STREAMS];
   det_coefs_t                         coefficients_r;
@@ -130,7 +130,7 @@ module oui_det_row
 
   // pick the entries of R above the layer
   always_comb begin
-    for (int j = 0; j < MAX_STREAMS; j++) begin
+    for (int j = 1; j < MAX_STREAMS; j++) begin
       coefficient_source[j] = '0;
       for (int i = 0; i < j; i++) begin
         if ((int'(row_r) == i) && (j <= int'(i_nss_m1)))
@@ -150,7 +150,7 @@ module oui_det_row
       .o_p  (level_product)
   );
 
-  for (genvar j = 0; j < MAX_STREAMS; j++) begin : g_coefficient
+  for (genvar j = 1; j < MAX_STREAMS; j++) begin : g_coefficient
     oui_det_wide_mul #(
         .A_W(R_W),
         .B_W(AQ_W + 1)
@@ -183,7 +183,7 @@ module oui_det_row
     d_r <= D_W'((LEVEL_PRODUCT_W'(level_product) + LEVEL_PRODUCT_W'(1 << (AQ_FRAC - 1)))
                 >> AQ_FRAC);
     c_r <= C_W'((weight_product_rr + WEIGHT_PRODUCT_W'(1 << (AQ_FRAC - 1))) >> AQ_FRAC);
-    for (int j = 0; j < MAX_STREAMS; j++) begin
+    for (int j = 1; j < MAX_STREAMS; j++) begin
       coefficients_r[j].re <= COEF_W'((coefficient_product_re[j]
                                        + COEF_PROD_W'(1 << (AQ_FRAC - 1))) >>> AQ_FRAC);
       coefficients_r[j].im <= COEF_W'((coefficient_product_im[j]

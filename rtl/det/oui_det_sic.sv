@@ -3,7 +3,9 @@
 module oui_det_sic
   import oui_pkg::*;
   import oui_det_pkg::*;
-(
+#(
+    parameter int CARRY = MAX_STREAMS - 1
+) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_enable,
@@ -74,18 +76,37 @@ module oui_det_sic
     return negative ? -decision_t'({1'b0, magnitude}) : decision_t'({1'b0, magnitude});
   endfunction
 
-  // carry the row, its level spacing and the coefficients past the stage
+  // carry the row and its level spacing past the stage
   oui_delay #(
-      .WIDTH(STREAM_W + D_W + $bits(det_coefs_t)),
+      .WIDTH(STREAM_W + D_W),
       .DEPTH(SIC_STAGE_LAT)
   ) u_row_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
-      .i_data ({i_row, i_d, i_coefficients}),
+      .i_data ({i_row, i_d}),
       .o_valid(o_valid),
-      .o_data ({o_row, o_d, o_coefficients})
+      .o_data ({o_row, o_d})
   );
+
+  // carry the coefficients that later stages can still use
+  if (CARRY > 0) begin : g_carry
+    oui_delay #(
+        .WIDTH(CARRY * $bits(det_coef_t)),
+        .DEPTH(SIC_STAGE_LAT)
+    ) u_coefficient_delay (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(1'b0),
+        .i_data (i_coefficients[CARRY:1]),
+        .o_valid(),
+        .o_data (o_coefficients[CARRY:1])
+    );
+  end
+
+  for (genvar j = CARRY + 1; j < MAX_STREAMS; j++) begin : g_drop
+    assign o_coefficients[j] = '0;
+  end
 
   // hold the row until the cancellation term is ready
   oui_delay #(
@@ -110,7 +131,7 @@ module oui_det_sic
     d2_r           <= level_t'(i_d) << 1;
     d4_r           <= level_t'(i_d) << 2;
     d6_r           <= (level_t'(i_d) << 2) + (level_t'(i_d) << 1);
-    coefficient_r  <= i_enable ? i_coefficients[i_layer] : '0;
+    coefficient_r  <= (i_enable && (i_layer != '0)) ? i_coefficients[i_layer] : '0;
   end
 
   // decide the own row and hold the decision for the rows below it
