@@ -143,22 +143,21 @@ module oui_sync_acorr
     end
   end
 
-  // Share one RAM between the three histories. A sample reads its lag-32 set in cycle 0 and
-  // two window words in cycles 5 and 6, and writes its set in cycle 5 and its window word in
-  // cycle 14. Samples are at least ten cycles apart, so two samples never meet on a port.
-  // The lag-32 set is taken straight from the RAM output in the first four product slots.
+  // Share one RAM between the three histories. Samples are at least ten cycles apart, so the
+  // reads in cycles 0, 5 and 6 and the writes in cycles 5 and 14 of one sample never meet
+  // those of the next. The lag-32 set is used straight from the RAM output in slots 0 to 3.
   always_comb begin
     history_read = 1'b0;
     history_read_address = '0;
     if (i_in_valid) begin
       history_read = 1'b1;
-      history_read_address = {2'b10, set_pointer_r};
+      history_read_address = ADDRESS_W'(DET_WIN) + ADDRESS_W'(set_pointer_r);
     end else if (slot_r[4]) begin
       history_read = 1'b1;
-      history_read_address = {1'b0, window_pointer_r};
+      history_read_address = ADDRESS_W'(window_pointer_r);
     end else if (slot_r[5]) begin
       history_read = 1'b1;
-      history_read_address = {1'b0, window_pointer_r ^ WINDOW_PTR_W'(DET_LAG)};
+      history_read_address = ADDRESS_W'(window_pointer_r ^ WINDOW_PTR_W'(DET_LAG));
     end
   end
 
@@ -168,11 +167,11 @@ module oui_sync_acorr
     history_write_data = '0;
     if (slot_r[4]) begin
       history_write = 1'b1;
-      history_write_address = {2'b10, set_pointer_r};
+      history_write_address = ADDRESS_W'(DET_WIN) + ADDRESS_W'(set_pointer_r);
       history_write_data = current_r;
     end else if (stage_r[3]) begin
       history_write = 1'b1;
-      history_write_address = {1'b0, window_pointer_r};
+      history_write_address = ADDRESS_W'(window_pointer_r);
       history_write_data = HISTORY_W'(window_t'{correlation: correlation_r, power: sum_p_r});
     end
   end

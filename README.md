@@ -159,6 +159,9 @@ changes, and `make synth SYNTH_BUILD=min` gives `oui_ctl` 5,700 cells and +980.1
 gives the present `oui_cfo` 11,945 cells and +918.7 ps. Every unit's whole-word renaming came
 after both runs. It changes names only, and each renamed unit was proved equivalent to its
 earlier RTL with eqy or Yosys `equiv_*` on both builds.
+After both runs, the three detector histories of `oui_sync` moved into one RAM (two more
+128x64 macros), and `oui_det` lost the cancellation stage of layer 0 and the coefficients that
+no later stage reads. Neither build has been synthesized with these changes.
 
 ### Layout per unit
 
