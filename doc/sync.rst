@@ -284,6 +284,13 @@ saturate in practice, and every ``det_thr`` up to ``0xFFFF`` can be met. The flo
 window powers (an average ``p`` of 1) keeps an idle input of a few LSB from detecting.
 ``det_thr`` is the value of ``i_cfg.det_thr`` in the cycle of ``o_in_valid`` of sample ``n``.
 
+The three histories of the detector (32 input sets, 64 values of ``c`` and ``p``, and 32
+values of ``P`` for ``Pd``) share one RAM of 96 words of 96 bits through ``oui_ram_1r1w``.
+Each sample makes three reads and two writes. Accepted samples are at least ten cycles apart,
+so no two samples use a port in the same cycle, and the assertion ``a_history_spacing``
+checks that spacing. Until 32 and 64 samples have arrived after reset, the RAM is read as
+zero, which gives the zero histories of Notation.
+
 The detector never stops. It runs from reset through every packet, so that it can find a
 stronger packet during reception (see "Restart on a stronger packet").
 
@@ -620,7 +627,8 @@ Reset
 -----
 
 Reset puts the search in ``ST_SEARCH`` with the gain lock low, clears the NCO commands, the
-events and ``o_info``, and zeroes every history of the detector and the timing search. Every
+events and ``o_info``, zeroes the timing-search history and restarts the fill count
+that makes the detector histories read as zero until they are written again. Every
 other register whose value can reach a detection, a restart, a coarse or fine load, the gain
 lock or the timing search is reset too, even where the RTL always loads it before reading it.
 A netlist that starts from X does not always mask such a register with the valid bit or the
@@ -696,10 +704,11 @@ These registers are left without reset:
    * - ``data_r``
      - ``oui_sync_in``
      - Sample set, read only behind ``o_in_valid``
-   * - ``current_r``, ``delayed_r``, ``correlation_r``, ``difference_*_r``, the normalizing
-       and squaring stages
+   * - ``current_r``, ``oldest_r``, ``power_lag_r``, ``correlation_r``, ``difference_*_r``,
+       the normalizing and squaring stages
      - ``oui_sync_acorr``
-     - Data loaded by the slot and stage strobes before the next stage reads them
+     - Data loaded by the slot and stage strobes before the next stage reads them. The
+       history words read before the fill count reaches them are replaced by zero
    * - Term, partial, half, ``first_*_r``, ``x_*_r``, square, magnitude and energy stages
      - ``oui_sync_tim``
      - Data that either follows the reset history in every cycle or is loaded by the slot
