@@ -625,6 +625,13 @@ after reset for steps 1 and up. It reached no decision without its valid, and no
 changes. The bank and tag of ``i_tb_hold`` and ``i_det_hold`` can be unknown until the first
 symbol, and the unit reads them only together with their valid bit.
 
+The sums of ``P`` in each step (``pivot_sum_r`` and the ``sum_re_r`` and ``sum_im_r`` of every
+other position) are reset too, although they are data. Each is restarted at row 0 by
+``(row == 0) ? 0 : sum``, and a mapped adder need not mask every bit of an unknown old sum
+with that select, so a netlist started from X could carry the unknown into the first tone's
+``R`` and ``Q``. The resets cost 176 flops in the two-stream build and 704 in the default
+build.
+
 Ports
 -----
 

@@ -264,8 +264,12 @@ module oui_sqrd_step
         .o_p_im(product_im)
     );
 
+    // Reset the sums because a mapped adder need not mask the old sum with the first row.
     always_ff @(posedge i_clk) begin
-      if (product_valid) begin
+      if (!i_rst_n) begin
+        sum_re_r <= '0;
+        sum_im_r <= '0;
+      end else if (product_valid) begin
         sum_re_r <= ((product_idx == '0) ? '0 : sum_re_r)
                     + {{(P_W - CMUL_PRODUCT_W){product_re[CMUL_PRODUCT_W-1]}}, product_re};
         sum_im_r <= ((product_idx == '0) ? '0 : sum_im_r)
@@ -302,10 +306,13 @@ module oui_sqrd_step
       tone_done_r   <= product_done;
       tone_active_r <= product_active;
     end
-    if (product_valid) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pivot_sum_r <= '0;
+    else if (product_valid)
       pivot_sum_r <= ((product_idx == '0) ? '0 : pivot_sum_r)
                      + {{(P_W - CMUL_PRODUCT_W){pivot_product_r[CMUL_PRODUCT_W-1]}}, pivot_product_r};
-    end
   end
 
   // form the per-tone terms with the shared unit
