@@ -24,7 +24,9 @@ $(COV_BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(TB_C_OBJS) dv/coverage.mk
 	  || { rm -f $@; tail -40 $(COV_BUILD)/tb-$*/build.log; echo "FAIL coverage: build $*"; exit 1; }
 	@echo "== coverage: built $@"
 
-# the default build gives the line and branch figures, the minimum build is checked by hand
+# The default build gives the line and branch figures, the minimum build is checked by hand.
+# Each takes the runs recorded on the same testbench and list by make test or by its own last
+# run, and runs the list itself otherwise.
 coverage: $(COV_BUILD)/tb-default/oui_tb
 	python3 dv/coverage_report.py --list dv/tests/tests.txt --build $(COV_BUILD) --tb-build default \
 	  --waivers $(COV_WAIVERS) --bin-waivers $(COV_BIN_WAIVERS) --plan $(COV_PLAN) \

@@ -118,31 +118,41 @@ def run_tests_with_coverage(args):
     tests = [t for t in run_tests.read_list(args.list) if t[1] == args.tb_build]
     if not tests:
         raise ValueError(f"no {args.tb_build}-build test in the list")
-    dat_dir = os.path.join(args.build, f"dat-{args.tb_build}")
-    os.makedirs(dat_dir, exist_ok=True)
-    for name in os.listdir(dat_dir):
-        os.remove(os.path.join(dat_dir, name))
+    run_tests.clear_coverage(args.build, args.tb_build)
 
-    # add a coverage file per run
-    jobs = []
-    for name, build, plusargs in tests:
-        dat = os.path.abspath(os.path.join(dat_dir, name.split("@")[0] + ".dat"))
-        jobs.append(((name, build, plusargs + [f"+verilator+coverage+file+{dat}"]), dat))
-
-    print(f"== coverage: {len(jobs)} {args.tb_build}-build runs on {args.jobs} jobs", flush=True)
+    print(f"== coverage: {len(tests)} {args.tb_build}-build runs on {args.jobs} jobs", flush=True)
     results = []
+    recorded = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_tests.run_one, test, args.build, args.timeout): dat
-                   for test, dat in jobs}
+        futures = {pool.submit(run_tests.run_one, run_tests.with_coverage(test, args.build),
+                               args.build, args.timeout): test
+                   for test in tests}
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             name, ok, seconds, summary = future.result()
-            dat = futures[future]
-            has_dat = os.path.isfile(dat)
+            test = futures[future]
+            dat = run_tests.coverage_file(args.build, test)
             verdict = "PASS" if ok else "FAIL"
-            print(f"[{done}/{len(jobs)}] {verdict}  {name}  {seconds:.1f} s"
+            print(f"[{done}/{len(tests)}] {verdict}  {name}  {seconds:.1f} s"
                   f"{'' if ok else '  ' + summary}", flush=True)
-            results.append((name, ok, has_dat, dat))
+            results.append((name, ok, os.path.isfile(dat), dat))
+            recorded.append((test, ok))
+    run_tests.write_record(args.build, args.tb_build, args.timeout, recorded)
     return results
+
+
+def take_recorded_runs(args):
+    """Return the runs of make test when their record matches, else run the list."""
+    tests = [t for t in run_tests.read_list(args.list) if t[1] == args.tb_build]
+    if not tests:
+        raise ValueError(f"no {args.tb_build}-build test in the list")
+    if not args.rerun:
+        results, reason = run_tests.read_record(args.build, args.tb_build, args.timeout, tests)
+        if results is not None:
+            print(f"== coverage: taking the {len(results)} {args.tb_build}-build runs recorded in "
+                  f"{run_tests.record_path(args.build, args.tb_build)}", flush=True)
+            return results
+        print(f"== coverage: running the list, because {reason}", flush=True)
+    return run_tests_with_coverage(args)
 
 
 def report_cover_points(bins, properties, plan, bin_waivers):
@@ -218,6 +228,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--no-run", action="store_true",
                         help="report from the data files of the last run")
+    parser.add_argument("--rerun", action="store_true",
+                        help="run the list even when make test has recorded its runs")
     args = parser.parse_args()
     start = time.time()
 
@@ -233,7 +245,7 @@ def main():
                 dat = os.path.join(args.build, f"dat-{args.tb_build}", name.split("@")[0] + ".dat")
                 results.append((name, os.path.isfile(dat), os.path.isfile(dat), dat))
         else:
-            results = run_tests_with_coverage(args)
+            results = take_recorded_runs(args)
     except (OSError, ValueError) as error:
         print(f"FAIL coverage: {error}")
         return 1

@@ -21,11 +21,16 @@ $(BUILD)/tb-c/%.o: dv/tb/%.c sw/oui_rx_regs.h
 	@mkdir -p $(BUILD)/tb-c
 	$(MODEL_CC) $(MODEL_CFLAGS) -Isw -c -o $@ $<
 
+# Compile the run-once code (constructors, initial state, coverage set-up) without
+# optimization, because gcc takes many minutes over the coverage set-up at -O2.
+TB_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+
 # random initial state needs unique X assignment in the build
 TB_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
              --threads $(TB_THREADS) -Wno-fatal -Wno-lint -Wno-style \
              --top-module $(TB_TOP) +incdir+dv/tb +incdir+dv/tests \
-             -CFLAGS "-O2" -LDFLAGS "-lm"
+             $(TB_OPT) -LDFLAGS "-lm"
+
 
 .PHONY: tb-default tb-min test test-top
 
@@ -41,11 +46,16 @@ $(BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(TB_C_OBJS) $(shell cat rtl/*/
 	  || { rm -f $@; tail -40 $(BUILD)/tb-$*/build.log; echo "FAIL tb-$*: build"; exit 1; }
 	@echo "== tb-$*: built $(BUILD)/tb-$*/oui_tb"
 
-# unit tests first, then the top-level list on both builds
-test: $(UNIT_TESTS) test-top
+# Name the top-level list first, so that make -j starts its long testbench builds before
+# the unit tests.
+test: test-top $(UNIT_TESTS)
 
-test-top:
-	@rc=0; $(MAKE) --no-print-directory -j2 $(addprefix tb-,$(TB_BUILDS)) || rc=1; \
+# The default-build runs use the coverage testbench and leave their data for make coverage,
+# so the list is not run a second time there. The C parts are made here, because a second
+# make building them beside a unit test would write the same files.
+test-top: $(TB_MODEL_LIB) $(TB_C_OBJS)
+	@rc=0; $(MAKE) --no-print-directory -j2 tb-min tb-cov || rc=1; \
 	python3 dv/tests/run_tests.py --list dv/tests/tests.txt --known dv/tests/known_issues.txt \
-	  --build $(BUILD) --jobs $(TB_JOBS) --timeout $(TB_TIMEOUT) || rc=1; \
+	  --build $(BUILD) --cov-build $(COV_BUILD) --cov-tb default \
+	  --jobs $(TB_JOBS) --timeout $(TB_TIMEOUT) || rc=1; \
 	exit $$rc

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import subprocess
@@ -47,11 +48,12 @@ def read_known(path):
     return known
 
 
-def run_one(test, build_dir, timeout):
+def run_one(test, build_dir, timeout, bench_dir=None):
     """Run one test and return (name, passed, seconds, summary)."""
     name, build, plusargs = test
-    binary = os.path.join(build_dir, f"tb-{build}", "oui_tb")
-    log_dir = os.path.join(build_dir, f"tb-{build}", "logs")
+    bench_dir = bench_dir or os.path.join(build_dir, f"tb-{build}")
+    binary = os.path.join(bench_dir, "oui_tb")
+    log_dir = os.path.join(bench_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, name.split("@")[0] + ".log")
     if not os.access(binary, os.X_OK):
@@ -92,6 +94,108 @@ def run_one(test, build_dir, timeout):
     return name, False, seconds, f"{summary.strip()[:300]} (log {log_path})"
 
 
+def file_digest(path):
+    """Return the SHA-256 of a file."""
+    digest = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
+def coverage_file(cov_build, test):
+    """Return the data file of one run of the coverage testbench."""
+    name, build, _ = test
+    return os.path.abspath(os.path.join(cov_build, f"dat-{build}", name.split("@")[0] + ".dat"))
+
+
+def record_path(cov_build, build):
+    return os.path.join(cov_build, f"dat-{build}", "runs.tsv")
+
+
+def clear_coverage(cov_build, build):
+    """Empty the data folder of a build, the record first."""
+    folder = os.path.join(cov_build, f"dat-{build}")
+    os.makedirs(folder, exist_ok=True)
+    if os.path.exists(record_path(cov_build, build)):
+        os.remove(record_path(cov_build, build))
+    for name in os.listdir(folder):
+        os.remove(os.path.join(folder, name))
+
+
+def with_coverage(test, cov_build):
+    name, build, plusargs = test
+    return name, build, plusargs + [f"+verilator+coverage+file+{coverage_file(cov_build, test)}"]
+
+
+def write_record(cov_build, build, timeout, results):
+    """Record the testbench, the runs and their data files once every run has ended.
+
+    results holds (test, passed) for every run of the build. Coverage takes the data only
+    while the record matches its testbench, list, time-out and data files.
+    """
+    binary = os.path.join(cov_build, f"tb-{build}", "oui_tb")
+    if not os.path.isfile(binary):
+        return False
+    lines = [f"testbench\t{file_digest(binary)}", f"timeout\t{timeout}"]
+    for test, ok in sorted(results):
+        dat = coverage_file(cov_build, test)
+        digest = file_digest(dat) if os.path.isfile(dat) else "-"
+        lines.append("\t".join(["run", test[0], "PASS" if ok else "FAIL", digest,
+                                 " ".join(test[2])]))
+    path = record_path(cov_build, build)
+    with open(path + ".new", "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+    os.replace(path + ".new", path)
+    return True
+
+
+def read_record(cov_build, build, timeout, tests):
+    """Return ([(name, passed, has data, data file)], None) from a matching record.
+
+    Return (None, reason) when there is no record or it belongs to another testbench,
+    list, time-out or data file.
+    """
+    path = record_path(cov_build, build)
+    binary = os.path.join(cov_build, f"tb-{build}", "oui_tb")
+    if not os.path.isfile(path):
+        return None, f"there is no record {path}"
+    if not os.path.isfile(binary):
+        return None, f"there is no testbench {binary}"
+    bench = None
+    recorded_timeout = None
+    runs = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle.read().splitlines():
+            fields = line.split("\t")
+            if fields[0] == "testbench" and len(fields) == 2:
+                bench = fields[1]
+            elif fields[0] == "timeout" and len(fields) == 2:
+                recorded_timeout = fields[1]
+            elif fields[0] == "run" and len(fields) == 5:
+                runs[fields[1]] = (fields[2], fields[3], fields[4])
+            else:
+                return None, f"{path} holds an unknown line"
+    if bench != file_digest(binary):
+        return None, f"{binary} is not the testbench of the record"
+    if recorded_timeout != str(timeout):
+        return None, f"the record was run with another time-out"
+    expected = {name: " ".join(plusargs) for name, _, plusargs in tests}
+    if set(runs) != set(expected):
+        return None, "the record holds other runs than the list"
+    results = []
+    for test in tests:
+        verdict, digest, plusargs = runs[test[0]]
+        if plusargs != expected[test[0]]:
+            return None, f"{test[0]} was run with other plusargs"
+        dat = coverage_file(cov_build, test)
+        has_dat = os.path.isfile(dat)
+        if has_dat != (digest != "-") or (has_dat and file_digest(dat) != digest):
+            return None, f"{dat} is not the data file of the record"
+        results.append((test[0], verdict == "PASS", has_dat, dat))
+    return results, None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", required=True)
@@ -100,7 +204,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--cov-build", default="",
+                        help="folder of the coverage testbenches and their data")
+    parser.add_argument("--cov-tb", action="append", default=[], choices=BUILDS,
+                        help="run this build's tests on the coverage testbench")
     args = parser.parse_args()
+    if args.cov_tb and not args.cov_build:
+        parser.error("--cov-tb needs --cov-build")
 
     # read the list and select the tests
     try:
@@ -117,14 +227,36 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Record coverage only for a whole list, because coverage takes the record as its runs.
+    if args.cov_tb and args.only:
+        print("FAIL --only cannot be joined with --cov-tb")
+        print("0 passed, 1 failed")
+        return 1
+    for build in args.cov_tb:
+        clear_coverage(args.cov_build, build)
+        print(f"== top-level tests: {build}-build runs on {args.cov_build}/tb-{build}, "
+              f"coverage data in {args.cov_build}/dat-{build}", flush=True)
+
     # run the tests and report each as it ends
     print(f"== top-level tests: {len(tests)} runs on {args.jobs} jobs", flush=True)
     passed = failed = known_failed = 0
     done = 0
+    covered = {build: [] for build in args.cov_tb}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args.build, args.timeout) for t in tests]
+        futures = {}
+        for test in tests:
+            if test[1] in covered:
+                bench = os.path.join(args.cov_build, f"tb-{test[1]}")
+                future = pool.submit(run_one, with_coverage(test, args.cov_build), args.build,
+                                     args.timeout, bench)
+            else:
+                future = pool.submit(run_one, test, args.build, args.timeout)
+            futures[future] = test
         for future in concurrent.futures.as_completed(futures):
             name, ok, seconds, summary = future.result()
+            test = futures[future]
+            if test[1] in covered:
+                covered[test[1]].append((test, ok))
             done += 1
             reason = known.get(name) or known.get(name.split("@")[0])
             if ok:
@@ -139,6 +271,12 @@ def main():
             else:
                 failed += 1
                 print(f"[{done}/{len(tests)}] FAIL  {name}  {seconds:.1f} s  {summary}", flush=True)
+
+    # leave the coverage record for make coverage
+    for build, results in covered.items():
+        if write_record(args.cov_build, build, args.timeout, results):
+            print(f"== top-level tests: recorded {len(results)} {build}-build runs in "
+                  f"{record_path(args.cov_build, build)}", flush=True)
 
     # pass unless a failure is not a known issue
     if known_failed:
