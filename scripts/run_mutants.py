@@ -52,19 +52,79 @@ def copy_snapshot(snapshot, target):
 
 
 def build_shared(root, work):
-    """Build the model library and the register-header object once for every copy.
+    """Build the model libraries and the register-header object once for every copy.
 
-    Neither depends on the RTL, so a copy that takes them still builds and tests its own
+    None of them depends on the RTL, so a copy that takes them still builds and tests its own
     mutated design in full.
     """
-    shared = os.path.join(work, "shared")
+    shared = os.path.join(work, "prebuilt")
     command = (f"make --no-print-directory BUILD={shared} JOBS=2 "
-               f"{shared}/model/liboui_model_dpi.a {shared}/tb-c/oui_regs_dpi.o")
+               f"{shared}/model/liboui_model_dpi.a {shared}/model/liboui_model.so "
+               f"{shared}/tb-c/oui_regs_dpi.o")
     result = subprocess.run(command, shell=True, cwd=root, capture_output=True, text=True)
     if result.returncode != 0:
         print(result.stdout + result.stderr)
         return None
     return shared
+
+
+def build_environment(work):
+    """Return the environment of every build, with Verilator's C++ compiled through ccache.
+
+    The cache lives in the work folder, and paths below it are hashed relative to the build
+    folder, so a copy finds the objects of the primed copy beside it.
+    """
+    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(work, "ccache"),
+                CCACHE_BASEDIR=work, CCACHE_NOHASHDIR="true")
+
+
+def make_command(targets, jobs, parallel=1):
+    # Keep each generated .cpp on its own, because a concatenated group would change with
+    # any mutated module and miss the cache.
+    verilator = os.environ.get("VERILATOR", "verilator")
+    return (f"make --no-print-directory -j{parallel} BUILD=build JOBS={jobs} "
+            f"VERILATOR='{verilator} --output-groups 0' {targets}")
+
+
+def bench_target(test):
+    """Return the make target that builds a row's testbench without running it."""
+    if test.startswith("top:"):
+        return None
+    if test.startswith("test-unit-"):
+        return f"unit-{test[len('test-unit-'):]}-build"
+    return None
+
+
+def prime_cache(rows, root, work, shared, jobs, environment):
+    """Build every testbench the rows use once, unmutated, to fill the cache."""
+    base = os.path.join(work, "base")
+    copy_snapshot(root, base)
+    take_shared(shared, base)
+    targets = set()
+    for row in rows:
+        test = row["test"]
+        if test.startswith("top:"):
+            entry = [l.split() for l in open(os.path.join(base, "dv/tests/tests.txt"))
+                     if l.split() and l.split()[0] == test[4:]]
+            if entry:
+                targets.add("tb-min" if entry[0][1] == "min" else "tb-default")
+        elif bench_target(test):
+            target = bench_target(test)
+            probe = subprocess.run(f"make -n BUILD=build {target}", shell=True, cwd=base,
+                                   capture_output=True, text=True)
+            if probe.returncode == 0:
+                targets.add(target)
+            else:
+                print(f"mutants: no target {target}, the rows of {test} start cold", flush=True)
+    command = make_command(" ".join(sorted(targets)), jobs, parallel=2)
+    result = subprocess.run(command, shell=True, cwd=base, capture_output=True, text=True,
+                            env=environment)
+    open(os.path.join(work, "base.log"), "w").write(result.stdout + result.stderr)
+    if result.returncode != 0:
+        print(result.stdout[-4000:] + result.stderr[-4000:])
+        return False
+    shutil.rmtree(base, ignore_errors=True)
+    return True
 
 
 def take_shared(shared, copy):
@@ -121,7 +181,7 @@ def prove_row(row, root, work, timeout, inner_jobs):
     return number, "error", f"{script} did not finish its proof"
 
 
-def run_row(row, root, work, timeout, shared, inner_jobs):
+def run_row(row, root, work, timeout, shared, inner_jobs, environment):
     number = row["id"]
     if row["test"].startswith("eqy:"):
         return prove_row(row, root, work, timeout, inner_jobs)
@@ -131,6 +191,7 @@ def run_row(row, root, work, timeout, shared, inner_jobs):
     # apply the one-line fault
     if not apply_fault(row, copy):
         return number, "gone", "line no longer holds the old text"
+    take_shared(shared, copy)
 
     # run the named test
     test = row["test"]
@@ -145,15 +206,14 @@ def run_row(row, root, work, timeout, shared, inner_jobs):
         open(os.path.join(copy, "mutant_list.txt"), "w").write(
             f"{name} {build} {' '.join(fields[2:])}\n")
         open(os.path.join(copy, "mutant_known.txt"), "w").write("")
-        take_shared(shared, copy)
-        command = (f"make --no-print-directory BUILD=build JOBS={inner_jobs} tb-{build} && "
+        command = (make_command(f"tb-{build}", inner_jobs) + " && "
                    "python3 dv/tests/run_tests.py --list mutant_list.txt --known "
                    "mutant_known.txt --build build --jobs 1")
     else:
-        command = f"make --no-print-directory BUILD=build JOBS={inner_jobs} {test}"
+        command = make_command(test, inner_jobs)
     try:
         result = subprocess.run(command, shell=True, cwd=copy, capture_output=True, text=True,
-                                timeout=timeout)
+                                timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
         return number, "error", f"wall-clock time-out after {timeout} s"
     log = result.stdout + result.stderr
@@ -204,18 +264,30 @@ def main():
     # the unit and eqy rows fill the slots behind them.
     rows.sort(key=lambda row: (not row["test"].startswith("top:"), int(row["id"])))
     shared = None
-    if any(row["test"].startswith("top:") for row in rows):
-        print("mutants: build the model library shared by the top-level rows", flush=True)
+    environment = build_environment(work)
+    built = [row for row in rows if not row["test"].startswith("eqy:")]
+    if built and not shutil.which("ccache"):
+        print("mutants: FAIL, ccache is not on PATH")
+        return 1
+    if built:
+        print("mutants: build the model libraries that every row takes", flush=True)
         shared = build_shared(snapshot, work)
         if shared is None:
             print("mutants: FAIL, the shared model library does not build")
             return 1
+        print("mutants: build the unmutated testbenches once to fill the compiler cache",
+              flush=True)
+        prime_start = time.monotonic()
+        if not prime_cache(built, snapshot, work, shared, args.jobs, environment):
+            print("mutants: FAIL, the unmutated testbenches do not build")
+            return 1
+        print(f"mutants: cache filled in {time.monotonic() - prime_start:.0f} s", flush=True)
     print(f"mutants: {len(rows)} rows joined to CI, {args.jobs} at a time, "
           f"{args.inner_jobs} build jobs each", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = [pool.submit(timed_row, row, snapshot, work, args.timeout, shared,
-                               args.inner_jobs) for row in rows]
+                               args.inner_jobs, environment) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             number, outcome, detail, seconds = future.result()
             results.append((number, outcome))
@@ -231,6 +303,10 @@ def main():
             print(f"mutant {number}: survivor waived, {waivers[number]}")
             continue
         bad += 1
+    if built:
+        stats = subprocess.run(["ccache", "--show-stats"], capture_output=True, text=True,
+                               env=environment)
+        print("mutants: compiler cache\n" + stats.stdout.strip(), flush=True)
     killed = sum(1 for _, outcome in results if outcome == "killed")
     proved = sum(1 for _, outcome in results if outcome == "equivalent")
     print(f"mutants: {killed} killed, {proved} proved equivalent, wall time "

@@ -8,7 +8,7 @@ CTL_UNIT_VFLAGS := --binary --timing --assert --x-assign unique --x-initial uniq
 CTL_BUF_SEEDS := 1 2 3
 CTL_MIN_DEFS  := +define+OUI_MAX_STREAMS=2 +define+OUI_BW40_EN=0
 
-.PHONY: test-unit-ctl
+.PHONY: test-unit-ctl unit-ctl-build
 
 $(CTL_UNIT_DIR)/buf-default/tb: $(CTL_UNIT_SRCS) dv/unit/ctl/tb_ctl_llr_buf.sv dv/unit/ctl/unit.mk
 $(CTL_UNIT_DIR)/buf-min/tb: $(CTL_UNIT_SRCS) dv/unit/ctl/tb_ctl_llr_buf.sv dv/unit/ctl/unit.mk
@@ -30,8 +30,12 @@ $(CTL_UNIT_DIR)/ctl-%/tb:
 	  $(CTL_UNIT_SRCS) dv/unit/ctl/tb_ctl.sv > $(CTL_UNIT_DIR)/ctl-$*/build.log 2>&1 \
 	  || { tail -40 $(CTL_UNIT_DIR)/ctl-$*/build.log; echo "FAIL unit-ctl: build ctl-$*"; exit 1; }
 
-test-unit-ctl: $(CTL_UNIT_DIR)/buf-default/tb $(CTL_UNIT_DIR)/buf-min/tb \
-               $(CTL_UNIT_DIR)/ctl-default/tb $(CTL_UNIT_DIR)/ctl-min/tb
+CTL_UNIT_BENCHES := $(CTL_UNIT_DIR)/buf-default/tb $(CTL_UNIT_DIR)/buf-min/tb \
+                    $(CTL_UNIT_DIR)/ctl-default/tb $(CTL_UNIT_DIR)/ctl-min/tb
+
+unit-ctl-build: $(CTL_UNIT_BENCHES)
+
+test-unit-ctl: $(CTL_UNIT_BENCHES)
 	@fail=0; \
 	for b in default min; do for s in $(CTL_BUF_SEEDS); do \
 	  log=$(CTL_UNIT_DIR)/buf-$$b/seed-$$s.log; \

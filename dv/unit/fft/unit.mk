@@ -6,7 +6,7 @@ FFT_UNIT_SRCS  := rtl/oui_pkg.sv $(shell cat rtl/lib/lib.f) $(filter-out rtl/oui
 FFT_UNIT_BIN   := $(FFT_UNIT_DIR)/Vtb_fft_top
 FFT_UNIT_RUNS  := qam:1 qam:7 reset:3 levels:2 sweep:2 late:4 late:11 edge:8 lookback:5 full:6
 
-.PHONY: test-unit-fft
+.PHONY: test-unit-fft unit-fft-build
 
 $(FFT_UNIT_BIN): $(FFT_UNIT_SRCS) dv/unit/fft/tb_fft.cpp dv/unit/fft/unit.mk
 	@mkdir -p $(FFT_UNIT_DIR)
@@ -15,6 +15,8 @@ $(FFT_UNIT_BIN): $(FFT_UNIT_SRCS) dv/unit/fft/tb_fft.cpp dv/unit/fft/unit.mk
 	  -Mdir $(FFT_UNIT_DIR) -o Vtb_fft_top -CFLAGS "-O2 -std=c++17" \
 	  rtl/lint_waivers.vlt $(FFT_UNIT_SRCS) dv/unit/fft/tb_fft.cpp > $(FFT_UNIT_DIR)/build.log 2>&1 \
 	  || { tail -40 $(FFT_UNIT_DIR)/build.log; echo "FAIL unit-fft: build"; exit 1; }
+
+unit-fft-build: $(FFT_UNIT_BIN)
 
 test-unit-fft: $(FFT_UNIT_BIN)
 	@echo "== unit-fft: run $(words $(FFT_UNIT_RUNS)) scenarios"

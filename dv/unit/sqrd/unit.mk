@@ -11,7 +11,7 @@ CHEST_UNIT_SEEDS := 1 2 3 4 5 6 7 8
 SORTED_UNIT_SEEDS := 1 2 3 4 5 6 7 8
 CHEST_UNIT_MIN  := $(if $(findstring OUI_MAX_STREAMS=2,$(SQRD_UNIT_DEFS)),2 0,4 1)
 
-.PHONY: test-unit-sqrd
+.PHONY: test-unit-sqrd unit-sqrd-build
 
 $(SQRD_UNIT_BIN): $(SQRD_UNIT_RTL) dv/unit/sqrd/tb_sqrd.sv dv/unit/sqrd/unit.mk
 	@mkdir -p $(dir $@)
@@ -28,6 +28,8 @@ $(CHEST_UNIT_BIN): $(SQRD_UNIT_RTL) dv/unit/sqrd/tb_chest.sv dv/unit/sqrd/unit.m
 	  --top-module tb_chest $(SQRD_UNIT_DEFS) \
 	  -Mdir $(dir $@) -o Vtb_chest $(SQRD_UNIT_RTL) dv/unit/sqrd/tb_chest.sv > $(dir $@)build.log 2>&1 \
 	  || { tail -40 $(dir $@)build.log; echo "FAIL unit-sqrd: build tb_chest"; exit 1; }
+
+unit-sqrd-build: $(SQRD_UNIT_BIN) $(CHEST_UNIT_BIN)
 
 test-unit-sqrd: $(SQRD_UNIT_BIN) $(CHEST_UNIT_BIN)
 	@echo "== unit-sqrd: run $(words $(SQRD_UNIT_RUNS)) sqrd scenarios, $(words $(SORTED_UNIT_SEEDS)) sorted-QR cases and $(words $(CHEST_UNIT_SEEDS)) chest seeds"
