@@ -52,11 +52,19 @@ The test command is
 make lint test elab
 ```
 
-`.ci/run` installs what the checks need, runs that command, and then runs `make accuracy`,
-`make formal`, `make coverage` and `make mutants`. The checks need Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys and eqy, gcc, make and Python 3 with NumPy. `make synth`,
-the gate-level targets and `make pnr` need OpenROAD-flow-scripts at `$FLOW_HOME` and run
-outside CI.
+`.ci/run` installs what the checks need, runs that command as `make -j3 lint test elab`, and
+then runs `make accuracy`, `make formal`, `make coverage` and `make mutants`. The checks need
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy, gcc, ccache, make and
+Python 3 with NumPy. `make synth`, the gate-level targets and `make pnr` need
+OpenROAD-flow-scripts at `$FLOW_HOME` and run outside CI.
+
+`make test` runs the default-build lines of the top-level list on the coverage testbench
+(`build/cov/tb-default/oui_tb`) and records the testbench, the runs and their data files.
+`make coverage` merges that data when the record still matches the testbench and the list, and
+runs the list itself otherwise, so you can run it alone. `make mutants` builds every testbench
+that its rows use once, unmutated, with Verilator's C++ compiled through ccache
+(`build/mutants/ccache`). Each row then verilates, compiles and links its own mutated copy in
+full, but only the C++ that its fault changes misses the cache.
 
 | Target | What it does |
 |---|---|
