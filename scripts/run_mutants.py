@@ -87,9 +87,7 @@ def make_command(targets, jobs, parallel=1):
 
 
 def bench_target(test):
-    """Return the make target that builds a row's testbench without running it."""
-    if test.startswith("top:"):
-        return None
+    """Return the make target that builds a unit row's testbench without running it."""
     if test.startswith("test-unit-"):
         return f"unit-{test[len('test-unit-'):]}-build"
     return None
@@ -109,6 +107,7 @@ def prime_cache(rows, root, work, shared, jobs, environment):
             if entry:
                 targets.add("tb-min" if entry[0][1] == "min" else "tb-default")
         elif bench_target(test):
+            # check the target exists, because a unit without one still runs from cold
             target = bench_target(test)
             probe = subprocess.run(f"make -n BUILD=build {target}", shell=True, cwd=base,
                                    capture_output=True, text=True)
