@@ -47,6 +47,7 @@ clean:
 	rm -rf $(BUILD)
 
 UNIT_TESTS :=
+UNIT_BENCHES :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/model.mk)
 include $(wildcard dv/dv.mk)

@@ -46,9 +46,11 @@ $(BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(TB_C_OBJS) $(shell cat rtl/*/
 	  || { rm -f $@; tail -40 $(BUILD)/tb-$*/build.log; echo "FAIL tb-$*: build"; exit 1; }
 	@echo "== tb-$*: built $(BUILD)/tb-$*/oui_tb"
 
-# Name the top-level list first, so that make -j starts its long testbench builds before
-# the unit tests.
+# Name the top-level list first and hold the unit benches until the model library is built,
+# so that make -j starts the long top-level testbench builds before the unit tests.
 test: test-top $(UNIT_TESTS)
+
+$(UNIT_BENCHES): | $(TB_MODEL_LIB) $(TB_C_OBJS)
 
 # The default-build runs use the coverage testbench and leave their data for make coverage,
 # so the list is not run a second time there. The C parts are made here, because a second

@@ -57,3 +57,4 @@ test-unit-ctl: $(CTL_UNIT_BENCHES)
 	echo "PASS test-unit-ctl"
 
 UNIT_TESTS += test-unit-ctl
+UNIT_BENCHES += $(CTL_UNIT_BENCHES)

@@ -33,3 +33,4 @@ test-unit-fft: $(FFT_UNIT_BIN)
 	echo "PASS test-unit-fft"
 
 UNIT_TESTS += test-unit-fft
+UNIT_BENCHES += $(FFT_UNIT_BIN)

@@ -66,3 +66,4 @@ test-unit-sqrd: $(SQRD_UNIT_BIN) $(CHEST_UNIT_BIN)
 	echo "PASS test-unit-sqrd"
 
 UNIT_TESTS += test-unit-sqrd
+UNIT_BENCHES += $(SQRD_UNIT_BIN) $(CHEST_UNIT_BIN)

@@ -28,3 +28,4 @@ unit-sync-build:
 	  > $(UNIT_SYNC_DIR)/build_sync.log
 
 UNIT_TESTS += test-unit-sync test-unit-sync-stats
+UNIT_BENCHES += unit-sync-build
