@@ -84,6 +84,24 @@ full, but only the C++ that its fault changes misses the cache.
 | `pnr` | Place and route with the stock flow, at both corners, of the three units that fit whole and of one block of each larger unit (outside CI) |
 | `pnr-grt` | Placement, clock tree and global routing of each larger unit whole, timed at both corners (outside CI) |
 
+The table gives the run time of each step of `.ci/run`, measured from a clean clone of this
+tree with an empty HOME on this machine (8 cores, `JOBS` 8). Synthesis and layout runs shared
+the machine, and the 1-minute load average was 20 to 34 (mean 26, this run included), so the
+times are longer than on an idle machine. Wall time is bash's `time` of each step, and CPU
+time is its user and system time. The mutant step was stopped while it filled its compiler
+cache, so its time and the total are not known. A run on two cores was not made.
+
+| Step | Wall (s) | CPU (s) |
+|---|---|---|
+| `make -j3 lint test elab` | 2,949 | 5,719 |
+| `make accuracy` | 180 | 176 |
+| `make formal` | 111 | 283 |
+| `make coverage` | 13 | 12 |
+| `make mutants` | not finished | not finished |
+
+The top-level list ends with the long `release_len` runs (about 400 s each under that load),
+so the last minutes of the test step use only a few cores.
+
 ## Build parameters
 
 | Define | Default | Minimum build (`rtl/oui_rx_min.f`) |
@@ -134,7 +152,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the whole minimum-build netlist in Icarus leaves reset with every control output known, but `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, the first LLR beat, and no beat is taken (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 41 minutes (2,432 s: lint, test and elab 953 s, accuracy 86 s, formal 62 s, coverage 692 s, mutants 637 s), measured from a clean clone with an empty HOME | `bash .ci/run` |
+| `.ci/run` on this machine (8 cores) | about half an hour | Not measured in full. From a clean clone with an empty HOME, under a load average of 20 to 34 from other runs, lint, test and elab took 2,949 s (5,719 CPU-seconds), accuracy 180 s, formal 111 s and coverage 13 s, and the mutant step was stopped before its rows finished (steps under Build and test) | `bash .ci/run` |
 
 ### Synthesis per unit
 
