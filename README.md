@@ -88,8 +88,7 @@ The table gives the run time of each step of `.ci/run`, measured from a clean cl
 tree with an empty HOME on this machine (8 cores, `JOBS` 8). Synthesis and layout runs shared
 the machine, and the 1-minute load average was 20 to 34 (mean 26, this run included), so the
 times are longer than on an idle machine. Wall time is bash's `time` of each step, and CPU
-time is its user and system time. The mutant step was stopped while it filled its compiler
-cache, so its time and the total are not known. A run on two cores was not made.
+time is its user and system time. A run on two cores was not made.
 
 | Step | Wall (s) | CPU (s) |
 |---|---|---|
@@ -97,7 +96,8 @@ cache, so its time and the total are not known. A run on two cores was not made.
 | `make accuracy` | 180 | 176 |
 | `make formal` | 111 | 283 |
 | `make coverage` | 13 | 12 |
-| `make mutants` | not finished | not finished |
+| `make mutants` | 1,440 | 3,807 |
+| `.ci/run` | 4,699 | |
 
 The top-level list ends with the long `release_len` runs (about 400 s each under that load),
 so the last minutes of the test step use only a few cores.
@@ -146,13 +146,13 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Top-level list, both builds | every run passes | 312 of 312 runs pass, among them 95 runs of the release fault hunt (`release_*`) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.1% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 637 s at 8 jobs | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 1,440 s at 8 jobs under load | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the whole minimum-build netlist in Icarus leaves reset with every control output known, but `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, the first LLR beat, and no beat is taken (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | Not measured in full. From a clean clone with an empty HOME, under a load average of 20 to 34 from other runs, lint, test and elab took 2,949 s (5,719 CPU-seconds), accuracy 180 s, formal 111 s and coverage 13 s, and the mutant step was stopped before its rows finished (steps under Build and test) | `bash .ci/run` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 78 minutes (4,699 s) from a clean clone with an empty HOME under a load average of 20 to 34 from other runs: lint, test and elab 2,949 s, accuracy 180 s, formal 111 s, coverage 13 s, mutants 1,440 s (CPU times under Build and test) | `bash .ci/run` |
 
 ### Synthesis per unit
 
