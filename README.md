@@ -97,7 +97,7 @@ time is its user and system time. A run on two cores was not made.
 | `make formal` | 111 | 283 |
 | `make coverage` | 13 | 12 |
 | `make mutants` | 1,440 | 3,807 |
-| `.ci/run` | 4,699 | |
+| `.ci/run` (`/usr/bin/time`) | 4,700 | 10,006 |
 
 The top-level list ends with the long `release_len` runs (about 400 s each under that load),
 so the last minutes of the test step use only a few cores.
