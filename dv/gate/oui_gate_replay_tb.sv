@@ -102,9 +102,11 @@ module oui_gate_replay_tb;
 
   assign controls = {gain_lock, llr_tvalid, llr_tlast, hdr_ready, apb_pready, apb_pslverr, irq};
 
-  // Append one reason to the verdict line
+  // Append one reason to the verdict line. Icarus 13 returns an empty string
+  // from a conditional operator on strings, so this must stay an if.
   task automatic add_failure(input string reason);
-    failures = (failures == "") ? reason : {failures, ", ", reason};
+    if (failures == "") failures = reason;
+    else failures = {failures, ", ", reason};
   endtask
 
   // Read a file's first line and check it names the fields in the recorder's order
