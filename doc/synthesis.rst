@@ -132,6 +132,13 @@ therefore shows up as a beat that differs, not as a different exchange. The stat
 read at the end of the test are checked for X only, because the recording holds no expected
 value for them.
 
+To trace an unknown between the units, the bench reports for every unit output the first cycle
+from the last reset cycle on in which it is X while its strobe is high, or in which its strobe
+is X, and ends with a ``trace:`` line. The report does not change the verdict, and the read data
+of the three stores is not traced. With ``GATE_REPLAY_ARGS="+dump_from=<cycle>"``, the nets at
+the top level of ``u_dut``, which are the nets between the units, are also written to
+``replay.vcd`` (``+dump_file``) for 2,000 cycles (``+dump_cycles``) from that cycle.
+
 ``make gate-replay-rtl`` runs the same bench on the RTL in Verilator. It checks the bench and
 the recording, not the netlist, and its X checks cannot fire, because Verilator has two states.
 Icarus needs about 11 GB to build the whole netlist, so ``gate-replay`` stops at once when

@@ -14,6 +14,7 @@ module oui_gate_replay_tb;
   localparam int MAX_BEATS = 65536;
   localparam int MAX_PRINT = 10;
   localparam int CONTROLS = 7;
+  localparam int TRACES = 64;
 
   // inputs of one cycle
   logic                   clk = 1'b0;
@@ -66,6 +67,14 @@ module oui_gate_replay_tb;
   bit                     watchdog_fired = 0;
   bit                     released = 0;
   string                  failures = "";
+
+  // unknowns between the units
+  bit                     traced                [TRACES];
+  int                     n_traced = 0;
+  longint                 first_traced = -1;
+  int                     trace_index;
+  bank_hold_t             tb_hold;
+  bank_hold_t             det_hold;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
@@ -210,6 +219,115 @@ module oui_gate_replay_tb;
     end
   endtask
 
+  assign tb_hold  = u_dut.u_fft.o_tb_hold;
+  assign det_hold = u_dut.u_det.o_hold;
+
+  // Report one net between the units the first time it is unknown while its
+  // strobe is high, or its strobe is unknown. A level passes 1 as its strobe.
+  task automatic trace_net(input longint cycle, input string name, input logic strobe,
+                           input bit unknown);
+    trace_index++;
+    if (traced[trace_index]) return;
+    if ($isunknown(strobe)) $display("cycle %0d: trace %0s, strobe unknown", cycle, name);
+    else if (strobe && unknown) $display("cycle %0d: trace %0s, unknown at a strobe", cycle, name);
+    else return;
+    traced[trace_index] = 1;
+    n_traced++;
+    if (first_traced < 0) first_traced = cycle;
+    $fflush();
+  endtask
+
+  // Trace the unit outputs of one cycle. The read data of the three stores is
+  // left out, because its latency after the read enable differs by store.
+  task automatic trace_units(input longint cycle);
+    trace_index = -1;
+
+    // oui_sync
+    trace_net(cycle, "u_sync.o_in_valid: o_in_data o_in_idx", u_dut.u_sync.o_in_valid,
+              $isunknown({u_dut.u_sync.o_in_data, u_dut.u_sync.o_in_idx}));
+    trace_net(cycle, "u_sync.o_smp_err o_smp_clip", 1'b1,
+              $isunknown({u_dut.u_sync.o_smp_err, u_dut.u_sync.o_smp_clip}));
+    trace_net(cycle, "u_sync.o_nco_clear", u_dut.u_sync.o_nco_clear, 0);
+    trace_net(cycle, "u_sync.o_nco_load: o_nco_freq", u_dut.u_sync.o_nco_load,
+              $isunknown(u_dut.u_sync.o_nco_freq));
+    trace_net(cycle, "u_sync.o_det_valid: o_info", u_dut.u_sync.o_det_valid,
+              $isunknown(u_dut.u_sync.o_info));
+    trace_net(cycle, "u_sync.o_tim_valid: o_info", u_dut.u_sync.o_tim_valid,
+              $isunknown(u_dut.u_sync.o_info));
+    trace_net(cycle, "u_sync.o_fine_valid: o_fine_angle o_info", u_dut.u_sync.o_fine_valid,
+              $isunknown({u_dut.u_sync.o_fine_angle, u_dut.u_sync.o_info}));
+    trace_net(cycle, "u_sync.o_fail_valid", u_dut.u_sync.o_fail_valid, 0);
+    trace_net(cycle, "u_sync.o_restart_valid", u_dut.u_sync.o_restart_valid, 0);
+
+    // oui_cfo
+    trace_net(cycle, "u_cfo.o_rot_valid: o_rot_data o_rot_idx", u_dut.u_cfo.o_rot_valid,
+              $isunknown({u_dut.u_cfo.o_rot_data, u_dut.u_cfo.o_rot_idx}));
+
+    // oui_fft
+    trace_net(cycle, "u_fft.o_desc_ready", u_dut.u_fft.o_desc_ready, 0);
+    trace_net(cycle, "u_fft.o_tone_valid: o_tone", u_dut.u_fft.o_tone_valid,
+              $isunknown(u_dut.u_fft.o_tone));
+    trace_net(cycle, "u_fft.o_flush_valid: o_flush_desc", u_dut.u_fft.o_flush_valid,
+              $isunknown(u_dut.u_fft.o_flush_desc));
+    trace_net(cycle, "u_fft.o_tb_sym_valid: o_tb_sym_desc o_tb_sym_expo",
+              u_dut.u_fft.o_tb_sym_valid,
+              $isunknown({u_dut.u_fft.o_tb_sym_desc, u_dut.u_fft.o_tb_sym_expo}));
+    trace_net(cycle, "u_fft.o_tb_drop", u_dut.u_fft.o_tb_drop, 0);
+    trace_net(cycle, "u_fft.o_tb_hold", tb_hold.valid, $isunknown(tb_hold));
+
+    // oui_chest
+    trace_net(cycle, "u_chest.o_pass_valid: o_pass o_pass_mtf o_pass_expo o_pass_bw40 o_pass_smooth",
+              u_dut.u_chest.o_pass_valid,
+              $isunknown({u_dut.u_chest.o_pass, u_dut.u_chest.o_pass_mtf,
+                          u_dut.u_chest.o_pass_expo, u_dut.u_chest.o_pass_bw40,
+                          u_dut.u_chest.o_pass_smooth}));
+    trace_net(cycle, "u_chest.o_ready_cnt", 1'b1, $isunknown(u_dut.u_chest.o_ready_cnt));
+    trace_net(cycle, "u_chest.o_sigma2_valid: o_sigma2 o_sigma2_expo o_sigma2_floor",
+              u_dut.u_chest.o_sigma2_valid,
+              $isunknown({u_dut.u_chest.o_sigma2, u_dut.u_chest.o_sigma2_expo,
+                          u_dut.u_chest.o_sigma2_floor}));
+    trace_net(cycle, "u_chest.o_pil_valid: o_pil", u_dut.u_chest.o_pil_valid,
+              $isunknown(u_dut.u_chest.o_pil));
+
+    // oui_sqrd
+    trace_net(cycle, "u_sqrd.o_h_rd_en: o_h_rd_tone", u_dut.u_sqrd.o_h_rd_en,
+              $isunknown(u_dut.u_sqrd.o_h_rd_tone));
+    trace_net(cycle, "u_sqrd.o_qr_ready[0]: o_qr_info[0]", u_dut.u_sqrd.o_qr_ready[0],
+              $isunknown(u_dut.u_sqrd.o_qr_info[0+:$bits(qr_info_t)]));
+    trace_net(cycle, "u_sqrd.o_qr_ready[1]: o_qr_info[1]", u_dut.u_sqrd.o_qr_ready[1],
+              $isunknown(u_dut.u_sqrd.o_qr_info[$bits(qr_info_t)+:$bits(qr_info_t)]));
+    trace_net(cycle, "u_sqrd.o_qr_done", u_dut.u_sqrd.o_qr_done, 0);
+
+    // oui_trk
+    trace_net(cycle, "u_trk.o_corr_valid: o_corr", u_dut.u_trk.o_corr_valid,
+              $isunknown(u_dut.u_trk.o_corr));
+    trace_net(cycle, "u_trk.o_trim_valid: o_trim_freq o_trim_idx", u_dut.u_trk.o_trim_valid,
+              $isunknown({u_dut.u_trk.o_trim_freq, u_dut.u_trk.o_trim_idx}));
+    trace_net(cycle, "u_trk.o_slip_valid: o_slip", u_dut.u_trk.o_slip_valid,
+              $isunknown(u_dut.u_trk.o_slip));
+
+    // oui_det
+    trace_net(cycle, "u_det.o_tb_release", u_dut.u_det.o_tb_release, 0);
+    trace_net(cycle, "u_det.o_tb_rd_en: o_tb_rd_bin", u_dut.u_det.o_tb_rd_en,
+              $isunknown(u_dut.u_det.o_tb_rd_bin));
+    trace_net(cycle, "u_det.o_qr_rd_en: o_qr_rd_bank o_qr_rd_tone", u_dut.u_det.o_qr_rd_en,
+              $isunknown({u_dut.u_det.o_qr_rd_bank, u_dut.u_det.o_qr_rd_tone}));
+    trace_net(cycle, "u_det.o_hold", det_hold.valid, $isunknown(det_hold));
+    trace_net(cycle, "u_det.o_llr_valid: o_llr", u_dut.u_det.o_llr_valid,
+              $isunknown(u_dut.u_det.o_llr));
+    trace_net(cycle, "u_det.o_err_valid: o_err_energy", u_dut.u_det.o_err_valid,
+              $isunknown(u_dut.u_det.o_err_energy));
+
+    // oui_ctl
+    trace_net(cycle, "u_ctl.o_cfg", 1'b1, $isunknown(u_dut.u_ctl.o_cfg));
+    trace_net(cycle, "u_ctl.o_arm", u_dut.u_ctl.o_arm, 0);
+    trace_net(cycle, "u_ctl.o_desc_valid: o_desc", u_dut.u_ctl.o_desc_valid,
+              $isunknown(u_dut.u_ctl.o_desc));
+    trace_net(cycle, "u_ctl.o_train_valid: o_train", u_dut.u_ctl.o_train_valid,
+              $isunknown(u_dut.u_ctl.o_train));
+    trace_net(cycle, "u_ctl.o_credit_ret", u_dut.u_ctl.o_credit_ret, 0);
+  endtask
+
   initial begin
     string dir;
     string path;
@@ -220,6 +338,9 @@ module oui_gate_replay_tb;
     longint release_cycle;
     longint max_cycles;
     longint progress;
+    longint dump_from;
+    longint dump_cycles;
+    string dump_file;
     logic [INPUT_W-1:0] inputs;
 
     // find the recording and its counts
@@ -232,10 +353,16 @@ module oui_gate_replay_tb;
     end
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = recorded;
     if (!$value$plusargs("progress=%d", progress)) progress = 1000;
+    if (!$value$plusargs("dump_from=%d", dump_from)) dump_from = -1;
+    if (!$value$plusargs("dump_cycles=%d", dump_cycles)) dump_cycles = 2000;
+    if (!$value$plusargs("dump_file=%s", dump_file)) dump_file = "replay.vcd";
     load_beats({dir, "/beats.hex"});
     $display("replay %0s: %0d cycles, reset released in cycle %0d, %0d beats in %0d blocks", dir,
              recorded, release_cycle, n_expected, n_expected_blocks);
     $display("watchdog at cycle %0d, progress every %0d cycles", max_cycles, progress);
+    if (dump_from >= 0)
+      $display("nets of u_dut to %0s for %0d cycles from cycle %0d", dump_file, dump_cycles,
+               dump_from);
 
     // open the inputs
     path = {dir, "/inputs.hex"};
@@ -270,9 +397,17 @@ module oui_gate_replay_tb;
        apb_pprot} = inputs;
       #1ps;
 
+      // Dump only the top level of u_dut, which holds the nets between the units
+      if (cycles == dump_from) begin
+        $dumpfile(dump_file);
+        $dumpvars(1, u_dut);
+      end
+      if (dump_from >= 0 && cycles == dump_from + dump_cycles) $dumpoff;
+
       // Check from the last reset cycle on, as the reset check does
       if (cycles == release_cycle - 1) released = 1;
       check_cycle(cycles);
+      if (released) trace_units(cycles);
       cycles++;
 
       // Flush the log with each report, because a netlist run takes an hour or more
@@ -301,6 +436,10 @@ module oui_gate_replay_tb;
 
     $display("replayed %0d cycles: %0d of %0d beats, %0d of %0d blocks, %0d differ, %0d APB reads",
              cycles, n_beats, n_expected, n_blocks, n_expected_blocks, n_mismatch, n_reads);
+    if (n_traced == 0) $display("trace: no unknown between the units");
+    else
+      $display("trace: %0d of %0d nets between the units unknown, the first in cycle %0d",
+               n_traced, trace_index + 1, first_traced);
     if (failures == "") $display("GATE REPLAY: PASS");
     else $display("GATE REPLAY: FAIL (%0s)", failures);
     $finish;
