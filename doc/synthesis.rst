@@ -206,7 +206,7 @@ The unknown beat has not been traced to its cause. To narrow it down, every unit
 with its inputs taken from an RTL run of the same test and its strobes checked for X. Each
 bench applies a probed line one cycle earlier than the RTL run saw it, so every unit runs one
 cycle ahead of the RTL and its strobes come one cycle early. The X checks do not depend on
-this offset. The results are listed below, and in none of them does a strobe go unknown.
+this offset. The results are listed below. Only ``oui_sync`` turns a strobe unknown.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +237,11 @@ this offset. The results are listed below, and in none of them does a strobe go 
    * - ``oui_ctl``
      - ``o_llr_tvalid`` known with X on every beat it takes in, and the descriptor, training and
        configuration outputs known at every strobe
+   * - ``oui_sync``
+     - ``o_fine_valid`` X in cycle 9,979, 20 cycles after ``o_tim_valid``, and ``o_nco_load``
+       with ``o_nco_freq`` X in cycle 12,519, where the RTL loads the fine CFO. ``o_fine_angle``
+       and the fine frequency in ``o_info`` are X from cycle 9,979 on. Every other strobe is
+       known and equal to the RTL up to cycle 14,442
 
 The phase of ``oui_trk`` is unknown from the header on because of X-pessimism, not because of a
 fault. The pilot correlator in ``oui_trk_corr`` gives its sum registers no reset and starts
@@ -257,10 +262,26 @@ low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the netlist un
 was not added, because it needs the descriptor split from the exponent register, which is more
 than a one-line change.
 
-Because no unit alone turns a strobe X, the unknown valid comes from a combination that the
-single-unit runs do not reproduce, or from ``oui_sync``, which was not replayed. The whole
-netlist was not replayed again. The unit replays were one-off diagnostic runs and are not part
-of the make targets.
+``oui_sync`` was synthesized alone on the present RTL (109,068 cells in the minimum build) and
+replayed without the one-cycle offset, so its outputs were also compared with the RTL run. The
+unknown starts in ``oui_sync_fcfo``. Its ``p0_r`` has no reset and is loaded only at
+``i_start``, but ``relative_r``, ``relative_hold_r`` and ``term_relative_r`` carry
+``i_rot_idx - p0_r`` for every sample. The first term after the start of the first packet was
+computed with the old ``p0_r``, which is X in the netlist. With ``active_r`` and
+``term_valid_r`` high, its window compare makes ``done_r`` X for one cycle (cycle 9,961) and
+``active_r`` X. ``oui_sync_seq`` takes the X done into ``fine_busy_r`` and the CORDIC request,
+and 16 cycles later into ``o_fine_valid`` and ``fine_ready_r``, which turns the NCO load X.
+Four-state RTL would show the same X, so this is not pessimism of the cell models. In the RTL,
+a stale ``term_relative_r`` that equals 255 ends the window early, and one from 128 to 255 is
+summed. A reset of ``p0_r`` removes the X but not this hazard. Comparing a sample index carried
+with each term against ``p0_r`` removes both.
+
+The X load of the NCO can explain the unknown LLR valid of the whole netlist, through
+``oui_cfo`` and the units after it, but the whole netlist was not replayed again. Note that
+``oui_sync_fcfo`` replayed alone with inputs from the RTL run stays known, because the RTL run
+drives ``i_start`` high with a random ``i_p0`` in cycle 0, before reset, which the netlist
+then loads. The
+unit replays were one-off diagnostic runs and are not part of the make targets.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
 as netlists against the model. A run of the first three together was stopped after 55 minutes

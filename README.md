@@ -204,8 +204,11 @@ second line).
   inputs of `smoke` seed 1 in Icarus from X, leaves reset with every control output known, but
   `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, where the RTL presents its
   first LLR beat, and no beat is taken. Replayed alone from the netlist with inputs taken from
-  the RTL run, every unit but `oui_sync` keeps its strobes known, so the cause is open
-  (`doc/synthesis.rst`). The unknown phase of the `oui_trk` corrections in the netlist is
+  the RTL run, every unit but `oui_sync` keeps its strobes known. In `oui_sync`, the unreset
+  `p0_r` of `oui_sync_fcfo` makes the fine CFO done X in cycle 9,961, then `o_fine_valid` X in
+  cycle 9,979 and the NCO load X in cycle 12,519. Whether this alone explains the LLR valid is
+  open until the whole netlist is replayed again (Synthesis and gate-level checks, section
+  Gate-level checks). The unknown phase of the `oui_trk` corrections in the netlist is
   X-pessimism of the cell models on an unreset correlator sum: forced to 0 or to 1, the sum
   gives the RTL's corrections. The earlier route, `make gate-sim` with the class-based
   testbench in Verilator, did not build the whole netlist (out of memory at 9 GB, and stopped
