@@ -551,6 +551,73 @@ def trim_after_clear(build):
     check(names == ["DET", "TIM", "FINE", "DET", "TIM", "FINE"], "trim_after_clear: events %s" % names)
 
 
+def wrap_stream(rng, first, second, pad, spacing=10):
+    """The first packet, an arm after it, pad zero sets and the second packet, with strobes
+    spacing cycles apart."""
+    stream = ru.Stream(rng)
+    stream.cfg(1, 1, 0x1800, PLATEAU, 3, SETTLE)
+    stream.push(*first, gap_min=spacing, gap_max=spacing)
+    stream.arm()
+    stream.push(np.zeros((pad, 4), dtype=int), np.zeros((pad, 4), dtype=int), gap_min=spacing, gap_max=spacing)
+    stream.push(*second, gap_min=spacing, gap_max=spacing)
+    return stream
+
+
+def fine_cfo_wrap(build):
+    print("== fine CFO of a packet whose start falls 128 to 255 samples after the last p0, "
+          "modulo 2^16", flush=True)
+    # The fine-CFO chain still holds the set after the decision sample when the start loads
+    # the new p0. The zero gap is sized from the model so that this set lies the wanted number
+    # of samples after the first p0, modulo 2^16, where a placement against the old p0 would
+    # fall in the window. With strobes 10 cycles apart the set leaves the chain in the cycle
+    # of the start, and with 12 cycles apart two cycles after it.
+    rng = np.random.default_rng(79)
+    i1, q1, _ = preamble.receive(1, 25, 140e3, 300, 300, rng)
+    i2, q2, _ = preamble.receive(1, 25, -170e3, 300, 300, rng)
+    first, second = (i1, q1), (i2, q2)
+
+    # find both decisions in the model with a short gap
+    probe = wrap_stream(rng, first, second, 200)
+    tims = [e for e in model_events(probe, 1) if e[0] == "TIM"]
+    check(len(tims) == 2, "fcfo_wrap: the model times both packets (%s)" % tims)
+    if len(tims) != 2:
+        return
+    in_flight = tims[1][1] + 1 - tims[0][2]
+
+    for name, place, spacing in (("fcfo_wrap_inside", 190, 10), ("fcfo_wrap_last", 255, 12),
+                                 ("fcfo_wrap_last_min", 255, 10)):
+        pad = 200 + (place - in_flight) % (1 << 16)
+        stream = wrap_stream(rng, first, second, pad, spacing)
+        result = ru.simulate(build, name, stream)
+        if result is None:
+            continue
+        ins, outs, raw, trims, _ = result
+
+        # check the placement, then the whole run against the model
+        ru.check_stream(name, stream, ins, outs, trims)
+        expect = ru.model_check(name, stream, 1, ins, raw, unwrap=True)
+        tims = [e for e in expect if e[0] == "TIM"]
+        fines = [e for e in expect if e[0] == "FINE"]
+        check(len(tims) == 2 and len(fines) == 2 and
+              (tims[1][1] + 1 - tims[0][2]) % (1 << 16) == place and tims[1][1] + 1 - tims[0][2] > 1 << 16,
+              "%s: the set in the chain at the second start lies %d samples after the first p0, "
+              "modulo 2^16, past the wrap" % (name, place))
+        if len(tims) != 2 or len(fines) != 2:
+            continue
+
+        # check the second fine CFO, its sample and its latency
+        got = [e for e in ru.rtl_events(ins, raw, unwrap=True) if e[0] == "FINE"]
+        p0 = tims[1][2]
+        check(len(got) == 2 and got[1][1:] == fines[1][1:] and fines[1][1] == p0 + 255,
+              "%s: second fine CFO at p0 + 255 = %d with increment %d and angle %d of the model (%s)"
+              % (name, p0 + 255, fines[1][2][0], fines[1][2][1], got[1:] if got else None))
+        fine_cycles = [e[1] for e in raw if e[0] == "FINE"]
+        strobe = ins[p0 + 255]["cycle"] - 1 if p0 + 255 < len(ins) else 0
+        latency = fine_cycles[1] - strobe if len(fine_cycles) == 2 else None
+        check(latency == ru.FINE_LATENCY, "%s: second fine CFO %s cycles after the strobe of p0 + 255 "
+              "(stated %d)" % (name, latency, ru.FINE_LATENCY))
+
+
 def cfo_changed(ins, trims):
     """Count the sets whose derotation changes by the given trims."""
     with_trims = ru.cfo_model(ins, trims)
@@ -569,6 +636,7 @@ def run_all(build):
     cfo_limit(build)
     back_to_back(build)
     trim_after_clear(build)
+    fine_cfo_wrap(build)
     if restart_leads:
         print("INFO restart decided %d to %d samples after the stronger packet began (%d runs)"
               % (min(restart_leads), max(restart_leads), len(restart_leads)))

@@ -356,8 +356,10 @@ def rtl_events(ins, events, unwrap=False):
     return sorted(got, key=lambda e: (-1 if e[1] is None else e[1], e[0]))
 
 
-def model_check(name, stream, bw40, ins, events, **settings):
-    """Compare events, NCO clears and loads with the document model, bit for bit."""
+def model_check(name, stream, bw40, ins, events, unwrap=False, **settings):
+    """Compare events, NCO clears and loads with the document model, bit for bit.
+
+    With unwrap, samples are counted from the start of the run as in rtl_events."""
     import sync_model
     config = dict(stream.settings)
     config.update(settings)
@@ -373,13 +375,14 @@ def model_check(name, stream, bw40, ins, events, **settings):
         else:
             want.append((kind, idx, value))
     want.sort(key=lambda e: (e[1], e[0]))
-    got = rtl_events(ins, events)
+    got = rtl_events(ins, events, unwrap)
     if got != want:
         print("  model %s\n  rtl   %s" % (want, got))
     check(got == want, "%s: %d events bit-exact against the model of doc/sync.rst (sample and value)"
           % (name, len(want)))
-    got_clears = [s["idx"] for s in ins if s["clear"]]
-    got_loads = [(s["idx"], s["freq"]) for s in ins if s["load"]]
+    place = [k if unwrap else s["idx"] for k, s in enumerate(ins)]
+    got_clears = [place[k] for k, s in enumerate(ins) if s["clear"]]
+    got_loads = [(place[k], s["freq"]) for k, s in enumerate(ins) if s["load"]]
     if got_clears != clears or got_loads != loads:
         print("  model clears %s loads %s\n  rtl   clears %s loads %s" % (clears, loads, got_clears, got_loads))
     check(got_clears == clears and got_loads == loads,
@@ -388,12 +391,12 @@ def model_check(name, stream, bw40, ins, events, **settings):
 
     # o_info.coarse_freq changes only in the cycle of a coarse load of the model
     cycle_of = {}
-    for s in ins:
-        cycle_of.setdefault(s["idx"], s["cycle"])
+    for k, s in enumerate(ins):
+        cycle_of.setdefault(place[k], s["cycle"])
     want_info, last = [], 0
     for kind, idx, value in expect:
         if kind == "COARSE" and value != last:
-            want_info.append((cycle_of.get(idx & 0xFFFF), value))
+            want_info.append((cycle_of.get(idx if unwrap else idx & 0xFFFF), value))
             last = value
     resets = [e[1] for e in events if e[0] == "RST"]
     got_info = [(e[1], e[2][0]) for e in events if e[0] == "CINFO" and (not resets or e[1] < resets[0])]
