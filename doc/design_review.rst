@@ -192,6 +192,17 @@ Cases of the second reading
      - ``random_restart_data`` (minimum build), the ``trim_after_clear`` case of
        ``test-unit-sync`` (trims with a clear, after it and before the next coarse load
        dropped, a trim with the coarse load kept), and the ``cfo`` part of ``test-model``
+   * - 19
+     - The fine CFO placed each sample against ``p0`` as it entered ``oui_sync_fcfo``, so the
+       term still in the antenna chain at a fine start kept the previous packet's ``p0``. The
+       sample index wraps every 65,536 samples, and a start 129 to 256 samples after the
+       previous ``p0`` modulo 2^16 placed that term in the new window. At 255 it ended the
+       window at once with a wrong fine CFO.
+     - Medium
+     - Each term is placed as it leaves the chain, against the new ``p0`` in the start cycle.
+     - ``fcfo_wrap_inside``, ``fcfo_wrap_last`` and ``fcfo_wrap_last_min`` of
+       ``test-unit-sync``, two packets 2^16 samples apart. The last two fail on the earlier
+       placement
 
 Review of the column slots
 --------------------------
@@ -212,7 +223,7 @@ first wording of the change, built as read, gives a wrong word.
      - Severity
      - Fix
      - Covering test or run
-   * - 19
+   * - 20
      - Step ``k`` was said to permute the ``W + 1`` positions that step ``k - 1`` passes on,
        although step ``k - 1`` drops its pivot. Built with the old pivot kept and the first
        ``W`` outputs taken, four streams with column norms 100, 5000, 2500 and 1500 lose stream
@@ -222,7 +233,7 @@ first wording of the change, built as read, gives a wrong word.
        those ``W - 1`` positions.
      - ``make test-unit-sqrd``, 8 sorted cases of 2 to 4 streams bit for bit against the
        integer model, and ``sic_*`` and ``mimo_*`` on both builds
-   * - 20
+   * - 21
      - The pivot index that selects the multiplexers was not said to be counted among the
        positions passed on. Taken as the position within step ``k - 1``, the columns 100, 900,
        4000 and 2500 give ``order`` 0 2 3 1 instead of 0 1 3 2.
@@ -230,7 +241,7 @@ first wording of the change, built as read, gives a wrong word.
      - The norm stage and every step hand on the pivot index among the positions they pass
        on, with row 0, held for rows 1 to 7.
      - ``make test-unit-sqrd`` and ``same_cols``, ``same_cols_40db`` on both builds
-   * - 21
+   * - 22
      - No rule gave the pivot when no column is live. A search that returns the last position
        makes a two-stream pass of the default build write ``order`` 0 1 3 2, which is a
        permutation but not the stated ``order[l] = l`` for empty layers.
@@ -239,7 +250,7 @@ first wording of the change, built as read, gives a wrong word.
        the order. A step with ``Nss <= k`` writes the zero layer with ``order[k] = k``.
      - ``make test-unit-sqrd``, whose default build draws two-stream cases (5 of the 8)
        and compares ``order`` bit for bit
-   * - 22
+   * - 23
      - The permutation was given no place in the step's 38 cycles. A stage added for it
        changes the step latency, and at 36 or 40 cycles two steps ask the shared reciprocal
        square root in one cycle of the eight-cycle slot.

@@ -47,6 +47,7 @@ module oui_sync_fcfo
   // window sum
   logic                         active_r;
   logic        [ SMP_IDX_W-1:0] p0_r;
+  logic        [ SMP_IDX_W-1:0] term_p0;
   logic signed [FINE_SUM_W-1:0] sum_re_r;
   logic signed [FINE_SUM_W-1:0] sum_im_r;
   logic                         done_r;
@@ -151,11 +152,13 @@ module oui_sync_fcfo
     end
   end
 
-  // Place the term in the packet only as it leaves the chain, so that a term already in
-  // flight at a start is placed against the new p0 and falls outside the window.
+  // Place the term in the packet only as it leaves the chain, and against the new p0 in the
+  // start cycle, so that a term already in flight at a start falls outside the window.
+  assign term_p0 = i_start ? i_p0 : p0_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) term_relative_r <= '0;
-    else if (chain_r[CHAIN-1]) term_relative_r <= index_hold_r - p0_r;
+    else if (chain_r[CHAIN-1]) term_relative_r <= index_hold_r - term_p0;
   end
 
   // accumulate over the second long symbol
