@@ -53,8 +53,12 @@ def binomial_lower(k, n, conf=0.95):
 
 
 def run_sim(build, name, lines):
-    stim = os.path.join(build, name + "_stim.txt")
-    log = os.path.join(build, name + "_log.txt")
+    # Keep each process's files apart, because make can run the unit test and these
+    # statistics at once in the same folder, and both use the same run names.
+    work = os.path.join(build, "runs-%d" % os.getpid())
+    os.makedirs(work, exist_ok=True)
+    stim = os.path.join(work, name + "_stim.txt")
+    log = os.path.join(work, name + "_log.txt")
     with open(stim, "w") as f:
         f.write("\n".join(lines) + "\n")
     result = subprocess.run([os.path.join(build, "tb_sync"), stim, log], capture_output=True, text=True)
