@@ -40,6 +40,9 @@ times the placed unit at both corners with wires estimated from the global routi
    * - ``oui_sqrd``
      - ``oui_sqrd_cmul`` (``A_W`` 23, ``B_W`` 18)
      - The 23x18 complex product of the column update, split over two stages
+   * - ``oui_sqrd``
+     - ``oui_sqrd_step`` (``STEP`` 0)
+     - Column step 0 with its coefficient module, the largest step of the unit
 
 ``make pnr`` lays out the three whole units and the five blocks, smallest unit first, and
 ``make pnr-grt`` runs the global routing of the five large units. Each run is built in
@@ -149,17 +152,17 @@ the complete layouts, the three whole units and one block of each larger unit.
      - 4.1
    * - ``oui_cfo``
      - default
-     - 11,308
+     - 11,958
      - 0
-     - 3,442
-     - 616.8
-     - 36.8
-     - 1,396.1
-     - 10.2
+     - 3,642
+     - 746.9
+     - 35.4
+     - 1,406.6
+     - 9.9
      - 0
      - 0
-     - 72
-     - 3.7
+     - 140
+     - 4.4
    * - ``oui_trk``
      - min
      - 39,676
@@ -280,17 +283,29 @@ They have no detailed routes, so their DRC and unrouted nets are not known.
      - 18.5
      - 157
      - 2.4
+   * - ``oui_chest``
+     - min
+     - 87,450
+     - 8
+     - 33,432
+     - 657.1
+     - 58.6
+     - 1,439.8
+     - 26.0
+     - 186
+     - 2.1
 
 The runs shared the machine with testbench builds, proofs and synthesis, with two to four
 OpenROAD threads each, so their minutes are long. The first run of ``oui_chest_noise`` was
 stopped by the kernel for lack of memory after 86 minutes in detailed routing, while another
 job held 12 GB, and the table gives the second run, which resumed from the global routing.
 ``oui_ctl`` was laid out from the RTL before its whole-word renaming and its merged descriptor
-fill. ``oui_cfo`` and ``oui_trk`` were laid out from the RTL before their whole-word renaming,
-and ``oui_cfo`` also before the flag that drops a trim arriving after an NCO clear, which adds
-one flop and a few gates. The blocks and the whole-unit runs were made from the RTL before the
+fill. ``oui_trk`` was laid out from the RTL before its whole-word renaming. ``oui_cfo`` was laid out
+again with the flag that drops a trim arriving after an NCO clear, but before the reset audit,
+which gives five of its index and trim registers (88 flops) a reset and changes nothing else. The blocks and the whole-unit runs were made from the RTL before the
 whole-word renaming of their units. Every renaming was proved equivalent with eqy or Yosys
-``equiv_*``. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
+``equiv_*``. The ``oui_chest`` run came after its renaming but before the reset audit, which
+adds 228 reset flops to that unit and changes nothing else. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
 streams instead of four, and so are the blocks of ``oui_sync``, ``oui_chest``, ``oui_det`` and
 ``oui_sqrd``.
 
@@ -302,12 +317,17 @@ Units not laid out whole
 ------------------------
 
 No unit larger than ``oui_trk`` is routed in detail whole. Detailed routing of ``oui_trk``
-took 72 minutes and 11.8 GB for 39,676 cells, and the larger units have 62,329 to 574,780
-cells, so their detailed routing does not fit on a 24 GB machine beside other work. Each is
-represented by its block in the first table. ``oui_fft`` and ``oui_det`` are also placed and
-routed globally whole, with positive slack at both corners. One such run each of ``oui_sync``
-and ``oui_chest`` was stopped in global placement after about 20 minutes, to leave the machine
-to other checks. ``oui_sqrd`` has not been placed whole. The table gives the size of each unit after ``make synth``.
+took 11.8 GB for 39,676 cells, and the larger units have 63,233 to 922,734 cells after
+``make synth``, so their detailed routing does not fit on a 24 GB machine beside other work.
+Each is represented by its block in the first table. ``oui_fft``, ``oui_det`` and ``oui_chest``
+are also placed and routed globally whole, with positive slack at both corners. The run of
+``oui_sync`` was stopped in global placement after about 90 minutes, because its RTL had moved
+its detector histories into a RAM during the run, and an earlier run was stopped after about
+20 minutes for time. ``oui_sqrd`` (331,052 cells in the minimum build) has not been placed
+whole, and its column step 0 (137,245 cells) was not laid out, because that is more than three
+times the size whose detailed routing took 11.8 GB.
+
+The table gives the size of each unit after ``make synth`` on the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -317,17 +337,51 @@ to other checks. ``oui_sqrd`` has not been placed whole. The table gives the siz
      - Cells, default build
      - Cells, minimum build
    * - ``oui_fft``
-     - 62,830
-     - 62,830
+     - 63,233
+     - 63,233
    * - ``oui_sync``
-     - 108,587
-     - 108,457
+     - 80,784
+     - 80,393
    * - ``oui_chest``
-     - 127,651
-     - 96,686
+     - 127,234
+     - 96,447
    * - ``oui_det``
-     - 138,950
-     - 115,706
+     - 129,077
+     - 107,098
    * - ``oui_sqrd``
-     - 1,719,120
-     - 574,780
+     - 922,734
+     - 331,052
+
+A block stands for its unit only if it holds the unit's worst path. The worst paths of
+``make synth`` on the present RTL lie in other modules than the blocks laid out, as the table
+shows, so each of these five units still needs the layout of the block that holds its worst
+path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 12 28
+
+   * - Unit
+     - Worst path in ``make synth`` (minimum build)
+     - Slack (ps)
+     - Block laid out
+   * - ``oui_fft``
+     - Twiddle product of stage 6 (``oui_fft_twiddle``)
+     - 1,080.3
+     - ``oui_fft_bf``
+   * - ``oui_sync``
+     - Slot select into the complex product of ``oui_sync_acorr``
+     - 913.0
+     - ``oui_sync_fcfo``
+   * - ``oui_chest``
+     - Rotation angle of ``oui_chest_cordic`` into the products of ``oui_chest_update``
+     - 1,037.8
+     - ``oui_chest_noise``
+   * - ``oui_det``
+     - Row register into the antenna products of ``oui_det_row``
+     - 721.3
+     - ``oui_det_rotate``
+   * - ``oui_sqrd``
+     - H read port into the squares of ``oui_sqrd_single``
+     - 1,045.3
+     - ``oui_sqrd_cmul``

@@ -77,6 +77,115 @@ worst register input of the unit inside the joined netlist, where the paths betw
 real. The worst paths are listed by start point, end point, slack and logic depth, which is the
 number of cell outputs on the path after the start point.
 
+Size of oui_sqrd
+----------------
+
+``oui_sqrd`` is the largest unit. The table gives its cells and area by part, read from the
+per-module statistics of ``make synth`` (``synth_stat.txt`` of the unit run), before and after
+each column step was given only the positions it can use (``doc/sqrd.rst``, Column slots). A
+part holds every module below it, and the register-file macros count as one cell each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Part
+     - Cells, default, before
+     - um², default, before
+     - Cells, default, after
+     - um², default, after
+     - Cells, min, after
+     - um², min, after
+   * - Step 0
+     - 376,361
+     - 46,322.7
+     - 297,072
+     - 34,976.4
+     - 137,245
+     - 16,509.9
+   * - Step 1
+     - 376,581
+     - 46,363.4
+     - 232,716
+     - 28,329.8
+     - 44,706
+     - 5,853.5
+   * - Step 2
+     - 376,768
+     - 46,404.3
+     - 139,541
+     - 17,622.5
+     -
+     -
+   * - Step 3
+     - 377,531
+     - 46,482.0
+     - 46,386
+     - 6,467.4
+     -
+     -
+   * - Norm stage
+     - 115,174
+     - 13,479.0
+     - 113,838
+     - 13,401.3
+     - 58,727
+     - 6,951.3
+   * - One-stream path
+     - 57,442
+     - 6,595.2
+     - 57,442
+     - 6,595.2
+     - 58,806
+     - 6,704.4
+   * - Reciprocal square root
+     - 19,771
+     - 2,883.8
+     - 19,770
+     - 2,883.6
+     - 19,770
+     - 2,883.6
+   * - Noise terms
+     - 6,111
+     - 668.9
+     - 6,111
+     - 668.9
+     - 6,111
+     - 668.9
+   * - QR store
+     - 7,666
+     - 14,163.6
+     - 4,555
+     - 9,528.3
+     - 14
+     - 1,926.6
+   * - Top level of the unit
+     - 5,383
+     - 622.4
+     - 5,369
+     - 622.4
+     - 5,684
+     - 771.2
+   * - Total
+     - 1,718,788
+     - 223,985.2
+     - 922,800
+     - 121,095.8
+     - 331,063
+     - 42,269.5
+
+Before the change every step held 50 multipliers of ``oui_sqrd_mul`` in the default build and
+26 in the minimum build, and they took 1,290,192 of the unit's cells. After it the four steps
+hold 40, 28, 16 and 4 (16 and 4 in the minimum build), and the multipliers take 555,148 cells.
+The minimum build was not synthesized per module before the change. As a whole it had 574,780
+cells then and has 331,052 now. Note that the row buffers of steps 1 to 3 are now under
+4,096 bits, so the RAM wrapper keeps them in flops instead of a macro, which moves about 38,000
+cells into ``oui_ram_1r1w`` in the default build.
+
+The norm stage and the one-stream path both square and sum column 0 of H, and the scalar
+products ``m y``, ``floor y`` and ``r_diag inv_m`` of each step answer in different cycles of
+the eight-cycle slot. Either could be shared, which was not done.
+
 Gate-level checks
 -----------------
 
@@ -141,8 +250,8 @@ the top level of ``u_dut``, which are the nets between the units, are also writt
 
 ``make gate-replay-rtl`` runs the same bench on the RTL in Verilator. It checks the bench and
 the recording, not the netlist, and its X checks cannot fire, because Verilator has two states.
-Icarus needs about 11 GB to build the whole netlist, so ``gate-replay`` stops at once when
-less than ``GATE_REPLAY_GB`` (14) GB is available, and it runs under a limit of
+Icarus needs about 8 GB to build the whole minimum-build netlist, so ``gate-replay`` stops at
+once when less than ``GATE_REPLAY_GB`` (10) GB is available, and it runs under a limit of
 ``GATE_REPLAY_MEM_KB`` (13,000,000 KB).
 
 No netlist is committed. These variables control the gate-level targets:
@@ -163,45 +272,54 @@ No netlist is committed. These variables control the gate-level targets:
    * - ``GATE_MEM_KB``
      - Virtual memory limit of every step, 12,000,000 KB by default
 
-The last runs gave these results:
+The last runs gave these results on the minimum build:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 55
+   :widths: 30 70
 
    * - Check
-     - Build
      - Result
    * - ``make gate-reset SYNTH_BUILD=min``
-     - min
-     - Pass. The cut took 4 minutes and 10.9 GB, the Icarus build 85 s and 9.0 GB. An
-       earlier run found ``o_llr_tlast`` unknown because the LLR output beat had no reset. The
-       beat register is reset in the present RTL
-   * - ``make gate-sim GATE_UNITS="fft trk cfo ctl"``
-     - default
-     - Pass, before the pipelining of ``oui_fft`` and ``oui_trk`` and the last changes to
-       ``oui_ctl``. The build peaked at 3.3 GB
+     - Pass on the netlist of the present RTL (739,255 cells). The cut kept 725,093 cells and
+       took 334 s and 7.7 GB, and the Icarus build 105 s and 7.6 GB. The netlist before the
+       last change of ``oui_sync_fcfo`` (below) passed too
+   * - ``make gate-replay SYNTH_BUILD=min``
+     - Fail, on the netlist of the RTL before the last change of ``oui_sync_fcfo`` (a
+       multiplexer on the start cycle, below). Every control output stays known from the last
+       reset cycle on, and the first LLR beats leave in the RTL's cycles from cycle 14,581 with
+       TUSER and TLAST equal to the model's, but their TDATA is unknown. The trace names the
+       FFT tone output in cycle 11,152 as the first unit output with unknown data at a strobe
+       after the packet began. The Icarus build took 113 s and 7.9 GB, and the run made about
+       4.5 cycles per second. It was stopped in cycle 14,630 after ten differing beats, to
+       leave the machine to the CI run, so the netlist of the present RTL was not replayed
+   * - ``make gate-replay-rtl SYNTH_BUILD=min``
+     - Pass on the present RTL, 208 of 208 beats in 4 blocks
    * - ``make gate-sim``, whole netlist
-     - min
-     - Not finished. Verilator was stopped after 32 minutes at 10.2 GB without having written its
-       C++, and at a 9 GB limit it ran out of memory
-   * - ``make gate-replay``
-     - min
-     - Fail. ``o_llr_tvalid`` and ``o_llr_tlast`` are unknown from cycle 14,581 of ``smoke``
-       seed 1, the cycle in which the RTL presents its first LLR beat, and no beat is taken.
-       The run was stopped after cycle 15,500 of 24,725, before its verdict line. The Icarus
-       build took 127 s and 10.96 GB, and the run held 4.1 GB and made 4.4 cycles per second,
-       loading included
-   * - ``make gate-replay-rtl``
-     - min
-     - Pass, 208 of 208 beats in 4 blocks. With one expected beat altered in a copy of the
-       recording, the bench fails on that beat
+     - Not run again. Verilator was stopped after 32 minutes at 10.2 GB on an earlier
+       netlist without having written its C++
 
-The reset check and the replay ran on the netlist of the RTL before the whole-word renaming,
-which changes names only. The replay took its netlist from the minimum build of that RTL
-(1,020,190 cells) as it was, without a new synthesis run.
+The replay bench printed ``GATE REPLAY: PASS`` whatever it found in Icarus until this release,
+because Icarus drops a string chosen by the conditional operator and the failure list stayed
+empty. It now builds the list with ``if``, and a run with a watchdog, missing beats and unknown
+outputs fails with every reason listed. Every Icarus verdict of the bench before that is void.
 
-The unknown beat has not been traced to its cause. To narrow it down, every unit except
+Note that the trace lines of the bench are not reliable yet. In the replay below it reported
+unknown data at the strobes of ``u_sync`` in cycle 29 and of ``u_cfo`` in cycle 41, while a
+dump of the same nets at the top of ``u_dut`` with ``+dump_from`` shows them known in every
+strobe. The trace reads the ports inside the unit instances, and why the two disagree is open.
+
+Cause of the unknown LLR valid
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unknown came from ``oui_sync_fcfo``. Its ``p0_r`` had no reset, every sample was placed
+against it, and the term in flight at the first fine start kept that unknown placement, so the
+fine-CFO done strobe, then ``o_fine_valid`` and the NCO load went X, and through the derotator
+every later sample and the LLR valid. The present RTL resets ``p0_r`` and places each term as
+it leaves the antenna chain, against the new ``p0`` in the start cycle, which also removes a
+real fault after the wrap of the sample index (``doc/design_review.rst``, row 19).
+
+Before the cause was found, every unit except
 ``oui_sync`` was cut from the netlist with its submodules and replayed alone in Icarus from X,
 with its inputs taken from an RTL run of the same test and its strobes checked for X. Each
 bench applies a probed line one cycle earlier than the RTL run saw it, so every unit runs one
@@ -262,32 +380,18 @@ low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the netlist un
 ``oui_sqrd`` replayed with both in that state keeps its outputs known. The present RTL resets
 the descriptor and keeps the exponent in its own register without reset.
 
-``oui_sync`` was synthesized alone on the present RTL (109,068 cells in the minimum build) and
-replayed without the one-cycle offset, so its outputs were also compared with the RTL run. The
-unknown starts in ``oui_sync_fcfo``. Its ``p0_r`` has no reset and is loaded only at
-``i_start``, but ``relative_r``, ``relative_hold_r`` and ``term_relative_r`` carry
-``i_rot_idx - p0_r`` for every sample. The first term after the start of the first packet was
-computed with the old ``p0_r``, which is X in the netlist. With ``active_r`` and
-``term_valid_r`` high, its window compare makes ``done_r`` X for one cycle (cycle 9,961) and
-``active_r`` X. ``oui_sync_seq`` takes the X done into ``fine_busy_r`` and the CORDIC request,
-and 16 cycles later into ``o_fine_valid`` and ``fine_ready_r``, which turns the NCO load X.
-Four-state RTL would show the same X, so this is not pessimism of the cell models. In the RTL,
-a stale ``term_relative_r`` that equals 255 ends the window early, and one from 128 to 255 is
-summed. A reset of ``p0_r`` removes the X but not this hazard. Comparing a sample index carried
-with each term against ``p0_r`` removes both.
+``oui_sync`` was then synthesized alone (109,068 cells in the minimum build, before the
+changes of this release) and replayed without the one-cycle offset. Its ``o_fine_valid`` went
+X in cycle 9,979 and ``o_nco_load`` with ``o_nco_freq`` in cycle 12,519, where the RTL loads
+the fine CFO, from the unreset ``p0_r`` described above. Four-state RTL would show the same X,
+so this was not pessimism of the cell models. The unit replays were one-off diagnostic runs
+and are not part of the make targets.
 
-The X load of the NCO can explain the unknown LLR valid of the whole netlist, through
-``oui_cfo`` and the units after it, but the whole netlist was not replayed again. Note that
-``oui_sync_fcfo`` replayed alone with inputs from the RTL run stays known, because the RTL run
-drives ``i_start`` high with a random ``i_p0`` in cycle 0, before reset, which the netlist
-then loads. The
-unit replays were one-off diagnostic runs and are not part of the make targets.
-
-After these replays, every unit but ``oui_sqrd`` was searched for registers without reset whose
-value can reach a valid, state, bank, tag, pointer or count decision, and those found were
-given a reset. The Reset section of each unit document lists them with the registers that were
-left. No netlist of the RTL with these resets has been synthesized or replayed.
+Every unit was then searched for registers without reset whose value can reach a valid, state,
+bank, tag, pointer or count decision, and for sums restarted by ``first ? 0 : sum``, and those
+found were given a reset. The Reset section of each unit document lists them with the
+registers that were left. They add 2,610 flops to the default build and 2,524 to the minimum
+build outside ``oui_sqrd``, and ``oui_sqrd`` adds the 176 (704) flops of its ``P`` sums.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
-as netlists against the model. A run of the first three together was stopped after 55 minutes
-in Verilator, and ``oui_sqrd`` alone has 574,780 cells in the minimum build.
+as netlists against the model with the class-based testbench.

@@ -5,7 +5,7 @@ GATE_RECORD_TB     := $(BUILD)/tb-$(GATE_BUILD)/oui_tb
 GATE_RECORD_SEED   := $(patsubst +seed=%,%,$(filter +seed=%,$(GATE_TEST)))
 # Free memory the Icarus build needs before it starts, in GB, and the limit of
 # the build and run in KB
-GATE_REPLAY_GB     ?= 14
+GATE_REPLAY_GB     ?= 10
 GATE_REPLAY_MEM_KB ?= 13000000
 GATE_REPLAY_ARGS   ?=
 

@@ -144,14 +144,14 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
 | Top-level list, both builds | every run passes | 312 of 312 runs pass, among them 95 runs of the release fault hunt (`release_*`) | `make test` |
-| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs | `make regress` |
+| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs, on the RTL before this release's changes (not run again) | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.1% of lines, 96.4% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 1,440 s at 8 jobs under load | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
-| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +583.7 ps worst slack in `oui_rx` (2,234,020 cells, 143 register-file macros), 0 failing ends; 47 minutes with three jobs | `make synth` |
-| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +725.3 ps worst slack in `oui_rx` (1,020,019 cells, 34 register-file macros), 0 failing ends; 38 minutes with two jobs | `make synth SYNTH_BUILD=min` |
-| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 856,035 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
-| Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the whole minimum-build netlist in Icarus leaves reset with every control output known, but `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, the first LLR beat, and no beat is taken (known issues) | `make gate-replay SYNTH_BUILD=min` |
+| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,400,464 cells, 95 register-file macros), 0 failing ends | `make synth` |
+| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (739,255 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
+| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist of the present RTL cut to the 725,093 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
+| Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the minimum-build netlist in Icarus keeps every control output known and gives the first LLR beats in the RTL's cycles with the model's TUSER and TLAST, but with unknown LLRs (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 78 minutes (4,699 s) from a clean clone with an empty HOME under a load average of 20 to 34 from other runs: lint, test and elab 2,949 s, accuracy 180 s, formal 111 s, coverage 13 s, mutants 1,440 s (CPU times under Build and test) | `bash .ci/run` |
 
 ### Synthesis per unit
@@ -159,35 +159,28 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 `make synth` synthesizes each unit as its own top and the top as a shell, joins the netlists
 and times the whole at the slow corner (WC) before placement, on data pins only because the
 reset is not yet buffered (`doc/synthesis.rst`). `oui_sqrd` is mapped with ABC's area script,
-because the speed script did not finish it in 91 minutes. Slack is in ps at 2,500 ps.
+because the speed script did not finish the earlier, larger unit in 91 minutes. Slack is in ps
+at 2,500 ps, and both builds were synthesized on the present RTL.
 
-| Design | Cells | Area (um²) | Macros | Worst slack alone | Worst slack in `oui_rx` |
-|---|---|---|---|---|---|
-| `oui_sqrd` | 1,719,120 | 224,821.8 | 116 | 320.0 | 723.4 |
-| `oui_det` | 138,950 | 18,896.9 | 0 | 583.7 | 583.7 |
-| `oui_chest` | 127,651 | 20,454.5 | 12 | 1,044.7 | 1,044.7 |
-| `oui_sync` | 108,587 | 15,357.2 | 2 | 974.0 | 974.0 |
-| `oui_fft` | 62,830 | 10,827.2 | 6 | 1,103.6 | 1,103.6 |
-| `oui_trk` | 58,179 | 7,937.7 | 0 | 1,050.6 | 1,050.6 |
-| `oui_cfo` | 11,981 | 1,440.3 | 0 | 918.7 | 918.7 |
-| `oui_ctl` | 6,722 | 2,882.2 | 7 | 1,132.7 | 1,363.6 |
-| `oui_rx` | 2,234,020 | 302,617.9 | 143 | 583.7 | |
+| Design | Cells, default | Area (um²), default | Macros | Slack alone | Slack in `oui_rx` | Cells, min | Area (um²), min | Slack in `oui_rx`, min |
+|---|---|---|---|---|---|---|---|---|
+| `oui_sqrd` | 922,734 | 121,799.6 | 66 | 814.4 | 1,114.7 | 331,052 | 42,328.5 | 1,198.5 |
+| `oui_det` | 129,077 | 17,132.1 | 0 | 671.6 | 671.6 | 107,098 | 13,850.7 | 721.3 |
+| `oui_chest` | 127,234 | 20,410.7 | 12 | 1,044.7 | 1,044.7 | 96,447 | 14,715.0 | 1,037.8 |
+| `oui_sync` | 80,784 | 11,628.4 | 4 | 913.0 | 913.0 | 80,393 | 11,584.1 | 913.0 |
+| `oui_fft` | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 | 63,233 | 10,844.0 | 1,080.3 |
+| `oui_trk` | 58,520 | 7,965.5 | 0 | 1,038.0 | 1,037.7 | 43,083 | 5,833.9 | 976.5 |
+| `oui_cfo` | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 | 12,049 | 1,443.8 | 918.7 |
+| `oui_ctl` | 6,833 | 2,887.7 | 7 | 1,096.9 | 1,346.5 | 5,900 | 1,376.3 | 1,288.9 |
+| `oui_rx` | 1,400,464 | 194,111.8 | 95 | 671.6 | | 739,255 | 101,976.4 | 721.3 |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
-inside `oui_rx` covers its internal and unit-to-unit paths. The default build was synthesized
-before the last changes to `oui_ctl` (long symbol 0 one cycle earlier, the LLR output beat
-reset), `oui_sync` (the held coarse load), `oui_sqrd` (the SNR product in one module) and
-`oui_cfo` (the flag that drops a trim after an NCO clear, one flop and a few gates). A new run
-of the default build was started on the present RTL and stopped after an hour in `oui_sqrd`,
-to leave the machine to the layouts. The minimum build was synthesized after the first three
-changes, and `make synth SYNTH_BUILD=min` gives `oui_ctl` 5,700 cells and +980.1 ps, `oui_sync`
-108,457 cells and +972.5 ps, and `oui_sqrd` 574,780 cells and +984.3 ps. `make synth-unit-cfo`
-gives the present `oui_cfo` 11,945 cells and +918.7 ps. Every unit's whole-word renaming came
-after both runs. It changes names only, and each renamed unit was proved equivalent to its
-earlier RTL with eqy or Yosys `equiv_*` on both builds.
-After both runs, the three detector histories of `oui_sync` moved into one RAM (two more
-128x64 macros), and `oui_det` lost the cancellation stage of layer 0 and the coefficients that
-no later stage reads. Neither build has been synthesized with these changes.
+inside `oui_rx` covers its internal and unit-to-unit paths. Before this release `oui_rx` had
+2,234,020 cells in the default build and 1,020,019 in the minimum build, of which `oui_sqrd`
+held 1,719,120 and 574,780. Each column step of `oui_sqrd` now holds only the columns it can
+use, `oui_sync` keeps its three detector histories in one RAM instead of 6,848 flops, and
+`oui_det` has no cancellation stage for layer 0. `doc/synthesis.rst` gives the cells and area
+of each part of `oui_sqrd` before and after.
 
 ### Layout per unit
 
@@ -201,62 +194,68 @@ tree and routes it globally, and times it at both corners without detailed routi
 | Run | Stands for | Build | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `oui_ctl` | whole unit | default | 8,296 | 1,336.4 | 48.2 | 1,680.3 | 24.8 | 0 | 0 | 23, 4.1 | `make pnr-oui_ctl` |
-| `oui_cfo` | whole unit | default | 11,308 | 616.8 | 36.8 | 1,396.1 | 10.2 | 0 | 0 | 72, 3.7 | `make pnr-oui_cfo` |
+| `oui_cfo` | whole unit | default | 11,958 | 746.9 | 35.4 | 1,406.6 | 9.9 | 0 | 0 | 140, 4.4 | `make pnr-oui_cfo` |
 | `oui_trk` | whole unit | min | 39,676 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
 | `oui_fft_bf` (`STAGE` 2) | `oui_fft` | default | 12,809 | 1,218.6 | 47.1 | 1,602.9 | 33.4 | 0 | 0 | 121, 5.0 | `make pnr-oui_fft_bf` |
 | `oui_sync_fcfo` | `oui_sync` | min | 7,758 | 623.0 | 23.3 | 1,574.8 | 25.9 | 0 | 0 | 52, 3.1 | `make pnr-oui_sync_fcfo` |
 | `oui_chest_noise` | `oui_chest` | min | 18,133 | 524.4 | 35.6 | 1,256.7 | 14.8 | 0 | 0 | 62, 5.9 | `make pnr-oui_chest_noise` |
 | `oui_det_rotate` | `oui_det` | min | 9,249 | 564.6 | 42.8 | 1,302.3 | 8.1 | 0 | 0 | 95, 6.1 | `make pnr-oui_det_rotate` |
 | `oui_sqrd_cmul` (23x18) | `oui_sqrd` | min | 11,608 | 546.1 | 65.4 | 1,297.5 | 13.4 | 0 | 0 | 43, 4.1 | `make pnr-oui_sqrd_cmul` |
+| `oui_sqrd_step` (`STEP` 0) | `oui_sqrd` | min | 137,245 after synthesis | not run | | | | | | | `make pnr-oui_sqrd_step` |
 | `oui_fft`, global routing only | whole unit | default | 62,329 | 783.1 | 47.1 | 1,633.0 | 19.5 | not routed | not routed | 131, 1.7 | `make pnr-grt-oui_fft` |
 | `oui_det`, global routing only | whole unit | min | 104,574 | 465.2 | 52.7 | 1,212.3 | 18.5 | not routed | not routed | 157, 2.4 | `make pnr-grt-oui_det` |
+| `oui_chest`, global routing only | whole unit | min | 87,450 | 657.1 | 58.6 | 1,439.8 | 26.0 | not routed | not routed | 186, 2.1 | `make pnr-grt-oui_chest` |
 
 Every complete layout meets every goal: every net routed, no router DRC violation, and no
 negative setup or hold slack at WC and BC with separate minimum and maximum port delays.
-The two global-routing runs have no detailed routes, so their DRC and unrouted nets are not
+The global-routing runs have no detailed routes, so their DRC and unrouted nets are not
 known, and their slack uses wires estimated from the routing guides. On `oui_trk` that estimate
-gave +794.2 ps WC setup against +781.1 ps after detailed routing. `oui_sync` and `oui_chest`
-had one such run each, stopped in global placement after about 20 minutes to leave the
-machine to the final checks, and `oui_sqrd` (574,780 cells in the minimum build) has not been
-placed whole. The RTL of each run is given in `doc/layout.rst`. Every difference from the
-present RTL is a renaming or clean-up proved equivalent, except the trim flag of `oui_cfo`.
+gave +794.2 ps WC setup against +781.1 ps after detailed routing.
+
+The runs were made from earlier RTL, which `doc/layout.rst` gives for each. `oui_cfo` was laid
+out with the flag that drops a trim after an NCO clear but before the reset audit, which adds
+88 reset flops. The blocks of `oui_fft`, `oui_chest`, `oui_det` and `oui_sqrd` are unchanged
+modules, and `oui_sync_fcfo` has since gained its resets and the new placement of its terms. `oui_trk` and the whole-unit runs
+predate the reset audit, and the `oui_det` run also its smaller cancellation stages.
 
 ## Known issues
 
 Each line is a miss, a limit found by a test or by reasoning, or a question the specification
 leaves open. This tree is not release 1.0. A release passes one top-level test on the
-synthesized netlist, and the whole-netlist replay fails (the first line). The five larger units
-are also laid out only as blocks, with the whole unit placed and routed globally at most (the
-second line).
+synthesized netlist of its own RTL, which has not been shown yet (the first line), and the five
+larger units are laid out only as blocks that do not hold their worst paths, with the whole
+unit placed and routed globally at most (the second line).
 
-- `make gate-replay SYNTH_BUILD=min` fails. The whole minimum-build netlist, replaying the
-  inputs of `smoke` seed 1 in Icarus from X, leaves reset with every control output known, but
-  `o_llr_tvalid` and `o_llr_tlast` turn unknown at cycle 14,581, where the RTL presents its
-  first LLR beat, and no beat is taken. Replayed alone from the netlist with inputs taken from
-  the RTL run, every unit but `oui_sync` keeps its strobes known. In `oui_sync`, the unreset
-  `p0_r` of `oui_sync_fcfo` makes the fine CFO done X in cycle 9,961, then `o_fine_valid` X in
-  cycle 9,979 and the NCO load X in cycle 12,519. Whether this alone explains the LLR valid is
-  open until the whole netlist is replayed again (Synthesis and gate-level checks, section
-  Gate-level checks). The unknown phase of the `oui_trk` corrections in the netlist is
-  X-pessimism of the cell models on an unreset correlator sum: forced to 0 or to 1, the sum
-  gives the RTL's corrections. The present RTL resets that sum, the tone-buffer descriptor and
-  the other registers of the reset audit in the unit documents, but no netlist of it has been
-  synthesized or replayed. The earlier route, `make gate-sim` with the class-based
-  testbench in Verilator, did not build the whole netlist (out of memory at 9 GB, and stopped
-  after 32 minutes at 10.2 GB). With `GATE_UNITS` lists, `smoke` passed with `oui_fft`,
-  `oui_trk`, `oui_cfo` and `oui_ctl` as netlists before their pipelining.
+- `make gate-replay SYNTH_BUILD=min` fails. Replaying `smoke` seed 1 in Icarus from X on the
+  minimum-build netlist of the RTL before the last change of `oui_sync_fcfo` (a multiplexer on
+  the start cycle), every control output stays known and the first LLR beats leave in the
+  RTL's cycles from cycle 14,581 with TUSER and TLAST equal to the model's, but their LLRs are
+  unknown. The bench's trace names the FFT tone output in cycle 11,152 as the first unit output
+  with unknown data at a strobe after the packet began, but the trace also reported unknowns
+  that a dump shows known, so the source of the unknown data is open. The earlier
+  unknown LLR valid came from the unreset `p0_r` of `oui_sync_fcfo`, which is fixed
+  (`doc/synthesis.rst`). The replay makes about 4.5 cycles per second, about 95 minutes for the
+  test, and the netlist of the present RTL has not been replayed.
 - `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` are not routed in detail whole.
-  Detailed routing took 11.8 GB for the 39,676 cells of `oui_trk`, and these units have
-  62,329 to 574,780 cells. Each has one block laid out in full that meets every goal (`make
-  pnr`). Placed and routed globally whole, `oui_fft` has +783.1 ps WC setup and +19.5 ps BC
-  hold, and `oui_det` (minimum build) +465.2 ps and +18.5 ps (`make pnr-grt-oui_fft`,
-  `make pnr-grt-oui_det`). The global-routing runs of `oui_sync` and `oui_chest` were stopped
-  in global placement for time, and `oui_sqrd` has not been placed whole. By that measure the
-  five miss the layout goal, and their best figures are those of the blocks and the two
-  global-routing runs.
-- `oui_cfo` was laid out before the flag that drops a trim after an NCO clear, and `oui_ctl`,
-  `oui_cfo` and `oui_trk` before their whole-word renaming (proved equivalent). The default
-  build was not synthesized again after the changes listed under Synthesis per unit.
+  Detailed routing took 11.8 GB for the 39,676 cells of `oui_trk`, and these units have 63,233
+  to 922,734 cells. Each has one block laid out in full that meets every goal (`make pnr`), but
+  the worst path of `make synth` lies in another module of each unit (`doc/layout.rst`), and
+  the blocks that hold them have not been laid out. Column step 0 of `oui_sqrd` (137,245 cells
+  in the minimum build) was not laid out, and the whole `oui_sqrd` (331,052 cells) has not been
+  placed. Placed and routed globally whole, `oui_fft` has +783.1 ps WC setup and +19.5 ps BC
+  hold, `oui_det` (minimum build) +465.2 ps and +18.5 ps, and `oui_chest` (minimum build)
+  +657.1 ps and +26.0 ps (`make pnr-grt-oui_fft`, `make pnr-grt-oui_det`,
+  `make pnr-grt-oui_chest`). Two global-routing runs of `oui_sync` were stopped in global
+  placement, the first for time and the second because its RTL changed during the run. By that
+  measure the five miss the layout goal, and their best figures are those of the blocks and the
+  three global-routing runs.
+- Every layout predates the reset audit of this release, which adds reset flops and changes
+  nothing else, and `oui_trk` and the whole-unit runs also predate other changes
+  (`doc/layout.rst`). The constrained-random regression (`make regress`) last ran on the RTL
+  before this release's changes.
+- The first-unknown trace of `make gate-replay` reported unknown data at the strobes of
+  `u_sync` and `u_cfo` that a dump of the same nets shows known, so its lines are not evidence
+  until the disagreement is explained (`doc/synthesis.rst`).
 - The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
   their fast-corner timing is their slow-corner timing.
 - Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
