@@ -390,8 +390,9 @@ and are not part of the make targets.
 Every unit was then searched for registers without reset whose value can reach a valid, state,
 bank, tag, pointer or count decision, and for sums restarted by ``first ? 0 : sum``, and those
 found were given a reset. The Reset section of each unit document lists them with the
-registers that were left. They add 2,610 flops to the default build and 2,524 to the minimum
-build outside ``oui_sqrd``, and ``oui_sqrd`` adds the 176 (704) flops of its ``P`` sums.
+registers that were left. Counted from the declared widths, they reset 2,610 more flops in
+the default build and 2,524 in the minimum build outside ``oui_sqrd``, and ``oui_sqrd`` resets
+the 704 (176) flops of its ``P`` sums.
 
 Apart from the replay, ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd`` have not run
 as netlists against the model with the class-based testbench.
