@@ -19,6 +19,21 @@ module oui_gate_regfile #(
   reg [WIDTH-1:0] mem_r   [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_r;
 
+  // Start every word and the read register at random values under +random_start=<seed>,
+  // drawn from the seed and the instance path, and at X without it
+  initial begin : power_up
+    integer seed, hash;
+    string path;
+    if ($value$plusargs("random_start=%d", seed)) begin
+      path = $sformatf("%m");
+      hash = seed;
+      for (int i = 0; i < path.len(); i++) hash = hash * 31 + path[i];
+      for (int word = 0; word < DEPTH; word++)
+        for (int b = 0; b < WIDTH; b++) mem_r[word][b] = $random(hash);
+      for (int b = 0; b < WIDTH; b++) rdata_r[b] = $random(hash);
+    end
+  end
+
   // Read one cycle after the address, holding the word between reads
   always @(posedge rclk) begin
     if (ren_in) rdata_r <= mem_r[raddr_in];
