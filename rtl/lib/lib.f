@@ -5,3 +5,4 @@ rtl/lib/oui_cordic.sv
 rtl/lib/oui_sincos.sv
 rtl/lib/oui_fifo.sv
 rtl/lib/oui_delay.sv
+rtl/lib/oui_tone_beat_register.sv
