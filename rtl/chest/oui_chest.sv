@@ -42,8 +42,8 @@ module oui_chest
   localparam int STORE_ADDRESS_W = $clog2(MAX_USED);
 
   // input register
-  logic                          in_valid_r;
-  tone_beat_t                    in_r;
+  logic                          in_valid;
+  tone_beat_t                    in_beat;
   logic                          pending_first_r;
   logic        [   USED_IDX_W:0] used_count_r;
   logic                          in_train;
@@ -134,61 +134,48 @@ module oui_chest
   endfunction
 
   // register the tone stream
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else begin
-      in_valid_r <= i_tone_valid;
-    end
-  end
-
-  // Reset every field of the beat but the tones, because the fields are decoded in every cycle
-  // and masked only with the valid bit.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_r.desc  <= '0;
-      in_r.expo  <= '0;
-      in_r.bin   <= '0;
-      in_r.first <= 1'b0;
-      in_r.last  <= 1'b0;
-    end else if (i_tone_valid) begin
-      in_r <= i_tone;
-    end
-  end
+  oui_tone_beat_register u_in (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_tone_valid),
+      .i_beat (i_tone),
+      .o_valid(in_valid),
+      .o_beat (in_beat)
+  );
 
   // keep used training beats, marking the first and last of each symbol
-  assign in_train = (in_r.desc.kind == SYM_LTF) || (in_r.desc.kind == SYM_MTF);
-  assign in_used  = bin_to_used(in_r.desc.ctx.bw40, in_r.bin);
-  assign in_first = in_r.first || pending_first_r;
-  assign push     = in_valid_r && in_train && in_used[USED_IDX_W];
-  assign flush    = push && in_first && (in_r.desc.kind == SYM_LTF) && (in_r.desc.idx == '0);
+  assign in_train = (in_beat.desc.kind == SYM_LTF) || (in_beat.desc.kind == SYM_MTF);
+  assign in_used  = bin_to_used(in_beat.desc.ctx.bw40, in_beat.bin);
+  assign in_first = in_beat.first || pending_first_r;
+  assign push     = in_valid && in_train && in_used[USED_IDX_W];
+  assign flush    = push && in_first && (in_beat.desc.kind == SYM_LTF) && (in_beat.desc.idx == '0);
 
   always_comb begin
     push_beat = '0;
-    push_beat.info.tag = in_r.desc.ctx.tag;
-    push_beat.info.bw40 = in_r.desc.ctx.bw40;
-    push_beat.info.smooth = in_r.desc.ctx.smooth;
-    push_beat.info.sigma2_floor = in_r.desc.ctx.sigma2_floor;
-    push_beat.info.qr_bank = in_r.desc.qr_bank;
-    push_beat.info.mtf = (in_r.desc.kind == SYM_MTF);
-    push_beat.info.idx = in_r.desc.idx[1:0];
+    push_beat.info.tag = in_beat.desc.ctx.tag;
+    push_beat.info.bw40 = in_beat.desc.ctx.bw40;
+    push_beat.info.smooth = in_beat.desc.ctx.smooth;
+    push_beat.info.sigma2_floor = in_beat.desc.ctx.sigma2_floor;
+    push_beat.info.qr_bank = in_beat.desc.qr_bank;
+    push_beat.info.mtf = (in_beat.desc.kind == SYM_MTF);
+    push_beat.info.idx = in_beat.desc.idx[1:0];
     push_beat.info.first = in_first;
-    push_beat.info.last = ((in_first ? '0 : used_count_r) == used_count(in_r.desc.ctx.bw40) - 1'b1);
-    push_beat.info.expo = in_r.expo;
-    push_beat.info.bin = in_r.bin;
+    push_beat.info.last = ((in_first ? '0 : used_count_r) == used_count(in_beat.desc.ctx.bw40) - 1'b1);
+    push_beat.info.expo = in_beat.expo;
+    push_beat.info.bin = in_beat.bin;
     push_beat.info.tone = in_used[USED_IDX_W-1:0];
-    push_beat.data = in_r.data;
+    push_beat.data = in_beat.data;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_first_r <= 1'b0;
       used_count_r    <= '0;
-    end else if (in_valid_r && in_train) begin
+    end else if (in_valid && in_train) begin
       if (push) begin
         pending_first_r <= 1'b0;
         used_count_r    <= (in_first ? '0 : used_count_r) + 1'b1;
-      end else if (in_r.first) begin
+      end else if (in_beat.first) begin
         pending_first_r <= 1'b1;
         used_count_r    <= '0;
       end
@@ -196,7 +183,7 @@ module oui_chest
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) previous_position_r <= bin_pos(in_r.bin);
+    if (push) previous_position_r <= bin_pos(in_beat.bin);
   end
 
   oui_chest_queue u_queue (
@@ -511,14 +498,14 @@ module oui_chest
   // training beats arrive in bit-reversed bin order
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push && !in_first) |-> (bin_pos(
-      in_r.bin
+      in_beat.bin
   ) > previous_position_r));
 
   // every used tone of a training symbol arrives
   a_symbol_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (in_valid_r && in_train && in_r.last) |=> (used_count_r == used_count(
-      in_r.desc.ctx.bw40
+      (in_valid && in_train && in_beat.last) |=> (used_count_r == used_count(
+      in_beat.desc.ctx.bw40
   )));
 
   // writes stay within the tone plan, at an exponent no finer than the symbol's
