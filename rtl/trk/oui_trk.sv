@@ -30,8 +30,8 @@ module oui_trk
   localparam int SYMBOL_NUMBER_W = SYM_IDX_W + 1;
 
   // input beat
-  logic                                                beat_valid_r;
-  tone_beat_t                                          beat_r;
+  logic                                                beat_valid;
+  tone_beat_t                                          beat;
 
   // symbol being captured
   logic                                                track_r;
@@ -102,38 +102,28 @@ module oui_trk
   trk_corr_t                                           correction_r;
 
   // register the tone beat
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) beat_valid_r <= 1'b0;
-    else beat_valid_r <= i_tone_valid;
-  end
-
-  // Reset every field of the beat but the tones, because the fields are decoded in every cycle
-  // and masked only with the valid bit.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_r.desc  <= '0;
-      beat_r.expo  <= '0;
-      beat_r.bin   <= '0;
-      beat_r.first <= 1'b0;
-      beat_r.last  <= 1'b0;
-    end else if (i_tone_valid) begin
-      beat_r <= i_tone;
-    end
-  end
+  oui_tone_beat_register u_beat (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_tone_valid),
+      .i_beat (i_tone),
+      .o_valid(beat_valid),
+      .o_beat (beat)
+  );
 
   // fold the polarity index mod 127, since 128 = 1 mod 127
-  assign polarity_number = (beat_r.desc.kind == SYM_DATA) ? SYMBOL_NUMBER_W'(beat_r.desc.idx) + SYMBOL_NUMBER_W'(2)
-                                                : SYMBOL_NUMBER_W'(beat_r.desc.idx);
+  assign polarity_number = (beat.desc.kind == SYM_DATA) ? SYMBOL_NUMBER_W'(beat.desc.idx) + SYMBOL_NUMBER_W'(2)
+                                                : SYMBOL_NUMBER_W'(beat.desc.idx);
   assign polarity_fold = (PN_IDX_W + 1)'(polarity_number[SYMBOL_NUMBER_W-1:PN_IDX_W]) + (PN_IDX_W + 1)'(polarity_number[PN_IDX_W-1:0]);
   assign polarity_index = (polarity_fold >= (PN_IDX_W + 1)'(PN_LEN)) ? PN_IDX_W'(polarity_fold - (PN_IDX_W + 1)'(PN_LEN))
                                                        : PN_IDX_W'(polarity_fold);
 
   always_comb begin
-    symbol_nxt.tag     = beat_r.desc.ctx.tag;
-    symbol_nxt.kind    = beat_r.desc.kind;
-    symbol_nxt.idx     = beat_r.desc.idx;
-    symbol_nxt.nss_m1  = beat_r.desc.nss_m1;
-    symbol_nxt.bw40    = BW40_EN && beat_r.desc.ctx.bw40;
+    symbol_nxt.tag     = beat.desc.ctx.tag;
+    symbol_nxt.kind    = beat.desc.kind;
+    symbol_nxt.idx     = beat.desc.idx;
+    symbol_nxt.nss_m1  = beat.desc.nss_m1;
+    symbol_nxt.bw40    = BW40_EN && beat.desc.ctx.bw40;
     symbol_nxt.pol_neg = PN[polarity_index];
   end
 
@@ -141,14 +131,14 @@ module oui_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       track_r <= 1'b0;
-    end else if (beat_valid_r && beat_r.first) begin
-      track_r <= (beat_r.desc.kind == SYM_HDR) || (beat_r.desc.kind == SYM_DATA);
+    end else if (beat_valid && beat.first) begin
+      track_r <= (beat.desc.kind == SYM_HDR) || (beat.desc.kind == SYM_DATA);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) symbol_r <= '0;
-    else if (beat_valid_r && beat_r.first) symbol_r <= symbol_nxt;
+    else if (beat_valid && beat.first) symbol_r <= symbol_nxt;
   end
 
   assign num_pilots = symbol_r.bw40 ? COUNT_W'(PILOTS_40) : COUNT_W'(PILOTS_20);
@@ -160,7 +150,7 @@ module oui_trk
     pilot_hit = 1'b0;
     pilot_number = '0;
     for (int m = 0; m < MAX_PILOTS; m++) begin
-      if ((COUNT_W'(m) < num_pilots) && (beat_r.bin == bin_list[m])) begin
+      if ((COUNT_W'(m) < num_pilots) && (beat.bin == bin_list[m])) begin
         pilot_hit = 1'b1;
         pilot_number = PILOT_IDX_W'(m);
       end
@@ -171,16 +161,16 @@ module oui_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_count_r <= '0;
-    end else if (beat_valid_r && beat_r.first) begin
+    end else if (beat_valid && beat.first) begin
       capture_count_r <= '0;
-    end else if (beat_valid_r && track_r && pilot_hit) begin
+    end else if (beat_valid && track_r && pilot_hit) begin
       capture_count_r <= capture_count_r + COUNT_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_valid_r && track_r && pilot_hit && !beat_r.first) begin
-      capture_y_r[capture_count_r[PILOT_IDX_W-1:0]] <= beat_r.data;
+    if (beat_valid && track_r && pilot_hit && !beat.first) begin
+      capture_y_r[capture_count_r[PILOT_IDX_W-1:0]] <= beat.data;
     end
   end
 
@@ -188,7 +178,7 @@ module oui_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_number_r <= '0;
-    end else if (beat_valid_r && track_r && pilot_hit && !beat_r.first) begin
+    end else if (beat_valid && track_r && pilot_hit && !beat.first) begin
       capture_number_r[capture_count_r[PILOT_IDX_W-1:0]] <= pilot_number;
     end
   end
@@ -220,7 +210,7 @@ module oui_trk
     if (!i_rst_n) begin
       issue_pilot_r   <= '0;
       issue_antenna_r <= '0;
-    end else if (beat_valid_r && beat_r.first) begin
+    end else if (beat_valid && beat.first) begin
       issue_pilot_r   <= '0;
       issue_antenna_r <= '0;
     end else if (issue_valid) begin
@@ -320,8 +310,8 @@ module oui_trk
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_loop_gain      (i_cfg.loop_gain),
-      .i_symbol_valid   (beat_valid_r && beat_r.first),
-      .i_symbol_desc    (beat_r.desc),
+      .i_symbol_valid   (beat_valid && beat.first),
+      .i_symbol_desc    (beat.desc),
       .i_fit_valid      (fit_valid),
       .i_residual_phase (fit_residual_phase),
       .i_residual_slope (fit_residual_slope),
@@ -360,18 +350,18 @@ module oui_trk
 
   // exponents scale every term alike and leave the angle unchanged
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_pil.expo, beat_r.expo};
+  assign unused_inputs = ^{i_cfg, i_pil.expo, beat.expo};
 
 `ifndef SYNTHESIS
   // pilot count of a tracked symbol
   a_pilot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_valid_r && beat_r.last && track_r |-> (capture_count_r == num_pilots));
+      beat_valid && beat.last && track_r |-> (capture_count_r == num_pilots));
 
   // the previous pass is complete before a new symbol opens
   a_pass_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_valid_r && beat_r.first |-> !issue_valid);
+      beat_valid && beat.first |-> !issue_valid);
 
   // the channel copy belongs to the symbol
   a_copy_tag :
