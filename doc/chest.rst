@@ -307,8 +307,8 @@ values never reach an output of the RTL.
      - Module
      - Flops
      - Reason
-   * - ``in_r`` except ``data``
-     - ``oui_chest``
+   * - ``beat_r`` except ``data``
+     - ``oui_tone_beat_register`` (``u_in``)
      - 83
      - Descriptor, bin and marks of the input beat, decoded into the push and the used count
    * - ``sqrd_tone_r``
@@ -320,6 +320,6 @@ values never reach an output of the RTL.
      - 138
      - Beat fields of the skid entries, decoded by the update at the head
 
-The tones of ``in_r`` and of the skid entries, the stages of ``oui_chest_update``,
+The tones of the input beat and of the skid entries, the stages of ``oui_chest_update``,
 ``oui_chest_read`` and ``oui_chest_noise``, and the read word of the H store are data behind
 valid bits and are not reset.

@@ -458,7 +458,10 @@ bank and tag from reset to the first symbol.
 The FIFO set ``set_r``, the pushed value, the butterfly and twiddle stages, the squares of the
 exponent and the read word of the tone buffer are data behind valid bits and are not reset.
 If you add a register that carries a descriptor or a mark of the tone stream, give it a reset
-too.
+too. A register that loads the whole beat whenever the beat is valid can be an
+``oui_tone_beat_register``, as in ``oui_chest`` and ``oui_trk``. ``tone_r`` keeps its own
+process, because ``oui_fft_out`` fills it one antenna at a time and sets its valid bit only
+with the last antenna.
 The tone buffer keeps its exponent ``exponent_r`` in its own register without reset. It is
 read only with ``o_tb_sym_valid`` and only scales the data.
 

@@ -489,7 +489,7 @@ never reach an output of the RTL.
      - 44
      - Fit sums, restarted at the first angle of a symbol
    * - ``beat_r`` except ``data``
-     - ``oui_trk``
+     - ``oui_tone_beat_register`` (``u_beat``)
      - 83
      - Descriptor, bin and marks of the beat, decoded into the pilot match and the symbol
    * - ``capture_number_r``
