@@ -110,7 +110,7 @@ step, and CPU time is its user and system time. A run on two cores was not made.
 
 | Folder | Content |
 |---|---|
-| `rtl/` | The package, the top `oui_rx`, one folder per unit, `rtl/lib/` (RAM wrapper, FIFO, delay line, CORDIC, sine table, complex multiplier) and the file lists |
+| `rtl/` | The package, the top `oui_rx`, one folder per unit, `rtl/lib/` (RAM wrapper, FIFO, delay line, CORDIC, sine table, complex multiplier, tone beat register) and the file lists |
 | `doc/` | Interface specification, unit specifications, design review, synthesis and layout guide |
 | `dv/tb/`, `dv/tests/` | Class-based top-level testbench with its cover points, tests and regression runner |
 | `dv/model/` | Bit-exact C transmitter, channel and receiver model with its DPI layer, and the NumPy double-precision model in `dv/model/py/` |
