@@ -19,25 +19,29 @@ streams of BPSK to 64-QAM, on an AXI4-Stream port. The waveform keeps 802.11n nu
 
 ## Features
 
-- Detection by the lag-32 auto-correlation summed over the antennas, coarse CFO by CORDIC,
-  fine timing by cross-correlation with the long training, fine CFO from the lag-128
-  auto-correlation, and a restart when a packet stronger by the restart ratio arrives, with
-  the gain lock held low for the AGC settle time.
-- One NCO and a time-shared derotator for the four antennas. The four antennas share one local
-  oscillator, so a single phase accumulator serves them all.
-- One 128-point radix-2² single-delay-feedback FFT shared by the four antennas, with a block
-  exponent per symbol, bit reversal folded into the tone-buffer addressing, and the 20 MHz
-  symbol in the outer 32+32 bins.
-- Least-squares channel estimation under the ±1 training cover, optional 3-tap smoothing, a
-  noise-variance estimate and an H store in RAM.
-- MMSE sorted QR of the augmented channel by modified Gram-Schmidt with a pipelined reciprocal
-  square root, and MRC as its one-stream case, into a two-bank QR store.
-- Pilot tracking: common phase error and timing slope by a least-squares fit over the pilots,
-  second-order loops, an NCO trim at a fixed sample and one-sample window slips.
-- Detection by Q^H y and SIC, one stage per layer, max-log LLRs scaled by each layer's
-  post-detection SNR, with tone-by-tone credit into a two-symbol elastic buffer.
-- Packet sequencer with per-packet context, header return with tag check and deadline, APB4
-  registers with status and interrupt, and the register header `sw/oui_rx_regs.h`.
+- `oui_sync` detects a packet by the lag-32 auto-correlation summed over the antennas,
+  estimates the coarse CFO by CORDIC, finds the fine timing by cross-correlation with the long
+  training and the fine CFO from the lag-128 auto-correlation. It restarts when a packet
+  stronger by the restart ratio arrives, and holds the gain lock low for the AGC settle time.
+- One NCO and a time-shared derotator serve the four antennas. The four antennas share one
+  local oscillator, so a single phase accumulator serves them all.
+- One 128-point radix-2² single-delay-feedback FFT is shared by the four antennas and gives a
+  block exponent per symbol. Bit reversal is folded into the tone-buffer addressing, and the
+  20 MHz symbol sits in the outer 32+32 bins.
+- The channel is estimated by least squares under the ±1 training cover, with optional 3-tap
+  smoothing, a noise-variance estimate and an H store in RAM.
+- The MMSE sorted QR of the augmented channel is formed by modified Gram-Schmidt with a
+  pipelined reciprocal square root, with MRC as its one-stream case, and written into a
+  two-bank QR store.
+- Pilot tracking fits the common phase error and the timing slope by least squares over the
+  pilots, and drives second-order loops, an NCO trim at a fixed sample and one-sample window
+  slips.
+- The detector forms Q^H y, cancels the detected layers by SIC with one stage per layer, and
+  gives max-log LLRs scaled by each layer's post-detection SNR. It sends them tone by tone
+  against credit into a two-symbol elastic buffer.
+- The packet sequencer keeps a per-packet context and takes the header return with a tag
+  check and a deadline. The APB4 registers give status and an interrupt, and the register header is
+  `sw/oui_rx_regs.h`.
 
 The interface, the packet format and every register are specified in `doc/interface.rst`.
 The unit documents `doc/sync.rst` to `doc/ctl.rst` give the exact arithmetic, and the reference
@@ -46,7 +50,7 @@ and the tests that cover them.
 
 ## Build and test
 
-The test command is
+You run the checks with this command:
 
 ```
 make lint test elab
