@@ -457,10 +457,9 @@ bank and tag from reset to the first symbol.
 
 The FIFO set ``set_r``, the pushed value, the butterfly and twiddle stages, the squares of the
 exponent and the read word of the tone buffer are data behind valid bits and are not reset.
-If you add a register that carries a descriptor or a mark of the tone stream, give it a reset
-too.
 The tone buffer keeps its exponent ``exponent_r`` in its own register without reset. It is
-read only with ``o_tb_sym_valid`` and only scales the data.
+read only with ``o_tb_sym_valid`` and only scales the data. If you add a register that carries
+a descriptor or a mark of the tone stream, give it a reset too.
 
 Assertions
 ----------
