@@ -135,7 +135,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 |---|---|---|---|
 | Last LLR of a symbol after its last sample, TREADY high | 1,200 cycles at most | 995 (4 streams, 64-QAM, 40 MHz, 0.4 us GI), 657 in the minimum build | `make test` (`latency`) |
 | Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare (4 streams, 40 MHz, 0.4 us GI, smoothing on), 624 in the minimum build, each packet's data-pass QR paired with its own first data tone by tag | `make test` (`qr_deadline`) |
-| No stall and no loss under backpressure within the buffer | no loss | 0 beats lost, every beat bit-exact | `make test` (`bp_buffer`) |
+| No stall and no loss under backpressure within the buffer | no loss | 0 beats lost and every beat bit-exact, 6,912 beats with TREADY low in 33,802 cycles (2,080 beats and 20,062 cycles in the minimum build) | `make test` (`bp_buffer`) |
 | Decoder budget, last header LLR to the header deadline | about 1,000 cycles | 1,092 cycles, 1,156 in the minimum build | `make test` (`latency`) |
 | Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | 0.06 dB worst mean gap over 1 to 4 streams (error energy read over APB, rule in `doc/interface.rst`), every LLR and `ERR_ENERGY` read checked against the model | `make accuracy-rtl` |
 | The same on the C model | within 0.5 dB | 0.02 dB worst mean gap over 1 to 4 streams | `make accuracy` |
@@ -148,7 +148,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs, on the RTL before this release's changes (not run again) | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 1,047 s at 8 jobs | `make mutants` |
-| Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
+| Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,400,464 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (739,255 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist of the present RTL cut to the 725,093 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
