@@ -161,19 +161,29 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 and times the whole at the slow corner (WC) before placement, on data pins only because the
 reset is not yet buffered (`doc/synthesis.rst`). `oui_sqrd` is mapped with ABC's area script,
 because the speed script did not finish the earlier, larger unit in 91 minutes. Slack is in ps
-at 2,500 ps, and both builds were synthesized on the present RTL.
+at 2,500 ps, and both builds were synthesized on the present RTL. The table gives the summary
+that `make synth` and `make synth SYNTH_BUILD=min` print.
 
-| Design | Cells, default | Area (um²), default | Macros | Slack alone | Slack in `oui_rx` | Cells, min | Area (um²), min | Slack in `oui_rx`, min |
-|---|---|---|---|---|---|---|---|---|
-| `oui_sqrd` | 922,734 | 121,799.6 | 66 | 814.4 | 1,114.7 | 331,052 | 42,328.5 | 1,198.5 |
-| `oui_det` | 129,077 | 17,132.1 | 0 | 671.6 | 671.6 | 107,098 | 13,850.7 | 721.3 |
-| `oui_chest` | 127,234 | 20,410.7 | 12 | 1,044.7 | 1,044.7 | 96,447 | 14,715.0 | 1,037.8 |
-| `oui_sync` | 80,784 | 11,628.4 | 4 | 913.0 | 913.0 | 80,393 | 11,584.1 | 913.0 |
-| `oui_fft` | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 | 63,233 | 10,844.0 | 1,080.3 |
-| `oui_trk` | 58,520 | 7,965.5 | 0 | 1,038.0 | 1,037.7 | 43,083 | 5,833.9 | 976.5 |
-| `oui_cfo` | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 | 12,049 | 1,443.8 | 918.7 |
-| `oui_ctl` | 6,833 | 2,887.7 | 7 | 1,096.9 | 1,346.5 | 5,900 | 1,376.3 | 1,288.9 |
-| `oui_rx` | 1,400,464 | 194,111.8 | 95 | 671.6 | | 739,255 | 101,976.4 | 721.3 |
+| Design | Build | Cells | Area (um²) | Macros | Slack alone | Slack in `oui_rx` |
+|---|---|---|---|---|---|---|
+| `oui_sqrd` | default | 922,734 | 121,799.6 | 66 | 814.4 | 1,114.7 |
+| `oui_sqrd` | min | 331,052 | 42,328.5 | 11 | 1,045.3 | 1,198.5 |
+| `oui_det` | default | 129,077 | 17,132.1 | 0 | 671.6 | 671.6 |
+| `oui_det` | min | 107,098 | 13,850.7 | 0 | 721.3 | 721.3 |
+| `oui_chest` | default | 127,234 | 20,410.7 | 12 | 1,044.7 | 1,044.7 |
+| `oui_chest` | min | 96,447 | 14,715.0 | 8 | 1,037.8 | 1,037.8 |
+| `oui_sync` | default | 80,784 | 11,628.4 | 4 | 913.0 | 913.0 |
+| `oui_sync` | min | 80,393 | 11,584.1 | 4 | 913.0 | 913.0 |
+| `oui_fft` | default | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
+| `oui_fft` | min | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
+| `oui_trk` | default | 58,520 | 7,965.5 | 0 | 1,038.0 | 1,037.7 |
+| `oui_trk` | min | 43,083 | 5,833.9 | 0 | 976.5 | 976.5 |
+| `oui_cfo` | default | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 |
+| `oui_cfo` | min | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 |
+| `oui_ctl` | default | 6,833 | 2,887.7 | 7 | 1,096.9 | 1,346.5 |
+| `oui_ctl` | min | 5,900 | 1,376.3 | 2 | 1,115.5 | 1,288.9 |
+| `oui_rx` | default | 1,400,464 | 194,111.8 | 95 | 671.6 |  |
+| `oui_rx` | min | 739,255 | 101,976.4 | 31 | 721.3 |  |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
 inside `oui_rx` covers its internal and unit-to-unit paths. Before this release `oui_rx` had
