@@ -372,15 +372,15 @@ and held for rows 1 to 7:
 - Position ``1 + i`` takes the ``i``-th position other than the pivot, in ascending position
   order.
 
-Each position is one multiplexer on the pivot index, and no search. Step ``k`` passes on
-positions 1 to ``W - 1`` only, so the pivot it took never reaches the next step.
+Each position is filled by one multiplexer on the pivot index, without a search. Step ``k``
+passes on positions 1 to ``W - 1`` only, so the pivot it took never reaches the next step.
 
 Every position carries its column's entries, its downdated norm, its done mark, its stream
 index and the entries ``rv`` that the earlier steps formed for that column, the entry of step
 ``l`` at index ``l``. Because the positions other than the pivot keep their relative order,
 and the norm stage puts the streams in ascending order, the positions stay in ascending
-stream order. The pivot search, the lowest position on a tie, therefore picks the lowest
-stream on a tie, as stated under Column steps. Empty streams sit behind every live one and
+stream order. The pivot search takes the lowest position on a tie, and therefore the lowest
+stream, as stated under Column steps. Empty streams sit behind every live one and
 are never picked. When no position is live, the search returns position 0 and the
 permutation leaves the order as it is.
 
