@@ -418,7 +418,7 @@ Every register that holds a descriptor, a bank, a tag, a bin or a first or last 
 as well, although the RTL loads each before a valid bit lets it out. The downstream units
 decode these fields in every cycle and mask them only with the valid bit, which a netlist that
 starts from X does not always do. The tone buffer hold is one such case. It copies the bank and
-tag of ``desc_r`` in every idle cycle, so without the reset ``o_tb_hold`` carried an unknown
+tag of ``desc_r`` in every idle cycle, so without the reset ``o_tb_hold`` would carry an unknown
 bank and tag from reset to the first symbol.
 
 .. list-table::
