@@ -40,8 +40,8 @@ streams of BPSK to 64-QAM, on an AXI4-Stream port. The waveform keeps 802.11n nu
   gives max-log LLRs scaled by each layer's post-detection SNR. It sends them tone by tone
   against credit into a two-symbol elastic buffer.
 - The packet sequencer keeps a per-packet context and takes the header return with a tag
-  check and a deadline. The APB4 registers give status and an interrupt, and the register header is
-  `sw/oui_rx_regs.h`.
+  check and a deadline. The APB4 registers give status and an interrupt, and the register
+  header is `sw/oui_rx_regs.h`.
 
 The interface, the packet format and every register are specified in `doc/interface.rst`.
 The unit documents `doc/sync.rst` to `doc/ctl.rst` give the exact arithmetic, and the reference
