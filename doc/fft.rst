@@ -425,7 +425,7 @@ Every register that holds a descriptor, a bank, a tag, a bin or a first or last 
 as well, although the RTL loads each before a valid bit lets it out. The downstream units
 decode these fields in every cycle and mask them only with the valid bit, which a netlist that
 starts from X does not always do. The tone buffer hold is one such case. It copies the bank and
-tag of ``desc_r`` in every idle cycle, so without the reset ``o_tb_hold`` carried an unknown
+tag of ``desc_r`` in every idle cycle, so without the reset ``o_tb_hold`` would carry an unknown
 bank and tag from reset to the first symbol.
 
 .. list-table::
@@ -473,13 +473,12 @@ bank and tag from reset to the first symbol.
 
 The FIFO set ``set_r``, the pushed value, the butterfly and twiddle stages, the squares of the
 exponent and the read word of the tone buffer are data behind valid bits and are not reset.
-If you add a register that carries a descriptor or a mark of the tone stream, give it a reset
-too. A register that loads the whole beat whenever the beat is valid can be an
-``oui_tone_beat_register``, as in ``oui_chest`` and ``oui_trk``. ``tone_r`` keeps its own
-process, because ``oui_fft_out`` fills it one antenna at a time and sets its valid bit only
-with the last antenna.
 The tone buffer keeps its exponent ``exponent_r`` in its own register without reset. It is
-read only with ``o_tb_sym_valid`` and only scales the data.
+read only with ``o_tb_sym_valid`` and only scales the data. If you add a register that carries
+a descriptor or a mark of the tone stream, give it a reset too. A register that loads the whole
+beat whenever the beat is valid can be an ``oui_tone_beat_register``, as in ``oui_chest`` and
+``oui_trk``. ``tone_r`` keeps its own process, because ``oui_fft_out`` fills it one antenna at a
+time and sets its valid bit only with the last antenna.
 
 Assertions
 ----------

@@ -19,25 +19,29 @@ streams of BPSK to 64-QAM, on an AXI4-Stream port. The waveform keeps 802.11n nu
 
 ## Features
 
-- Detection by the lag-32 auto-correlation summed over the antennas, coarse CFO by CORDIC,
-  fine timing by cross-correlation with the long training, fine CFO from the lag-128
-  auto-correlation, and a restart when a packet stronger by the restart ratio arrives, with
-  the gain lock held low for the AGC settle time.
-- One NCO and a time-shared derotator for the four antennas. The four antennas share one local
-  oscillator, so a single phase accumulator serves them all.
-- One 128-point radix-2² single-delay-feedback FFT shared by the four antennas, with a block
-  exponent per symbol, bit reversal folded into the tone-buffer addressing, and the 20 MHz
-  symbol in the outer 32+32 bins.
-- Least-squares channel estimation under the ±1 training cover, optional 3-tap smoothing, a
-  noise-variance estimate and an H store in RAM.
-- MMSE sorted QR of the augmented channel by modified Gram-Schmidt with a pipelined reciprocal
-  square root, and MRC as its one-stream case, into a two-bank QR store.
-- Pilot tracking: common phase error and timing slope by a least-squares fit over the pilots,
-  second-order loops, an NCO trim at a fixed sample and one-sample window slips.
-- Detection by Q^H y and SIC, one stage per layer, max-log LLRs scaled by each layer's
-  post-detection SNR, with tone-by-tone credit into a two-symbol elastic buffer.
-- Packet sequencer with per-packet context, header return with tag check and deadline, APB4
-  registers with status and interrupt, and the register header `sw/oui_rx_regs.h`.
+- `oui_sync` detects a packet by the lag-32 auto-correlation summed over the antennas,
+  estimates the coarse CFO by CORDIC, finds the fine timing by cross-correlation with the long
+  training and the fine CFO from the lag-128 auto-correlation. It restarts when a packet
+  stronger by the restart ratio arrives, and holds the gain lock low for the AGC settle time.
+- One NCO and a time-shared derotator serve the four antennas. The four antennas share one
+  local oscillator, so a single phase accumulator serves them all.
+- One 128-point radix-2² single-delay-feedback FFT is shared by the four antennas and gives a
+  block exponent per symbol. Bit reversal is folded into the tone-buffer addressing, and the
+  20 MHz symbol sits in the outer 32+32 bins.
+- The channel is estimated by least squares under the ±1 training cover, with optional 3-tap
+  smoothing, a noise-variance estimate and an H store in RAM.
+- The MMSE sorted QR of the augmented channel is formed by modified Gram-Schmidt with a
+  pipelined reciprocal square root, with MRC as its one-stream case, and written into a
+  two-bank QR store.
+- Pilot tracking fits the common phase error and the timing slope by least squares over the
+  pilots, and drives second-order loops, an NCO trim at a fixed sample and one-sample window
+  slips.
+- The detector forms Q^H y, cancels the detected layers by SIC with one stage per layer, and
+  gives max-log LLRs scaled by each layer's post-detection SNR. It sends them tone by tone
+  against credit into a two-symbol elastic buffer.
+- The packet sequencer keeps a per-packet context and takes the header return with a tag
+  check and a deadline. The APB4 registers give status and an interrupt, and the register
+  header is `sw/oui_rx_regs.h`.
 
 The interface, the packet format and every register are specified in `doc/interface.rst`.
 The unit documents `doc/sync.rst` to `doc/ctl.rst` give the exact arithmetic, and the reference
@@ -46,7 +50,7 @@ and the tests that cover them.
 
 ## Build and test
 
-The test command is
+You run the checks with this command:
 
 ```
 make lint test elab
@@ -131,7 +135,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 |---|---|---|---|
 | Last LLR of a symbol after its last sample, TREADY high | 1,200 cycles at most | 995 (4 streams, 64-QAM, 40 MHz, 0.4 us GI), 657 in the minimum build | `make test` (`latency`) |
 | Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare (4 streams, 40 MHz, 0.4 us GI, smoothing on), 624 in the minimum build, each packet's data-pass QR paired with its own first data tone by tag | `make test` (`qr_deadline`) |
-| No stall and no loss under backpressure within the buffer | no loss | 0 beats lost, every beat bit-exact | `make test` (`bp_buffer`) |
+| No stall and no loss under backpressure within the buffer | no loss | 0 beats lost and every beat bit-exact, 6,912 beats with TREADY low in 33,802 cycles (2,080 beats and 20,062 cycles in the minimum build) | `make test` (`bp_buffer`) |
 | Decoder budget, last header LLR to the header deadline | about 1,000 cycles | 1,092 cycles, 1,156 in the minimum build | `make test` (`latency`) |
 | Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | 0.06 dB worst mean gap over 1 to 4 streams (error energy read over APB, rule in `doc/interface.rst`), every LLR and `ERR_ENERGY` read checked against the model | `make accuracy-rtl` |
 | The same on the C model | within 0.5 dB | 0.02 dB worst mean gap over 1 to 4 streams | `make accuracy` |
@@ -143,13 +147,13 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Top-level list, both builds | every run passes | 312 of 312 runs pass, among them 95 runs of the release fault hunt (`release_*`) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs, on the RTL before this release's changes (not run again) | `make regress` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 1,047 s at 8 jobs | `make mutants` |
-| Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 1,047 s at 8 jobs | `make mutants` |
+| Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,400,464 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (739,255 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist of the present RTL cut to the 725,093 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the minimum-build netlist in Icarus keeps every control output known and gives the first LLR beats in the RTL's cycles with the model's TUSER and TLAST, but with unknown LLRs (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 37 minutes (2,229 s) from a clean clone with an empty HOME: lint, test and elab 896 s, accuracy 162 s, formal 103 s, coverage 16 s, mutants 1,047 s, and 9,375 s of CPU time (Build and test) | `bash .ci/run` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 37 minutes (2,229 s) and 9,375 s of CPU time from a clean clone with an empty HOME, with the time of each step under Build and test | `bash .ci/run` |
 
 ### Synthesis per unit
 
@@ -157,19 +161,29 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 and times the whole at the slow corner (WC) before placement, on data pins only because the
 reset is not yet buffered (`doc/synthesis.rst`). `oui_sqrd` is mapped with ABC's area script,
 because the speed script did not finish the earlier, larger unit in 91 minutes. Slack is in ps
-at 2,500 ps, and both builds were synthesized on the present RTL.
+at 2,500 ps, and both builds were synthesized on the present RTL. The table gives the summary
+that `make synth` and `make synth SYNTH_BUILD=min` print.
 
-| Design | Cells, default | Area (um²), default | Macros | Slack alone | Slack in `oui_rx` | Cells, min | Area (um²), min | Slack in `oui_rx`, min |
-|---|---|---|---|---|---|---|---|---|
-| `oui_sqrd` | 922,734 | 121,799.6 | 66 | 814.4 | 1,114.7 | 331,052 | 42,328.5 | 1,198.5 |
-| `oui_det` | 129,077 | 17,132.1 | 0 | 671.6 | 671.6 | 107,098 | 13,850.7 | 721.3 |
-| `oui_chest` | 127,234 | 20,410.7 | 12 | 1,044.7 | 1,044.7 | 96,447 | 14,715.0 | 1,037.8 |
-| `oui_sync` | 80,784 | 11,628.4 | 4 | 913.0 | 913.0 | 80,393 | 11,584.1 | 913.0 |
-| `oui_fft` | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 | 63,233 | 10,844.0 | 1,080.3 |
-| `oui_trk` | 58,520 | 7,965.5 | 0 | 1,038.0 | 1,037.7 | 43,083 | 5,833.9 | 976.5 |
-| `oui_cfo` | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 | 12,049 | 1,443.8 | 918.7 |
-| `oui_ctl` | 6,833 | 2,887.7 | 7 | 1,096.9 | 1,346.5 | 5,900 | 1,376.3 | 1,288.9 |
-| `oui_rx` | 1,400,464 | 194,111.8 | 95 | 671.6 | | 739,255 | 101,976.4 | 721.3 |
+| Design | Build | Cells | Area (um²) | Macros | Slack alone | Slack in `oui_rx` |
+|---|---|---|---|---|---|---|
+| `oui_sqrd` | default | 922,734 | 121,799.6 | 66 | 814.4 | 1,114.7 |
+| `oui_sqrd` | min | 331,052 | 42,328.5 | 11 | 1,045.3 | 1,198.5 |
+| `oui_det` | default | 129,077 | 17,132.1 | 0 | 671.6 | 671.6 |
+| `oui_det` | min | 107,098 | 13,850.7 | 0 | 721.3 | 721.3 |
+| `oui_chest` | default | 127,234 | 20,410.7 | 12 | 1,044.7 | 1,044.7 |
+| `oui_chest` | min | 96,447 | 14,715.0 | 8 | 1,037.8 | 1,037.8 |
+| `oui_sync` | default | 80,784 | 11,628.4 | 4 | 913.0 | 913.0 |
+| `oui_sync` | min | 80,393 | 11,584.1 | 4 | 913.0 | 913.0 |
+| `oui_fft` | default | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
+| `oui_fft` | min | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
+| `oui_trk` | default | 58,520 | 7,965.5 | 0 | 1,038.0 | 1,037.7 |
+| `oui_trk` | min | 43,083 | 5,833.9 | 0 | 976.5 | 976.5 |
+| `oui_cfo` | default | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 |
+| `oui_cfo` | min | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 |
+| `oui_ctl` | default | 6,833 | 2,887.7 | 7 | 1,096.9 | 1,346.5 |
+| `oui_ctl` | min | 5,900 | 1,376.3 | 2 | 1,115.5 | 1,288.9 |
+| `oui_rx` | default | 1,400,464 | 194,111.8 | 95 | 671.6 |  |
+| `oui_rx` | min | 739,255 | 101,976.4 | 31 | 721.3 |  |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
 inside `oui_rx` covers its internal and unit-to-unit paths. Before this release `oui_rx` had
