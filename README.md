@@ -141,7 +141,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
 | Top-level list, both builds | every run passes | 312 of 312 runs pass, among them 95 runs of the release fault hunt (`release_*`) | `make test` |
-| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass (25% of the packets overlap the one before), 1,369 s with three jobs, on the RTL before this release's changes (not run again) | `make regress` |
+| Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), 3,454 s with three jobs while other runs loaded the machine | `make regress REGRESS_JOBS=3` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`); 1,047 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | all proved, unbounded | `make formal` |
@@ -248,8 +248,8 @@ unit placed and routed globally at most (the second line).
   three global-routing runs.
 - Every layout predates the reset audit of this release, which adds reset flops and changes
   nothing else, and `oui_trk` and the whole-unit runs also predate other changes
-  (`doc/layout.rst`). The constrained-random regression (`make regress`) last ran on the RTL
-  before this release's changes.
+  (`doc/layout.rst`). The constrained-random regression was run again on the present RTL,
+  and 400 of 400 runs pass in 3,454 s with three jobs (`make regress REGRESS_JOBS=3`).
 - The first-unknown trace of `make gate-replay` reported unknown data at the strobes of
   `u_sync` and `u_cfo` that a dump of the same nets shows known, so its lines are not evidence
   until the disagreement is explained (`doc/synthesis.rst`).
