@@ -545,7 +545,8 @@ answer, which holds the step latency at 38 cycles. The other paths of the unit a
 Accuracy
 --------
 
-The unit testbench (``make test-unit-sqrd``) compares the one-stream pass and the reciprocal
+The unit testbench (``make test-unit-sqrd``) is built and run on the default and the minimum
+build, with the same scenarios and seeds. It compares the one-stream pass and the reciprocal
 square root with a double-precision computation on the same inputs. It checks
 ``|y 2^(-15-j) sqrt(x) - 1| <= 2^-13``, ``| |q|^2 - 1 | <= 2^-11`` for ``n2 >= 2^16``,
 ``|r_diag - sqrt(n2)| <= 1 + 2^-13 sqrt(n2)``, ``r_diag >= 1`` and a relative ``snr`` error
@@ -553,9 +554,9 @@ within ``2^-10`` plus one LSB.
 
 The sorted pass is checked bit for bit against an integer model of Sorted QR, and that model
 against a double-precision decomposition of the same augmented matrix in the same column
-order, on 8 cases of 114 tones per build. Let ``s`` be the largest column norm of the matrix
-and ``c = s / min r_kk`` the spread of the layers. The checks and the worst values seen by
-``make test-unit-sqrd`` are:
+order, on 8 cases per build (114 tones in the default build and 56 in the minimum build).
+Let ``s`` be the largest column norm of the matrix and ``c = s / min r_kk`` the spread of the
+layers. The checks and the worst values seen by ``make test-unit-sqrd`` on both builds are:
 
 .. list-table::
    :header-rows: 1
@@ -566,7 +567,7 @@ and ``c = s / min r_kk`` the spread of the layers. The checks and the worst valu
      - Worst seen
    * - ``r_diag`` and ``r_off``
      - ``2 + 2^-9 s``
-     - ``1.0e-3 s``
+     - ``1.1e-3 s``
    * - ``q``, when ``c <= 64``
      - ``2^-13 + 2^-9 c``
      - inside the bound
