@@ -9,7 +9,7 @@ SQRD_UNIT_RUNS    := rsqrt:1 rsqrt:2 basic:1 levels:1 levels:2 levels:3 busy:1 b
 CHEST_UNIT_SEEDS  := 1 2 3 4 5 6 7 8
 SORTED_UNIT_SEEDS := 1 2 3 4 5 6 7 8
 
-# defines of each build, and the stream count and 40 MHz flag its models take
+# set the defines and model arguments of each build
 SQRD_UNIT_DEFS_default  :=
 SQRD_UNIT_DEFS_min      := +define+OUI_MAX_STREAMS=2 +define+OUI_BW40_EN=0
 SQRD_UNIT_MODEL_default := 4 1
