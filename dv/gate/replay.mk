@@ -55,33 +55,38 @@ gate-replay: $(GATE_RECORD)/info.txt $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.
 	  cat $(GATE_DIR)/replay_run.time; \
 	  grep -q '^GATE REPLAY: PASS$$' $(GATE_DIR)/replay.log || { echo "FAIL gate-replay $(GATE_BUILD)"; exit 1; }
 
-# Replay with every flop and macro word starting at a random 0 or 1, as silicon powers up,
-# once per seed. The platform's flop model is swapped for one that draws its start value.
+# Replay with every flop and macro word starting at 0 or 1, as silicon powers up, once per
+# seed. power_up.py gives each flop of a netlist copy a power-up cell drawn from the seed, and
+# the register-file models draw their words from +random_start. The builds run one at a time
+# for memory, and the runs at once.
 GATE_RANDOM_SEEDS ?= 1 2
 GATE_RANDOM_LIBS  := $(filter-out $(wildcard $(GATE_STDCELL)/*SEQ*.v),$(GATE_ICARUS_LIBS)) \
-                     dv/gate/oui_gate_random_start.v
+                     dv/gate/oui_gate_power_up.v
 
 .PHONY: gate-replay-random
 
 gate-replay-random: $(GATE_RECORD)/info.txt $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.sv dv/gate/oui_gate_regfile.v \
-                    dv/gate/oui_gate_random_start.v
-	@avail=$$(awk '/^MemAvailable:/ {print int($$2 / 1048576)}' /proc/meminfo); \
+                    dv/gate/oui_gate_power_up.v dv/gate/power_up.py
+	@for seed in $(GATE_RANDOM_SEEDS); do \
+	  avail=$$(awk '/^MemAvailable:/ {print int($$2 / 1048576)}' /proc/meminfo); \
 	  if [ "$$avail" -lt $(GATE_REPLAY_GB) ]; then \
-	    echo "FAIL gate-replay-random $(GATE_BUILD): $$avail GB available, the run needs $(GATE_REPLAY_GB) GB"; exit 1; fi
-	@echo "== gate-replay-random $(GATE_BUILD): build"
-	@ulimit -v $(GATE_REPLAY_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(GATE_DIR)/replay_random_build.time \
-	  iverilog -g2012 -o $(GATE_DIR)/replay_random.vvp $(patsubst +define+%,-D%,$(GATE_DEFINES)) -s oui_gate_replay_tb \
-	  $(GATE_RANDOM_LIBS) $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.sv > $(GATE_DIR)/replay_random_build.log 2>&1 \
-	  || { tail -20 $(GATE_DIR)/replay_random_build.log; echo "FAIL gate-replay-random $(GATE_BUILD): build"; exit 1; }
-	@cat $(GATE_DIR)/replay_random_build.time
-	@echo "== gate-replay-random $(GATE_BUILD): seeds $(GATE_RANDOM_SEEDS) at once"
+	    echo "FAIL gate-replay-random $(GATE_BUILD): $$avail GB available, the build needs $(GATE_REPLAY_GB) GB"; exit 1; fi; \
+	  echo "== gate-replay-random $(GATE_BUILD): seed $$seed, build"; \
+	  python3 dv/gate/power_up.py --seed $$seed $(GATE_NETLIST) $(GATE_DIR)/power_up_$$seed.v || exit 1; \
+	  ( ulimit -v $(GATE_REPLAY_MEM_KB); /usr/bin/time -f 'build wall %e s, peak %M KB' -o $(GATE_DIR)/replay_random_$$seed.build.time \
+	    iverilog -g2012 -o $(GATE_DIR)/replay_random_$$seed.vvp $(patsubst +define+%,-D%,$(GATE_DEFINES)) -s oui_gate_replay_tb \
+	    $(GATE_RANDOM_LIBS) $(GATE_DIR)/power_up_$$seed.v dv/gate/oui_gate_replay_tb.sv > $(GATE_DIR)/replay_random_$$seed.build.log 2>&1 ) \
+	  || { tail -20 $(GATE_DIR)/replay_random_$$seed.build.log; echo "FAIL gate-replay-random $(GATE_BUILD): build"; exit 1; }; \
+	  cat $(GATE_DIR)/replay_random_$$seed.build.time; \
+	done
+	@echo "== gate-replay-random $(GATE_BUILD): seeds $(GATE_RANDOM_SEEDS) at once, logs $(GATE_DIR)/replay_random_<seed>.log"
 	@for seed in $(GATE_RANDOM_SEEDS); do \
 	  ( ulimit -v $(GATE_REPLAY_MEM_KB); /usr/bin/time -f "run wall %e s, peak %M KB" -o $(GATE_DIR)/replay_random_$$seed.time \
-	    vvp -n $(GATE_DIR)/replay_random.vvp +record=$(GATE_RECORD) +random_start=$$seed $(GATE_REPLAY_ARGS) \
+	    vvp -n $(GATE_DIR)/replay_random_$$seed.vvp +record=$(GATE_RECORD) +random_start=$$seed $(GATE_REPLAY_ARGS) \
 	    > $(GATE_DIR)/replay_random_$$seed.log 2>&1 ) & \
 	done; wait; \
 	rc=0; for seed in $(GATE_RANDOM_SEEDS); do \
-	  echo "-- seed $$seed: $$(tail -1 $(GATE_DIR)/replay_random_$$seed.log), $$(cat $(GATE_DIR)/replay_random_$$seed.time)"; \
+	  echo "-- seed $$seed: $$(tail -n 1 $(GATE_DIR)/replay_random_$$seed.log), $$(cat $(GATE_DIR)/replay_random_$$seed.time)"; \
 	  grep -q '^GATE REPLAY: PASS$$' $(GATE_DIR)/replay_random_$$seed.log || rc=1; \
 	done; \
 	test $$rc = 0 || { echo "FAIL gate-replay-random $(GATE_BUILD), logs $(GATE_DIR)/replay_random_*.log"; exit 1; }
