@@ -16,18 +16,22 @@ PNR_BUILD_oui_trk   ?= min
 PNR_BUILD_oui_det   ?= min
 PNR_BUILD_oui_ctl   ?= default
 
-# One block of each large unit is laid out in full, with the top parameters of the instance
-# it stands for
-PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul oui_sqrd_step
+# Blocks of the large units are laid out in full, with the top parameters of the instance
+# each stands for
+PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul oui_sqrd_step \
+              oui_fft_twiddle oui_det_row
 PNR_BUILD_oui_fft_bf      ?= default
 PNR_BUILD_oui_sync_fcfo   ?= min
 PNR_BUILD_oui_chest_noise ?= min
 PNR_BUILD_oui_det_rotate  ?= min
 PNR_BUILD_oui_sqrd_cmul   ?= min
 PNR_BUILD_oui_sqrd_step   ?= min
+PNR_BUILD_oui_fft_twiddle ?= default
+PNR_BUILD_oui_det_row     ?= min
 PNR_PARAMS_oui_fft_bf     ?= STAGE 2
 PNR_PARAMS_oui_sqrd_cmul  ?= A_W 23 B_W 18 CONJ 0
 PNR_PARAMS_oui_sqrd_step  ?= STEP 0
+PNR_PARAMS_oui_fft_twiddle ?= STAGE 6
 
 PNR_ALL = $(PNR_UNITS) $(PNR_BLOCKS)
 PNR_ANY = $(PNR_ALL) $(PNR_LARGE)
