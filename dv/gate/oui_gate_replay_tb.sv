@@ -209,9 +209,11 @@ module oui_gate_replay_tb;
     end
     if (rst_n !== 1'b1) return;
     if (llr_tvalid === 1'b1 && llr_tready) take_beat(cycle);
+    // Test each signal alone here and in the trace, because Icarus returns 1 from $isunknown
+    // of a concatenation even when every bit is known.
     if (apb_psel && apb_penable && !apb_pwrite && apb_pready === 1'b1) begin
       n_reads++;
-      if ($isunknown({apb_pslverr, apb_prdata})) begin
+      if ($isunknown(apb_pslverr) || $isunknown(apb_prdata)) begin
         n_unknown_read++;
         if (n_unknown_read <= MAX_PRINT)
           $display("cycle %0d: APB read of %03h returns %h", cycle, apb_paddr, apb_prdata);
@@ -244,9 +246,9 @@ module oui_gate_replay_tb;
 
     // oui_sync
     trace_net(cycle, "u_sync.o_in_valid: o_in_data o_in_idx", u_dut.u_sync.o_in_valid,
-              $isunknown({u_dut.u_sync.o_in_data, u_dut.u_sync.o_in_idx}));
+              ($isunknown(u_dut.u_sync.o_in_data) || $isunknown(u_dut.u_sync.o_in_idx)));
     trace_net(cycle, "u_sync.o_smp_err o_smp_clip", 1'b1,
-              $isunknown({u_dut.u_sync.o_smp_err, u_dut.u_sync.o_smp_clip}));
+              ($isunknown(u_dut.u_sync.o_smp_err) || $isunknown(u_dut.u_sync.o_smp_clip)));
     trace_net(cycle, "u_sync.o_nco_clear", u_dut.u_sync.o_nco_clear, 0);
     trace_net(cycle, "u_sync.o_nco_load: o_nco_freq", u_dut.u_sync.o_nco_load,
               $isunknown(u_dut.u_sync.o_nco_freq));
@@ -255,13 +257,13 @@ module oui_gate_replay_tb;
     trace_net(cycle, "u_sync.o_tim_valid: o_info", u_dut.u_sync.o_tim_valid,
               $isunknown(u_dut.u_sync.o_info));
     trace_net(cycle, "u_sync.o_fine_valid: o_fine_angle o_info", u_dut.u_sync.o_fine_valid,
-              $isunknown({u_dut.u_sync.o_fine_angle, u_dut.u_sync.o_info}));
+              ($isunknown(u_dut.u_sync.o_fine_angle) || $isunknown(u_dut.u_sync.o_info)));
     trace_net(cycle, "u_sync.o_fail_valid", u_dut.u_sync.o_fail_valid, 0);
     trace_net(cycle, "u_sync.o_restart_valid", u_dut.u_sync.o_restart_valid, 0);
 
     // oui_cfo
     trace_net(cycle, "u_cfo.o_rot_valid: o_rot_data o_rot_idx", u_dut.u_cfo.o_rot_valid,
-              $isunknown({u_dut.u_cfo.o_rot_data, u_dut.u_cfo.o_rot_idx}));
+              ($isunknown(u_dut.u_cfo.o_rot_data) || $isunknown(u_dut.u_cfo.o_rot_idx)));
 
     // oui_fft
     trace_net(cycle, "u_fft.o_desc_ready", u_dut.u_fft.o_desc_ready, 0);
@@ -271,21 +273,21 @@ module oui_gate_replay_tb;
               $isunknown(u_dut.u_fft.o_flush_desc));
     trace_net(cycle, "u_fft.o_tb_sym_valid: o_tb_sym_desc o_tb_sym_expo",
               u_dut.u_fft.o_tb_sym_valid,
-              $isunknown({u_dut.u_fft.o_tb_sym_desc, u_dut.u_fft.o_tb_sym_expo}));
+              ($isunknown(u_dut.u_fft.o_tb_sym_desc) || $isunknown(u_dut.u_fft.o_tb_sym_expo)));
     trace_net(cycle, "u_fft.o_tb_drop", u_dut.u_fft.o_tb_drop, 0);
     trace_net(cycle, "u_fft.o_tb_hold", tb_hold.valid, $isunknown(tb_hold));
 
     // oui_chest
     trace_net(cycle, "u_chest.o_pass_valid: o_pass o_pass_mtf o_pass_expo o_pass_bw40 o_pass_smooth",
               u_dut.u_chest.o_pass_valid,
-              $isunknown({u_dut.u_chest.o_pass, u_dut.u_chest.o_pass_mtf,
-                          u_dut.u_chest.o_pass_expo, u_dut.u_chest.o_pass_bw40,
-                          u_dut.u_chest.o_pass_smooth}));
+              ($isunknown(u_dut.u_chest.o_pass) || $isunknown(u_dut.u_chest.o_pass_mtf) ||
+               $isunknown(u_dut.u_chest.o_pass_expo) || $isunknown(u_dut.u_chest.o_pass_bw40) ||
+               $isunknown(u_dut.u_chest.o_pass_smooth)));
     trace_net(cycle, "u_chest.o_ready_cnt", 1'b1, $isunknown(u_dut.u_chest.o_ready_cnt));
     trace_net(cycle, "u_chest.o_sigma2_valid: o_sigma2 o_sigma2_expo o_sigma2_floor",
               u_dut.u_chest.o_sigma2_valid,
-              $isunknown({u_dut.u_chest.o_sigma2, u_dut.u_chest.o_sigma2_expo,
-                          u_dut.u_chest.o_sigma2_floor}));
+              ($isunknown(u_dut.u_chest.o_sigma2) || $isunknown(u_dut.u_chest.o_sigma2_expo) ||
+               $isunknown(u_dut.u_chest.o_sigma2_floor)));
     trace_net(cycle, "u_chest.o_pil_valid: o_pil", u_dut.u_chest.o_pil_valid,
               $isunknown(u_dut.u_chest.o_pil));
 
@@ -302,7 +304,7 @@ module oui_gate_replay_tb;
     trace_net(cycle, "u_trk.o_corr_valid: o_corr", u_dut.u_trk.o_corr_valid,
               $isunknown(u_dut.u_trk.o_corr));
     trace_net(cycle, "u_trk.o_trim_valid: o_trim_freq o_trim_idx", u_dut.u_trk.o_trim_valid,
-              $isunknown({u_dut.u_trk.o_trim_freq, u_dut.u_trk.o_trim_idx}));
+              ($isunknown(u_dut.u_trk.o_trim_freq) || $isunknown(u_dut.u_trk.o_trim_idx)));
     trace_net(cycle, "u_trk.o_slip_valid: o_slip", u_dut.u_trk.o_slip_valid,
               $isunknown(u_dut.u_trk.o_slip));
 
@@ -311,7 +313,7 @@ module oui_gate_replay_tb;
     trace_net(cycle, "u_det.o_tb_rd_en: o_tb_rd_bin", u_dut.u_det.o_tb_rd_en,
               $isunknown(u_dut.u_det.o_tb_rd_bin));
     trace_net(cycle, "u_det.o_qr_rd_en: o_qr_rd_bank o_qr_rd_tone", u_dut.u_det.o_qr_rd_en,
-              $isunknown({u_dut.u_det.o_qr_rd_bank, u_dut.u_det.o_qr_rd_tone}));
+              ($isunknown(u_dut.u_det.o_qr_rd_bank) || $isunknown(u_dut.u_det.o_qr_rd_tone)));
     trace_net(cycle, "u_det.o_hold", det_hold.valid, $isunknown(det_hold));
     trace_net(cycle, "u_det.o_llr_valid: o_llr", u_dut.u_det.o_llr_valid,
               $isunknown(u_dut.u_det.o_llr));
