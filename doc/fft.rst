@@ -417,9 +417,11 @@ reset (``o_desc_ready`` is low), and sets on ``i_rot_valid`` are ignored.
 Each butterfly reads its delay line as zero until the line has been written once since reset.
 ``oui_fft_bf`` counts the values shifted in up to its delay, and ``oui_fft_bf_ram`` sets a flag
 in the first second half frame. The old contents reach only the flush frame ahead of the first
-window, but in a netlist that starts from X they leaked through the multiplexer of the sum,
-the difference and the raw value into the words stored for the first window. Every tone of the
-first symbol after reset was then unknown in ``make gate-replay``.
+window, but in a netlist that starts from X they leak through the mapped multiplexer of the
+sum, the difference and the raw value into the words stored for the first window, and every
+tone of the first symbol after reset is unknown in ``make gate-replay``. The gate keeps stages
+2 to 7 known in the netlist. Stage 1 still stores unknown bits, because the mapped logic takes
+its hold and current registers in ahead of the gate (``doc/synthesis.rst``).
 
 Every register that holds a descriptor, a bank, a tag, a bin or a first or last mark is reset
 as well, although the RTL loads each before a valid bit lets it out. The downstream units

@@ -11,9 +11,9 @@ Running the flow
 ----------------
 
 Three units fit the machine whole. You lay them out with ``make pnr-<unit>`` (for example
-``make pnr-oui_cfo``). The other five are far past 40,000 cells, so two runs stand in for each
-of them. ``make pnr-<block>`` lays out one block of the unit in full, through detailed routing,
-with the top parameters of the instance it stands for. ``make pnr-grt-<unit>`` places the whole
+``make pnr-oui_cfo``). The other five are far past 40,000 cells, so blocks and a global routing
+stand in for each of them. ``make pnr-<block>`` lays out one block of a unit in full, through
+detailed routing, with the top parameters of the instance it stands for. ``make pnr-grt-<unit>`` places the whole
 unit, builds its clock tree and routes it globally, but does not route it in detail. It then
 times the placed unit at both corners with wires estimated from the global routing guides.
 
@@ -43,8 +43,26 @@ times the placed unit at both corners with wires estimated from the global routi
    * - ``oui_sqrd``
      - ``oui_sqrd_step`` (``STEP`` 0)
      - Column step 0 with its coefficient module, the largest step of the unit
+   * - ``oui_fft``
+     - ``oui_fft_twiddle`` (``STAGE`` 6)
+     - Holds the worst path of ``oui_fft`` in the synthesis before the zero gate of the delay
+       lines, from the operand register into the split low product
+   * - ``oui_sync``
+     - ``oui_sync_acorr``
+     - Holds the worst path of ``oui_sync``, from the slot select into the complex product
+   * - ``oui_chest``
+     - ``oui_cmul`` (``A_W`` 16, ``B_W`` 16)
+     - One antenna of the rotation in ``oui_chest_update``, which holds every cell of the worst
+       path of ``oui_chest`` except its start flop in ``oui_chest_cordic``
+   * - ``oui_det``
+     - ``oui_det_row``
+     - Holds the worst path of ``oui_det``, from the row register into the antenna products
+   * - ``oui_sqrd``
+     - ``oui_sqrd_single`` (``META_W`` 9)
+     - Holds the worst path of ``oui_sqrd`` in the minimum build, from the H read port into
+       the squares
 
-``make pnr`` lays out the three whole units and the five blocks, smallest unit first, and
+``make pnr`` lays out the three whole units and the eleven blocks, and
 ``make pnr-grt`` runs the global routing of the five large units. Each run is built in
 ``build/pnr/<unit>`` with the flow variant named after its build (``-grt`` added for global
 routing), so the results of ``oui_trk`` are in ``build/pnr/oui_trk/results/asap7/oui_trk/min``.
@@ -118,7 +136,7 @@ Results
 The figures below were measured by ``make pnr-<name>`` and ``make pnr-grt-<unit>`` and
 summarized by ``make pnr-report`` and ``make pnr-report-grt``. Slack is in ps. The cell counts
 include the buffers added by the flow, but not the tap and filler cells. The first table holds
-the complete layouts, the three whole units and one block of each larger unit.
+the complete layouts, the three whole units and the blocks of the larger units.
 
 .. list-table::
    :header-rows: 1
@@ -152,17 +170,17 @@ the complete layouts, the three whole units and one block of each larger unit.
      - 4.1
    * - ``oui_cfo``
      - default
-     - 11,958
+     - 11,495
      - 0
-     - 3,642
-     - 746.9
-     - 35.4
-     - 1,406.6
-     - 9.9
+     - 3,516
+     - 714.3
+     - 36.0
+     - 1,392.2
+     - 9.4
      - 0
      - 0
-     - 140
-     - 4.4
+     - 111
+     - 3.9
    * - ``oui_trk``
      - min
      - 39,676
@@ -241,8 +259,68 @@ the complete layouts, the three whole units and one block of each larger unit.
      - 0
      - 62
      - 5.9
+   * - ``oui_cmul`` (16x16)
+     - min
+     - 7,785
+     - 0
+     - 2,396
+     - 447.2
+     - 45.9
+     - 1,261.6
+     - -4.1
+     - 0
+     - 0
+     - 71
+     - 2.7
+   * - ``oui_fft_twiddle``
+     - default
+     - 7,500
+     - 0
+     - 2,423
+     - 788.3
+     - 41.3
+     - 1,712.6
+     - 9.3
+     - 0
+     - 0
+     - 69
+     - 3.7
+   * - ``oui_sync_acorr``
+     - min
+     - 18,064
+     - 2
+     - 7,074
+     - 560.9
+     - 44.3
+     - 1,618.3
+     - 14.9
+     - 0
+     - 0
+     - 65
+     - 5.7
+   * - ``oui_det_row``
+     - min
+     - 40,483
+     - 0
+     - 12,100
+     - 372.4
+     - 65.5
+     - 1,216.0
+     - 31.1
+     - 0
+     - 0
+     - 135
+     - 10.7
 
-Every complete layout meets every goal. The second table holds the whole larger units after
+Every complete layout meets every goal but one. ``oui_cmul`` misses BC hold by 4.1 ps on the
+path from its output flop ``o_p_im[8]`` to its port, because the fast-corner clock tree of so
+small a block is about 51 ps, shorter than the 70 ps of the virtual clock, and the flow did not
+repair it. Inside ``oui_chest`` the same flop feeds a register of ``oui_chest_update``, not a
+port. ``oui_sqrd_single`` (35,609 cells after placement) got through global routing, where
+``syn/pnr/corners.tcl`` gave +389.0 ps WC setup, +27.7 ps WC hold, +1,195.2 ps BC setup and
++27.1 ps BC hold. Its detailed routing was stopped by the kernel for lack of memory at 10.6 GB,
+with 3,283 violations left 60% into its second iteration, while other layouts and simulations
+held the rest of the machine. It has not been run again. The second table holds the whole larger units after
 placement, clock tree and global routing, timed with wires estimated from the routing guides.
 They have no detailed routes, so their DRC and unrouted nets are not known.
 
@@ -301,8 +379,9 @@ stopped by the kernel for lack of memory after 86 minutes in detailed routing, w
 job held 12 GB, and the table gives the second run, which resumed from the global routing.
 ``oui_ctl`` was laid out from the RTL before its whole-word renaming and its merged descriptor
 fill. ``oui_trk`` was laid out from the RTL before its whole-word renaming. ``oui_cfo`` was laid out
-again with the flag that drops a trim arriving after an NCO clear, but before the reset audit,
-which gives five of its index and trim registers (88 flops) a reset and changes nothing else. The blocks and the whole-unit runs were made from the RTL before the
+from the present RTL, and so were ``oui_fft_twiddle``, ``oui_sync_acorr``, ``oui_cmul``,
+``oui_det_row`` and ``oui_sqrd_single``, none of which the later FFT zero gate and tone-beat
+register touch. The other blocks and the whole-unit runs were made from the RTL before the
 whole-word renaming of their units. Every renaming was proved equivalent with eqy or Yosys
 ``equiv_*``. The ``oui_chest`` run came after its renaming but before the reset audit, which
 adds 228 reset flops to that unit and changes nothing else. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
@@ -325,7 +404,8 @@ are also placed and routed globally whole, with positive slack at both corners. 
 its detector histories into a RAM during the run, and an earlier run was stopped after about
 20 minutes for time. ``oui_sqrd`` (331,052 cells in the minimum build) has not been placed
 whole, and its column step 0 (137,245 cells) was not laid out, because that is more than three
-times the size whose detailed routing took 11.8 GB.
+times the size whose detailed routing took 11.8 GB. ``oui_det_row`` (40,483 cells) peaked at
+10.7 GB in detailed routing.
 
 The table gives the size of each unit after ``make synth`` on the present RTL.
 
@@ -337,8 +417,8 @@ The table gives the size of each unit after ``make synth`` on the present RTL.
      - Cells, default build
      - Cells, minimum build
    * - ``oui_fft``
-     - 63,233
-     - 63,233
+     - 63,233 (before the zero gate)
+     - 65,439
    * - ``oui_sync``
      - 80,784
      - 80,393
@@ -352,10 +432,8 @@ The table gives the size of each unit after ``make synth`` on the present RTL.
      - 922,734
      - 331,052
 
-A block stands for its unit only if it holds the unit's worst path. The worst paths of
-``make synth`` on the present RTL lie in other modules than the blocks laid out, as the table
-shows, so each of these five units still needs the layout of the block that holds its worst
-path.
+A block stands for its unit only if it holds the unit's worst path. The table gives the worst
+path of each unit in ``make synth`` and the block laid out for it.
 
 .. list-table::
    :header-rows: 1
@@ -366,22 +444,25 @@ path.
      - Slack (ps)
      - Block laid out
    * - ``oui_fft``
-     - Twiddle product of stage 6 (``oui_fft_twiddle``)
+     - Twiddle product of stage 6 (``oui_fft_twiddle``) before the zero gate of the delay
+       lines. With the gate, the twiddle product of stage 2 (1,103.6 ps), a 16x16
+       ``oui_cmul``, which was not laid out as a block
      - 1,080.3
-     - ``oui_fft_bf``
+     - ``oui_fft_twiddle`` (``STAGE`` 6), every goal met
    * - ``oui_sync``
      - Slot select into the complex product of ``oui_sync_acorr``
      - 913.0
-     - ``oui_sync_fcfo``
+     - ``oui_sync_acorr``, every goal met
    * - ``oui_chest``
      - Rotation angle of ``oui_chest_cordic`` into the products of ``oui_chest_update``
      - 1,037.8
-     - ``oui_chest_noise``
+     - ``oui_cmul`` (16x16), without the start flop, BC hold missed by 4.1 ps at a port
    * - ``oui_det``
      - Row register into the antenna products of ``oui_det_row``
      - 721.3
-     - ``oui_det_rotate``
+     - ``oui_det_row``, every goal met
    * - ``oui_sqrd``
-     - H read port into the squares of ``oui_sqrd_single``
+     - H read port into the squares of ``oui_sqrd_single``. In the default build, the tone
+       port into the read address of a QR-store macro (814.4 ps), which was not laid out
      - 1,045.3
-     - ``oui_sqrd_cmul``
+     - ``oui_sqrd_single``, global routing only

@@ -254,6 +254,17 @@ Icarus needs about 8 GB to build the whole minimum-build netlist, so ``gate-repl
 once when less than ``GATE_REPLAY_GB`` (10) GB is available, and it runs under a limit of
 ``GATE_REPLAY_MEM_KB`` (13,000,000 KB).
 
+``make gate-replay-random`` replays the same recording with every flop and every register-file
+word starting at 0 or 1, as silicon powers up, once for each seed of ``GATE_RANDOM_SEEDS``
+(1 and 2). ``dv/gate/power_up.py`` copies the netlist and gives each flop, all of them
+``DFFHQx4_ASAP7_75t_R``, one of the two cells of ``dv/gate/oui_gate_power_up.v``. These start
+at 0 or 1 and otherwise follow the platform's model without its timing checks. The bit is drawn
+from the seed, the module and the instance name, and the script stops on any other sequential
+cell, which it would leave at X. The register-file models draw their words and their read
+register from ``+random_start=<seed>``. Nothing is forced or deposited, and the bench and its
+checks are those of ``make gate-replay``. The two builds run one after the other, because each
+takes about 7.6 GB, and the two runs at once.
+
 No netlist is committed. These variables control the gate-level targets:
 
 .. list-table::
@@ -271,8 +282,12 @@ No netlist is committed. These variables control the gate-level targets:
        default
    * - ``GATE_MEM_KB``
      - Virtual memory limit of every step, 12,000,000 KB by default
+   * - ``GATE_RANDOM_SEEDS``
+     - Seeds of ``make gate-replay-random``, ``1 2`` by default
 
-The last runs gave these results on the minimum build:
+The last runs gave these results on the minimum-build netlist of 741,461 cells, synthesized
+from the present RTL except for the tone-beat register module of ``oui_chest`` and ``oui_trk``,
+a change that eqy proved equivalent for both units in the minimum build:
 
 .. list-table::
    :header-rows: 1
@@ -281,18 +296,24 @@ The last runs gave these results on the minimum build:
    * - Check
      - Result
    * - ``make gate-reset SYNTH_BUILD=min``
-     - Pass on the netlist of the present RTL (739,255 cells). The cut kept 725,093 cells and
-       took 334 s and 7.7 GB, and the Icarus build 105 s and 7.6 GB. The netlist before the
-       last change of ``oui_sync_fcfo`` (below) passed too
+     - Pass. The cut kept 727,299 of the 741,492 cells and instances and took 258 s and 7.7 GB,
+       and the Icarus build 80 s and 7.7 GB. Every control output is known in the last reset
+       cycle and for 64 cycles after it
+   * - ``make gate-replay-random SYNTH_BUILD=min``
+     - Fail, on a fault of the bench. With seeds 1 and 2, all 208 beats in 4 blocks equal the
+       model's, and every control output is known in every cycle from the last reset cycle on.
+       The four APB reads at the end returned known data (``060`` gives 1, ``070`` to ``078``
+       give 0, as the log prints them), but the bench counted them as unknown, because Icarus
+       returns 1 from ``$isunknown`` of a concatenation whatever its bits. ``o_apb_pslverr`` is
+       one of the control outputs that stayed known. The check now tests each signal alone,
+       and a rerun with the fixed bench had not finished at the time of writing. Each run took
+       5,157 s and 2.8 GB, and each Icarus build about 88 s and 7.6 GB
    * - ``make gate-replay SYNTH_BUILD=min``
-     - Fail, on the netlist of the RTL before the last change of ``oui_sync_fcfo`` (a
-       multiplexer on the start cycle, below). Every control output stays known from the last
-       reset cycle on, and the first LLR beats leave in the RTL's cycles from cycle 14,581 with
-       TUSER and TLAST equal to the model's, but their TDATA is unknown. The trace names the
-       FFT tone output in cycle 11,152 as the first unit output with unknown data at a strobe
-       after the packet began. The Icarus build took 113 s and 7.9 GB, and the run made about
-       4.5 cycles per second. It was stopped in cycle 14,630 after ten differing beats, to
-       leave the machine to the CI run, so the netlist of the present RTL was not replayed
+     - Fail on data, not run to its end on the present netlist. On the netlist of the RTL
+       before the FFT zero gate (739,255 cells), every control output stayed known up to cycle
+       12,000, where the run was stopped, and the tones were unknown from the first symbol on
+       (below). ``oui_fft`` of the present netlist, replayed alone from X, still gives unknown
+       tones for the first window
    * - ``make gate-replay-rtl SYNTH_BUILD=min``
      - Pass on the present RTL, 208 of 208 beats in 4 blocks
    * - ``make gate-sim``, whole netlist
@@ -304,10 +325,47 @@ because Icarus drops a string chosen by the conditional operator and the failure
 empty. It now builds the list with ``if``, and a run with a watchdog, missing beats and unknown
 outputs fails with every reason listed. Every Icarus verdict of the bench before that is void.
 
-Note that the trace lines of the bench are not reliable yet. In the replay below it reported
-unknown data at the strobes of ``u_sync`` in cycle 29 and of ``u_cfo`` in cycle 41, while a
-dump of the same nets at the top of ``u_dut`` with ``+dump_from`` shows them known in every
-strobe. The trace reads the ports inside the unit instances, and why the two disagree is open.
+The trace lines of the bench were not reliable until this release either. The runs below
+reported unknown data at the strobes of ``u_sync`` in cycle 29 and of ``u_cfo`` in cycle 41,
+while a dump of the same nets at the top of ``u_dut`` showed them known, and
+``make gate-replay-random``, where no flop or RAM word starts unknown, printed the same two
+lines and one for ``o_fine_valid`` in cycle 12,469 with every beat equal to the model's. Each of
+these traces tested a concatenation with ``$isunknown``, which Icarus reports as unknown
+whatever its bits, as did the check of the APB reads. The bench now tests each signal alone.
+
+Unknown tones of the first symbol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the fine-CFO fix below, a replay from X of the netlist of the RTL before the FFT zero gate
+kept every control output known up to cycle 12,000, where it was stopped. A dump from cycle
+10,800 showed the derotated samples known, but every tone that ``oui_fft`` sent from cycle
+11,152 on unknown. ``oui_fft`` was then replayed alone in Icarus from X with known samples and
+window descriptors, and gave unknown tones for the first window and known tones for the next.
+
+The butterfly delay lines hold X after power-up, and the RTL reads them only into the flush
+frame ahead of the first window. The mapped logic of the multiplexer that stores the raw value
+or the difference does not block the old value, though. In stage 1, bit 12 of every negative
+value stored in the first half frame was X, and every tone of the first window with it. Each
+butterfly now reads its delay line as zero until it has been written once since reset
+(``doc/fft.rst``, Reset), which keeps stages 2 to 7 known through the flush frame. Stage 1 still
+stores unknown bits, because the mapped logic takes the hold and current registers of the delay
+RAM (``hold_r`` and ``current_r`` of ``oui_fft_bf_ram``, still X from the unwritten RAM words)
+into the stored value ahead of the gate. The cone of ``store_r[26]`` shows this in the replay of
+the gated netlist.
+
+Removing this unknown would take a reset and a zero load of those 196 flops and a write of all
+64 words of the delay RAM, a macro without reset, before the first window, and a replay from X
+would then show whether later units hold more such logic. The unknown is X-pessimism of the cell
+models on datapath state, of the kind found in ``oui_trk_corr`` below, so the netlist is also
+replayed from a random power-up state with ``make gate-replay-random``. There every flop starts
+at 0 or 1. The ones that matter are the flops without reset that each unit document lists in its
+Reset section, above all the butterfly delay lines of ``oui_fft`` (``delay_r`` and ``out_r`` of
+``oui_fft_bf``, ``hold_r``, ``current_r``, ``store_r`` and ``out_r`` of ``oui_fft_bf_ram``) and
+the words of its delay RAM.
+
+A first version of ``make gate-replay-random`` gave the platform's flop cell a behavioural model
+that drew its own start value. Icarus took 33 minutes to build the netlist with it and ran at
+about 2.6 cycles per second, so it was replaced by the two power-up cells.
 
 Cause of the unknown LLR valid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

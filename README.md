@@ -84,24 +84,26 @@ full, but only the C++ that its fault changes misses the cache.
 | `coverage-min` | The coverage run of the minimum build (outside CI) |
 | `synth` | ASAP7 synthesis of each unit and the top, joined and timed at the slow corner (outside CI) |
 | `gate-sim`, `gate-reset` | The synthesized netlist against the C model, and out of reset from X in Icarus (outside CI) |
-| `gate-record`, `gate-replay` | One top-level test recorded on the RTL and replayed on the whole netlist in Icarus against the model's beats (outside CI) |
-| `pnr` | Place and route with the stock flow, at both corners, of the three units that fit whole and of one block of each larger unit (outside CI) |
+| `gate-record`, `gate-replay` | One top-level test recorded on the RTL and replayed on the whole netlist in Icarus against the model's beats, every flop starting at X (outside CI) |
+| `gate-replay-random` | The same replay with every flop and register-file word starting at 0 or 1, once per seed (outside CI) |
+| `pnr` | Place and route with the stock flow, at both corners, of the three units that fit whole and of eleven blocks of the larger units (outside CI) |
 | `pnr-grt` | Placement, clock tree and global routing of each larger unit whole, timed at both corners (outside CI) |
 
 The table gives the run time of each step of `.ci/run`, measured from a clean clone of this
-tree with an empty HOME on this machine (8 cores, `JOBS` 8), while a gate-level replay and a
-layout shared the machine for the first half of the run. Wall time is bash's `time` of each
-step, and CPU time is its user and system time. A run on two cores was not made. The CPU time,
-2 hours 36 minutes in all, bounds a two-core run from below at about 78 minutes.
+tree with an empty HOME on this machine (8 cores, `JOBS` 8), while two gate-level replays and a
+layout ran beside it. The clone was taken before the last document and layout-script changes,
+which `.ci/run` does not read. Wall time is bash's `time` of each step, and CPU time is its
+user and system time. A run on two cores was not made. The CPU time, 1 hour 58 minutes in all,
+bounds a two-core run from below at about 59 minutes.
 
 | Step | Wall (s) | CPU (s) |
 |---|---|---|
-| `make -j3 lint test elab` | 896 | 5,012 |
-| `make accuracy` | 162 | 162 |
-| `make formal` | 103 | 283 |
-| `make coverage` | 16 | 15 |
-| `make mutants` | 1,047 | 3,896 |
-| `.ci/run` (`/usr/bin/time`) | 2,229 | 9,375 |
+| `make -j3 lint test elab` | 874 | 3,963 |
+| `make accuracy` | 115 | 115 |
+| `make formal` | 79 | 211 |
+| `make coverage` | 11 | 10 |
+| `make mutants` | 802 | 2,786 |
+| `.ci/run` (`/usr/bin/time`) | 1,886 | 7,094 |
 
 ## Build parameters
 
@@ -147,13 +149,13 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Top-level list, both builds | every run passes | 312 of 312 runs pass, among them 95 runs of the release fault hunt (`release_*`) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact | 400 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), 3,454 s with three jobs while other runs loaded the machine | `make regress REGRESS_JOBS=3` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 1,047 s at 8 jobs | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 802 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,400,464 cells, 95 register-file macros), 0 failing ends | `make synth` |
-| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (739,255 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
-| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist of the present RTL cut to the 725,093 cells that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
-| Synthesized netlist passes one top-level test | passes | Fails. `smoke` seed 1 replayed on the minimum-build netlist in Icarus keeps every control output known and gives the first LLR beats in the RTL's cycles with the model's TUSER and TLAST, but with unknown LLRs (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 37 minutes (2,229 s) and 9,375 s of CPU time from a clean clone with an empty HOME, with the time of each step under Build and test | `bash .ci/run` |
+| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,461 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
+| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,299 cells that the control outputs read (known issues for the RTL of the netlist) | `make gate-reset SYNTH_BUILD=min` |
+| Synthesized netlist passes one top-level test | passes | Not shown. From a random power-up state (seeds 1 and 2), `smoke` seed 1 gives all 208 beats in 4 blocks equal to the model's with every control output known, but the run failed on a fault of the bench, which took four known APB reads for unknown (fixed, rerun not finished). From X, the first symbol's tones are unknown (known issues) | `make gate-replay-random SYNTH_BUILD=min`, `make gate-replay SYNTH_BUILD=min` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 31 minutes (1,886 s) and 7,094 s of CPU time from a clean clone with an empty HOME, with the time of each step under Build and test | `bash .ci/run` |
 
 ### Synthesis per unit
 
@@ -161,8 +163,12 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 and times the whole at the slow corner (WC) before placement, on data pins only because the
 reset is not yet buffered (`doc/synthesis.rst`). `oui_sqrd` is mapped with ABC's area script,
 because the speed script did not finish the earlier, larger unit in 91 minutes. Slack is in ps
-at 2,500 ps, and both builds were synthesized on the present RTL. The table gives the summary
-that `make synth` and `make synth SYNTH_BUILD=min` print.
+at 2,500 ps. The table gives the summary that `make synth` and `make synth SYNTH_BUILD=min`
+print. The minimum build was synthesized with the zero gate of the FFT delay lines, and the
+default build before it, so its `oui_fft` and `oui_rx` rows lack the gate, which added 2,206
+cells to `oui_fft` in the minimum build. Both builds were synthesized before `oui_chest` and
+`oui_trk` took their input register from `oui_tone_beat_register`, a change that eqy proved
+equivalent for both units in the minimum build.
 
 | Design | Build | Cells | Area (um²) | Macros | Slack alone | Slack in `oui_rx` |
 |---|---|---|---|---|---|---|
@@ -175,7 +181,7 @@ that `make synth` and `make synth SYNTH_BUILD=min` print.
 | `oui_sync` | default | 80,784 | 11,628.4 | 4 | 913.0 | 913.0 |
 | `oui_sync` | min | 80,393 | 11,584.1 | 4 | 913.0 | 913.0 |
 | `oui_fft` | default | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
-| `oui_fft` | min | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
+| `oui_fft` | min | 65,439 | 11,059.4 | 6 | 1,103.6 | 1,103.6 |
 | `oui_trk` | default | 58,520 | 7,965.5 | 0 | 1,038.0 | 1,037.7 |
 | `oui_trk` | min | 43,083 | 5,833.9 | 0 | 976.5 | 976.5 |
 | `oui_cfo` | default | 12,049 | 1,443.8 | 0 | 918.7 | 918.7 |
@@ -183,7 +189,7 @@ that `make synth` and `make synth SYNTH_BUILD=min` print.
 | `oui_ctl` | default | 6,833 | 2,887.7 | 7 | 1,096.9 | 1,346.5 |
 | `oui_ctl` | min | 5,900 | 1,376.3 | 2 | 1,115.5 | 1,288.9 |
 | `oui_rx` | default | 1,400,464 | 194,111.8 | 95 | 671.6 |  |
-| `oui_rx` | min | 739,255 | 101,976.4 | 31 | 721.3 |  |
+| `oui_rx` | min | 741,461 | 102,191.8 | 31 | 721.3 |  |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
 inside `oui_rx` covers its internal and unit-to-unit paths. Before this release `oui_rx` had
@@ -195,8 +201,8 @@ of each part of `oui_sqrd` before and after.
 
 ### Layout per unit
 
-`make pnr` lays out `oui_ctl`, `oui_cfo` and `oui_trk` whole and one block of each larger unit
-in full, from one `syn/pnr/config.mk` and `syn/constraint.sdc`, and `make pnr-report` prints
+`make pnr` lays out `oui_ctl`, `oui_cfo` and `oui_trk` whole and eleven blocks of the larger
+units in full, from one `syn/pnr/config.mk` and `syn/constraint.sdc`, and `make pnr-report` prints
 one line per run. The larger units are far past 40,000 cells, and detailed routing of 39,676
 cells already took 11.8 GB, so `make pnr-grt` places each of them whole, builds its clock
 tree and routes it globally, and times it at both corners without detailed routing
@@ -205,7 +211,7 @@ tree and routes it globally, and times it at both corners without detailed routi
 | Run | Stands for | Build | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `oui_ctl` | whole unit | default | 8,296 | 1,336.4 | 48.2 | 1,680.3 | 24.8 | 0 | 0 | 23, 4.1 | `make pnr-oui_ctl` |
-| `oui_cfo` | whole unit | default | 11,958 | 746.9 | 35.4 | 1,406.6 | 9.9 | 0 | 0 | 140, 4.4 | `make pnr-oui_cfo` |
+| `oui_cfo` | whole unit | default | 11,495 | 714.3 | 36.0 | 1,392.2 | 9.4 | 0 | 0 | 111, 3.9 | `make pnr-oui_cfo` |
 | `oui_trk` | whole unit | min | 39,676 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
 | `oui_fft_bf` (`STAGE` 2) | `oui_fft` | default | 12,809 | 1,218.6 | 47.1 | 1,602.9 | 33.4 | 0 | 0 | 121, 5.0 | `make pnr-oui_fft_bf` |
 | `oui_sync_fcfo` | `oui_sync` | min | 7,758 | 623.0 | 23.3 | 1,574.8 | 25.9 | 0 | 0 | 52, 3.1 | `make pnr-oui_sync_fcfo` |
@@ -213,60 +219,80 @@ tree and routes it globally, and times it at both corners without detailed routi
 | `oui_det_rotate` | `oui_det` | min | 9,249 | 564.6 | 42.8 | 1,302.3 | 8.1 | 0 | 0 | 95, 6.1 | `make pnr-oui_det_rotate` |
 | `oui_sqrd_cmul` (23x18) | `oui_sqrd` | min | 11,608 | 546.1 | 65.4 | 1,297.5 | 13.4 | 0 | 0 | 43, 4.1 | `make pnr-oui_sqrd_cmul` |
 | `oui_sqrd_step` (`STEP` 0) | `oui_sqrd` | min | 137,245 after synthesis | not run | | | | | | | `make pnr-oui_sqrd_step` |
+| `oui_fft_twiddle` (`STAGE` 6) | worst path of `oui_fft` before the zero gate | default | 7,500 | 788.3 | 41.3 | 1,712.6 | 9.3 | 0 | 0 | 69, 3.7 | `make pnr-oui_fft_twiddle` |
+| `oui_sync_acorr` | worst path of `oui_sync` | min | 18,064 | 560.9 | 44.3 | 1,618.3 | 14.9 | 0 | 0 | 65, 5.7 | `make pnr-oui_sync_acorr` |
+| `oui_det_row` | worst path of `oui_det` | min | 40,483 | 372.4 | 65.5 | 1,216.0 | 31.1 | 0 | 0 | 135, 10.7 | `make pnr-oui_det_row` |
+| `oui_cmul` (16x16) | worst path of `oui_chest` but its start flop | min | 7,785 | 447.2 | 45.9 | 1,261.6 | **-4.1** | 0 | 0 | 71, 2.7 | `make pnr-oui_cmul` |
+| `oui_sqrd_single` | worst path of `oui_sqrd` (minimum build) | min | 35,609 | 389.0 (global routing) | 27.7 | 1,195.2 | 27.1 | not finished | not finished | 124, 10.6 | `make pnr-oui_sqrd_single` |
 | `oui_fft`, global routing only | whole unit | default | 62,329 | 783.1 | 47.1 | 1,633.0 | 19.5 | not routed | not routed | 131, 1.7 | `make pnr-grt-oui_fft` |
 | `oui_det`, global routing only | whole unit | min | 104,574 | 465.2 | 52.7 | 1,212.3 | 18.5 | not routed | not routed | 157, 2.4 | `make pnr-grt-oui_det` |
 | `oui_chest`, global routing only | whole unit | min | 87,450 | 657.1 | 58.6 | 1,439.8 | 26.0 | not routed | not routed | 186, 2.1 | `make pnr-grt-oui_chest` |
 
-Every complete layout meets every goal: every net routed, no router DRC violation, and no
-negative setup or hold slack at WC and BC with separate minimum and maximum port delays.
+Every complete layout but `oui_cmul` meets every goal: every net routed, no router DRC
+violation, and no negative setup or hold slack at WC and BC with separate minimum and maximum
+port delays. `oui_cmul` misses BC hold by 4.1 ps at one output port, where its short clock tree
+meets the 70 ps of the virtual clock. The detailed routing of `oui_sqrd_single` was stopped by
+the kernel for lack of memory, so its row gives the global-routing estimate.
 The global-routing runs have no detailed routes, so their DRC and unrouted nets are not
 known, and their slack uses wires estimated from the routing guides. On `oui_trk` that estimate
 gave +794.2 ps WC setup against +781.1 ps after detailed routing.
 
-The runs were made from earlier RTL, which `doc/layout.rst` gives for each. `oui_cfo` was laid
-out with the flag that drops a trim after an NCO clear but before the reset audit, which adds
-88 reset flops. The blocks of `oui_fft`, `oui_chest`, `oui_det` and `oui_sqrd` are unchanged
-modules, and `oui_sync_fcfo` has since gained its resets and the new placement of its terms. `oui_trk` and the whole-unit runs
+`oui_cfo` and the five worst-path blocks were laid out from the present RTL. The other runs
+were made from earlier RTL, which `doc/layout.rst` gives for each. The first blocks of
+`oui_fft`, `oui_chest`, `oui_det` and `oui_sqrd` are unchanged modules, and `oui_sync_fcfo` has
+since gained its resets and the new placement of its terms. `oui_trk` and the whole-unit runs
 predate the reset audit, and the `oui_det` run also its smaller cancellation stages.
 
 ## Known issues
 
 Each line is a miss, a limit found by a test or by reasoning, or a question the specification
-leaves open. This tree is not release 1.0. A release passes one top-level test on the
-synthesized netlist of its own RTL, which has not been shown yet (the first line), and the five
-larger units are laid out only as blocks that do not hold their worst paths, with the whole
-unit placed and routed globally at most (the second line).
+leaves open. This tree is not release 1.0, because a release passes `make pnr`, passes one
+top-level test on its netlist and has all its features. The netlist has not passed its test
+yet (the second line). `make pnr` fails on two blocks and has not run a third, `make pnr-grt`
+has not placed `oui_sync` and `oui_sqrd` (the fourth line), and `oui_cfo` shares one NCO phase
+among the four antennas where the requirements name a per-antenna NCO (below).
 
-- `make gate-replay SYNTH_BUILD=min` fails. Replaying `smoke` seed 1 in Icarus from X on the
-  minimum-build netlist of the RTL before the last change of `oui_sync_fcfo` (a multiplexer on
-  the start cycle), every control output stays known and the first LLR beats leave in the
-  RTL's cycles from cycle 14,581 with TUSER and TLAST equal to the model's, but their LLRs are
-  unknown. The bench's trace names the FFT tone output in cycle 11,152 as the first unit output
-  with unknown data at a strobe after the packet began, but the trace also reported unknowns
-  that a dump shows known, so the source of the unknown data is open. The earlier
-  unknown LLR valid came from the unreset `p0_r` of `oui_sync_fcfo`, which is fixed
-  (`doc/synthesis.rst`). The replay makes about 4.5 cycles per second, about 95 minutes for the
-  test, and the netlist of the present RTL has not been replayed.
+- `make gate-replay SYNTH_BUILD=min`, which starts every flop and register-file word at X,
+  fails on data. The tones of the first symbol leave `oui_fft` unknown, because the mapped
+  logic of the butterflies lets the unknown delay-line contents after power-up into the values
+  stored for the first window, although the RTL reads them only into the flush frame. A zero
+  gate on the delay lines removes this in stages 2 to 7 but not in stage 1, whose delay RAM is
+  a macro without reset. Every control output stays known in the replay from X up to cycle
+  12,000, where it was stopped, and the replay from X was not run to its end on the netlist of
+  the present RTL (`doc/synthesis.rst`).
+- `make gate-replay-random SYNTH_BUILD=min`, which starts every flop and register-file word at
+  0 or 1, gave all 208 beats equal to the model's and every control output known with seeds 1
+  and 2, but failed. The bench counted the four APB reads at the end as unknown, although the
+  log shows their data known, because Icarus reports a concatenation of known bits as unknown
+  to `$isunknown`. The bench now tests each signal alone, and its rerun (about 90 minutes)
+  had not finished when this tree was written, so the netlist has not yet passed a top-level
+  test. The default-build netlist was not replayed. Icarus needs about 7.6 GB to build the
+  minimum build's 741,461 cells, the default build has 1,400,464, and a replay of the minimum
+  build takes about 90 minutes on this 23 GB machine.
+- The gate-level netlists were synthesized before `oui_chest` and `oui_trk` took their input
+  register from `oui_tone_beat_register`. eqy proved both units equivalent across that change
+  in the minimum build (311 and 864 partitions), and the default-build netlist also predates
+  the zero gate of the FFT delay lines.
 - `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` are not routed in detail whole.
   Detailed routing took 11.8 GB for the 39,676 cells of `oui_trk`, and these units have 63,233
-  to 922,734 cells. Each has one block laid out in full that meets every goal (`make pnr`), but
-  the worst path of `make synth` lies in another module of each unit (`doc/layout.rst`), and
-  the blocks that hold them have not been laid out. Column step 0 of `oui_sqrd` (137,245 cells
-  in the minimum build) was not laid out, and the whole `oui_sqrd` (331,052 cells) has not been
+  to 922,734 cells. The blocks that hold the worst path of `make synth` are laid out in full
+  for `oui_fft`, `oui_sync` and `oui_det` and meet every goal. For `oui_chest` the block holds
+  the path but its start flop and misses BC hold by 4.1 ps at a port
+  (`make pnr-oui_cmul`). For `oui_sqrd` the block (35,609 cells) got through global routing
+  with +389.0 ps WC setup and +27.1 ps BC hold, but its detailed routing was stopped by the
+  kernel for lack of memory at 10.6 GB (`make pnr-oui_sqrd_single`), and the default build's
+  worst path (the QR-store read address, 814.4 ps) was not laid out. With the zero gate of the
+  delay lines, the worst path of `oui_fft` moved to the twiddle product of stage 2
+  (1,103.6 ps), which was not laid out. Column step 0 of `oui_sqrd` (137,245 cells in the
+  minimum build) was not laid out, and the whole `oui_sqrd` (331,052 cells) has not been
   placed. Placed and routed globally whole, `oui_fft` has +783.1 ps WC setup and +19.5 ps BC
   hold, `oui_det` (minimum build) +465.2 ps and +18.5 ps, and `oui_chest` (minimum build)
   +657.1 ps and +26.0 ps (`make pnr-grt-oui_fft`, `make pnr-grt-oui_det`,
   `make pnr-grt-oui_chest`). Two global-routing runs of `oui_sync` were stopped in global
-  placement, the first for time and the second because its RTL changed during the run. By that
-  measure the five miss the layout goal, and their best figures are those of the blocks and the
-  three global-routing runs.
-- Every layout predates the reset audit of this release, which adds reset flops and changes
-  nothing else, and `oui_trk` and the whole-unit runs also predate other changes
-  (`doc/layout.rst`). The constrained-random regression was run again on the present RTL,
-  and 400 of 400 runs pass in 3,454 s with three jobs (`make regress REGRESS_JOBS=3`).
-- The first-unknown trace of `make gate-replay` reported unknown data at the strobes of
-  `u_sync` and `u_cfo` that a dump of the same nets shows known, so its lines are not evidence
-  until the disagreement is explained (`doc/synthesis.rst`).
+  placement, the first for time and the second because its RTL changed during the run.
+- The layouts of `oui_ctl`, `oui_trk`, the first blocks of the larger units and the
+  whole-unit runs predate the reset audit, which adds reset flops and changes nothing else,
+  and `oui_trk` and the whole-unit runs also predate other changes (`doc/layout.rst`).
 - The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
   their fast-corner timing is their slow-corner timing.
 - Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
