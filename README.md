@@ -264,7 +264,7 @@ among the four antennas where the requirements name a per-antenna NCO (below).
   0 or 1, gave all 208 beats equal to the model's and every control output known with seeds 1
   and 2, but failed. The bench counted the four APB reads at the end as unknown, although the
   log shows their data known, because Icarus reports a concatenation of known bits as unknown
-  to `$isunknown`. The bench now tests each signal alone, and its rerun (about 90 minutes)
+  to `$isunknown`. The bench now tests each signal alone, and its rerun (about two hours)
   had not finished when this tree was written, so the netlist has not yet passed a top-level
   test. The default-build netlist was not replayed. Icarus needs about 7.6 GB to build the
   minimum build's 741,461 cells, the default build has 1,400,464, and a replay of the minimum
