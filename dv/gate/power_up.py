@@ -20,8 +20,10 @@ def main():
     module = ""
     counts = [0, 0]
     instance = re.compile(r"^(\s*)" + FLOP + r"(\s+)(\S+)(\s*\()")
+    # the platform has other sequential cells, which the copy would leave at X
+    other = re.compile(r"^\s*((?:DFF|DHL|DLL|ICG|SDF|ASYNC)\w*ASAP7\w*)\s")
     with open(args.netlist) as source, open(args.output, "w") as target:
-        for line in source:
+        for number, line in enumerate(source, 1):
             if line.startswith("module "):
                 module = line.split()[1].split("(")[0]
             match = instance.match(line)
@@ -32,14 +34,11 @@ def main():
                 counts[value] += 1
                 line = match.group(1) + CELLS[value] + match.group(2) + match.group(3) + \
                     match.group(4) + line[match.end():]
+            elif other.match(line):
+                sys.exit(f"power_up.py: {args.netlist} line {number}: no power-up model for "
+                         f"{other.match(line).group(1)}")
             target.write(line)
 
-    # the platform has other sequential cells, which this copy would leave at X
-    with open(args.output) as copy:
-        for number, line in enumerate(copy, 1):
-            other = re.match(r"^\s*((?:DFF|DHL|DLL|ICG|SDF|ASYNC)\w*ASAP7\w*)\s", line)
-            if other:
-                sys.exit(f"power_up.py: {args.netlist} line {number}: no power-up model for {other.group(1)}")
     print(f"power_up.py: seed {args.seed}, {counts[0]} flops start at 0 and {counts[1]} at 1")
     if counts == [0, 0]:
         sys.exit(f"power_up.py: no {FLOP} in {args.netlist}")

@@ -86,7 +86,7 @@ gate-replay-random: $(GATE_RECORD)/info.txt $(GATE_NETLIST) dv/gate/oui_gate_rep
 	    > $(GATE_DIR)/replay_random_$$seed.log 2>&1 ) & \
 	done; wait; \
 	rc=0; for seed in $(GATE_RANDOM_SEEDS); do \
-	  echo "-- seed $$seed: $$(tail -n 1 $(GATE_DIR)/replay_random_$$seed.log), $$(cat $(GATE_DIR)/replay_random_$$seed.time)"; \
+	  echo "-- seed $$seed: $$(grep '^GATE REPLAY:' $(GATE_DIR)/replay_random_$$seed.log || echo 'no verdict'), $$(cat $(GATE_DIR)/replay_random_$$seed.time)"; \
 	  grep -q '^GATE REPLAY: PASS$$' $(GATE_DIR)/replay_random_$$seed.log || rc=1; \
 	done; \
 	test $$rc = 0 || { echo "FAIL gate-replay-random $(GATE_BUILD), logs $(GATE_DIR)/replay_random_*.log"; exit 1; }
