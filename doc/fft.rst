@@ -414,14 +414,11 @@ beat, because only the results of real frames are sent. The RAMs are neither wri
 while ``i_rst_n`` is low, whatever the state before reset. No descriptor is accepted during
 reset (``o_desc_ready`` is low), and sets on ``i_rot_valid`` are ignored.
 
-Each butterfly reads its delay line as zero until the line has been written once since reset.
-``oui_fft_bf`` counts the values shifted in up to its delay, and ``oui_fft_bf_ram`` sets a flag
-in the first second half frame. The old contents reach only the flush frame ahead of the first
-window, but in a netlist that starts from X they leak through the mapped multiplexer of the
-sum, the difference and the raw value into the words stored for the first window, and every
-tone of the first symbol after reset is unknown in ``make gate-replay``. The gate keeps stages
-2 to 7 known in the netlist. Stage 1 still stores unknown bits, because the mapped logic takes
-its hold and current registers in ahead of the gate (``doc/synthesis.rst``).
+The delay lines are not reset either. Their old words reach only the flush frame ahead of the
+first window. In a netlist simulated from X, the mapped multiplexer of the sum, the difference
+and the raw value lets unknown old bits into the words stored for the first window, which is
+cell-model pessimism, so the netlist replay starts its flops at random 0 or 1 values
+(``doc/synthesis.rst``).
 
 Every register that holds a descriptor, a bank, a tag, a bin or a first or last mark is reset
 as well, although the RTL loads each before a valid bit lets it out. The downstream units
@@ -459,15 +456,6 @@ bank and tag from reset to the first symbol.
      - ``oui_fft_bf_ram``
      - 6
      - Delay RAM write address
-   * - ``filled_r``
-     - ``oui_fft_bf_ram``
-     - 1
-     - Delay RAM written once since reset
-   * - ``fill_count_r``
-     - ``oui_fft_bf``
-     - 21
-     - Values shifted into the delay line since reset, up to its length (6 to 1 bits in
-       stages 2 to 7)
    * - ``desc_r``
      - ``oui_fft_tbuf``
      - 70

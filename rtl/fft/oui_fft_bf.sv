@@ -19,7 +19,6 @@ module oui_fft_bf
 );
 
   localparam int DELAY = stage_delay(STAGE);
-  localparam int FILL_W = $clog2(DELAY + 1);
   localparam int HALF_BIT = FRAME_W + 1 - STAGE;
   localparam bit ROTATE = (STAGE % 2) == 0;
 
@@ -32,8 +31,6 @@ module oui_fft_bf
   logic                 second;
   logic                 minus_j;
   level_t               delay_r    [DELAY];
-  logic   [ FILL_W-1:0] fill_count_r;
-  logic                 filled;
   level_t               delayed;
   level_t               raw;
   level_t               lower;
@@ -52,13 +49,8 @@ module oui_fft_bf
   assign lower.re = minus_j ? raw.im : raw.re;
   assign lower.im = minus_j ? -raw.re : raw.im;
 
-  // Read the delay line as zero until it has been written once since reset. The old words
-  // only reach the flush frame, but in a netlist that starts from X they leak through the
-  // sum and difference multiplexer into the words stored for the first symbol.
-  assign filled  = (fill_count_r == FILL_W'(DELAY));
-  assign delayed = filled ? delay_r[DELAY-1] : '0;
-
   // add and subtract against the oldest delay entry
+  assign delayed = delay_r[DELAY-1];
   assign sum.re = delayed.re + lower.re;
   assign sum.im = delayed.im + lower.im;
   assign difference.re = delayed.re - lower.re;
@@ -66,12 +58,10 @@ module oui_fft_bf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      position_r   <= FRAME_W'(stage_pos_init(STAGE));
-      fill_count_r <= '0;
-      valid_r      <= 1'b0;
+      position_r <= FRAME_W'(stage_pos_init(STAGE));
+      valid_r <= 1'b0;
     end else begin
       if (i_valid) position_r <= position_r + 1'b1;
-      if (i_valid && !filled) fill_count_r <= fill_count_r + 1'b1;
       valid_r <= i_valid;
     end
   end

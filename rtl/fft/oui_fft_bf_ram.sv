@@ -36,8 +36,6 @@ module oui_fft_bf_ram
 
   // delay RAM access
   logic                       initial_r;
-  logic                       filled_r;
-  logic                       filled;
   logic                       read_enable;
   logic       [ADDRESS_W-1:0] read_address;
   logic       [   WORD_W-1:0] read_data;
@@ -82,14 +80,12 @@ module oui_fft_bf_ram
     if (!i_rst_n) begin
       position_r     <= '0;
       initial_r      <= 1'b1;
-      filled_r       <= 1'b0;
       read_pending_r <= 1'b0;
       write_enable_r <= 1'b0;
       valid_r        <= 1'b0;
     end else begin
       if (i_valid) position_r <= position_r + 1'b1;
       initial_r    <= 1'b0;
-      if (i_valid && second) filled_r <= 1'b1;
       read_pending_r <= read_enable;
       write_enable_r   <= i_valid && (antenna == ANT_W'(NUM_ANT - 1));
       valid_r   <= i_valid;
@@ -102,12 +98,8 @@ module oui_fft_bf_ram
     if (i_valid && (antenna == '0)) current_r <= hold_r;
   end
 
-  // Read the delay RAM as zero in the first half frame after reset, before any word is
-  // written, because its unknown words would otherwise leak into the stored values of a netlist.
-  assign filled = filled_r || second;
-
   // add and subtract against this antenna's delayed value
-  assign delayed = !filled ? '0 : (antenna == '0) ? hold_r[0] : current_r[antenna];
+  assign delayed = (antenna == '0) ? hold_r[0] : current_r[antenna];
   assign raw.re = OUT_W'(i_re);
   assign raw.im = OUT_W'(i_im);
   assign sum.re = delayed.re + raw.re;
