@@ -254,7 +254,7 @@ Icarus needs about 8 GB to build the whole minimum-build netlist, so ``gate-repl
 once when less than ``GATE_REPLAY_GB`` (10) GB is available, and it runs under a limit of
 ``GATE_REPLAY_MEM_KB`` (13,000,000 KB).
 
-``make gate-replay-random`` replays the same recording with every flop and every register-file
+``make gate-replay`` replays the same recording with every flop and every register-file
 word starting at 0 or 1, as silicon powers up, once for each seed of ``GATE_RANDOM_SEEDS``
 (1 and 2). ``dv/gate/power_up.py`` copies the netlist and gives each flop, all of them
 ``DFFHQx4_ASAP7_75t_R``, one of the two cells of ``dv/gate/oui_gate_power_up.v``. These start
@@ -283,7 +283,7 @@ No netlist is committed. These variables control the gate-level targets:
    * - ``GATE_MEM_KB``
      - Virtual memory limit of every step, 12,000,000 KB by default
    * - ``GATE_RANDOM_SEEDS``
-     - Seeds of ``make gate-replay-random``, ``1 2`` by default
+     - Seeds of ``make gate-replay``, ``1 2`` by default
 
 The last runs gave these results on the minimum-build netlist of 741,461 cells, synthesized
 from the present RTL except for the tone-beat register module of ``oui_chest`` and ``oui_trk``,
@@ -299,7 +299,7 @@ a change that eqy proved equivalent for both units in the minimum build:
      - Pass. The cut kept 727,299 of the 741,492 cells and instances and took 258 s and 7.7 GB,
        and the Icarus build 80 s and 7.7 GB. Every control output is known in the last reset
        cycle and for 64 cycles after it
-   * - ``make gate-replay-random SYNTH_BUILD=min``
+   * - ``make gate-replay SYNTH_BUILD=min``
      - Fail, on a fault of the bench. With seeds 1 and 2, all 208 beats in 4 blocks equal the
        model's, and every control output is known in every cycle from the last reset cycle on.
        The four APB reads at the end returned known data (``060`` gives 1, ``070`` to ``078``
@@ -328,7 +328,7 @@ outputs fails with every reason listed. Every Icarus verdict of the bench before
 The trace lines of the bench were not reliable until this release either. The runs below
 reported unknown data at the strobes of ``u_sync`` in cycle 29 and of ``u_cfo`` in cycle 41,
 while a dump of the same nets at the top of ``u_dut`` showed them known, and
-``make gate-replay-random``, where no flop or RAM word starts unknown, printed the same two
+``make gate-replay``, where no flop or RAM word starts unknown, printed the same two
 lines and one for ``o_fine_valid`` in cycle 12,469 with every beat equal to the model's. Each of
 these traces tested a concatenation with ``$isunknown``, which Icarus reports as unknown
 whatever its bits, as did the check of the APB reads. The bench now tests each signal alone.
@@ -357,13 +357,13 @@ Removing this unknown would take a reset and a zero load of those 196 flops and 
 64 words of the delay RAM, a macro without reset, before the first window, and a replay from X
 would then show whether later units hold more such logic. The unknown is X-pessimism of the cell
 models on datapath state, of the kind found in ``oui_trk_corr`` below, so the netlist is also
-replayed from a random power-up state with ``make gate-replay-random``. There every flop starts
+replayed from a random power-up state with ``make gate-replay``. There every flop starts
 at 0 or 1. The ones that matter are the flops without reset that each unit document lists in its
 Reset section, above all the butterfly delay lines of ``oui_fft`` (``delay_r`` and ``out_r`` of
 ``oui_fft_bf``, ``hold_r``, ``current_r``, ``store_r`` and ``out_r`` of ``oui_fft_bf_ram``) and
 the words of its delay RAM.
 
-A first version of ``make gate-replay-random`` gave the platform's flop cell a behavioural model
+A first version of ``make gate-replay`` gave the platform's flop cell a behavioural model
 that drew its own start value. Icarus took 33 minutes to build the netlist with it and ran at
 about 2.6 cycles per second, so it was replaced by the two power-up cells.
 

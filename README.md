@@ -84,8 +84,8 @@ full, but only the C++ that its fault changes misses the cache.
 | `coverage-min` | The coverage run of the minimum build (outside CI) |
 | `synth` | ASAP7 synthesis of each unit and the top, joined and timed at the slow corner (outside CI) |
 | `gate-sim`, `gate-reset` | The synthesized netlist against the C model, and out of reset from X in Icarus (outside CI) |
-| `gate-record`, `gate-replay` | One top-level test recorded on the RTL and replayed on the whole netlist in Icarus against the model's beats, every flop starting at X (outside CI) |
-| `gate-replay-random` | The same replay with every flop and register-file word starting at 0 or 1, once per seed (outside CI) |
+| `gate-record`, `gate-replay` | One top-level test recorded on the RTL and replayed on the whole netlist in Icarus against the model's beats, every flop and register-file word starting at 0 or 1, once per seed (outside CI) |
+| `gate-replay-x` | The same replay with every flop and register-file word starting at X (outside CI) |
 | `pnr` | Place and route with the stock flow, at both corners, of the three units that fit whole and of eleven blocks of the larger units (outside CI) |
 | `pnr-grt` | Placement, clock tree and global routing of each larger unit whole, timed at both corners (outside CI) |
 
