@@ -9,7 +9,7 @@ GATE_REPLAY_GB     ?= 10
 GATE_REPLAY_MEM_KB ?= 13000000
 GATE_REPLAY_ARGS   ?=
 
-.PHONY: gate-record gate-replay gate-replay-x gate-replay-rtl
+.PHONY: gate-record gate-replay gate-replay-x gate-replay-rtl gate-replay-selftest
 
 gate-record: $(GATE_RECORD)/info.txt
 
@@ -37,6 +37,12 @@ gate-replay-rtl: $(GATE_RECORD)/info.txt dv/gate/oui_gate_replay_tb.sv
 	  $(GATE_REPLAY_ARGS) 2>&1 | tee $(GATE_DIR)/replay-rtl/run.log; \
 	  grep -q '^GATE REPLAY: PASS$$' $(GATE_DIR)/replay-rtl/run.log \
 	  || { echo "FAIL gate-replay-rtl $(GATE_BUILD), log $(GATE_DIR)/replay-rtl/run.log"; exit 1; }
+
+# Replay deliberate faults on copies of the recording on the RTL, each of which must fail
+gate-replay-selftest: gate-replay-rtl
+	@echo "== gate-replay-selftest $(GATE_BUILD): faults on copies of $(GATE_RECORD)"
+	@python3 dv/gate/replay_faults.py --replay $(GATE_DIR)/replay-rtl/oui_replay \
+	  --record $(GATE_RECORD) --work $(GATE_DIR)/replay-faults
 
 # Build and run the replay on the whole netlist with every flop and RAM word starting at X.
 # The unknown old words of the FFT delay lines leak into the first symbol's tones through
