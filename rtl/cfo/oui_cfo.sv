@@ -20,6 +20,8 @@ module oui_cfo
 );
 
   localparam int TRIG_W = 16;
+  localparam int TRIG_LATENCY = 4;
+  localparam int SLOT_W = TRIG_LATENCY + NUM_ANT;
   localparam int ANT_W = $clog2(NUM_ANT);
   localparam int PRODUCT_W = SMP_W + TRIG_W + 1;
   localparam int ROTATE_SHIFT = TRIG_W - 1;
@@ -27,10 +29,9 @@ module oui_cfo
 
   // NCO state
   logic signed [    NCO_W-1:0] freq_r;
-  logic        [    NCO_W-1:0] phase_r;
+  logic        [  NUM_ANT-1:0][NCO_W-1:0] phase_r;
   logic                        step_r;
   logic                        clear_r;
-  logic                        phase_valid_r;
   logic                        loaded_r;
   logic                        loaded_nxt;
   logic                        trim_take;
@@ -47,13 +48,14 @@ module oui_cfo
   logic        [SMP_IDX_W-1:0] idx_hold_r;
 
   // sine and cosine
+  logic                        phase_valid;
+  logic        [    ANT_W-1:0] phase_ant;
   logic                        trig_valid;
   logic signed [   TRIG_W-1:0] cos_val;
   logic signed [   TRIG_W-1:0] sin_val;
 
   // antenna slots
-  logic        [  NUM_ANT-2:0] slot_r;
-  logic                        mul_valid;
+  logic        [   SLOT_W-1:0] slot_r;
   logic        [    ANT_W-1:0] mul_ant;
   logic        [    ANT_W-1:0] prod_ant;
   logic                        prod_valid;
@@ -121,18 +123,18 @@ module oui_cfo
     end
   end
 
-  // advance the phase one step per sample
+  // advance every antenna phase one step per sample
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r        <= 1'b0;
-      clear_r       <= 1'b0;
-      phase_valid_r <= 1'b0;
-      phase_r       <= '0;
+      step_r  <= 1'b0;
+      clear_r <= 1'b0;
+      phase_r <= '0;
     end else begin
-      step_r        <= i_in_valid;
-      clear_r       <= i_in_valid && i_nco_clear;
-      phase_valid_r <= step_r;
-      if (step_r) phase_r <= clear_r ? '0 : phase_r + freq_r;
+      step_r  <= i_in_valid;
+      clear_r <= i_in_valid && i_nco_clear;
+      for (int a = 0; a < NUM_ANT; a++) begin
+        if (step_r) phase_r[a] <= clear_r ? '0 : phase_r[a] + freq_r;
+      end
     end
   end
 
@@ -151,41 +153,47 @@ module oui_cfo
     end
   end
 
+  // step through the antenna slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slot_r <= '0;
+    else slot_r <= {slot_r[SLOT_W-2:0], step_r};
+  end
+
+  // Antenna a reads the sine table in slot a and the multiplier in slot TRIG_LATENCY + a,
+  // when the table returns its phase.
+  always_comb begin
+    phase_ant = '0;
+    mul_ant   = '0;
+    for (int a = 1; a < NUM_ANT; a++) begin
+      if (slot_r[a]) phase_ant = ANT_W'(a);
+      if (slot_r[TRIG_LATENCY+a]) mul_ant = ANT_W'(a);
+    end
+  end
+
+  assign phase_valid = |slot_r[NUM_ANT-1:0];
+
+  // look up each antenna phase in turn
   oui_sincos #(
       .PHASE_W(NCO_W),
       .OUT_W  (TRIG_W)
   ) u_sincos (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(phase_valid_r),
-      .i_phase(phase_r),
+      .i_valid(phase_valid),
+      .i_phase(phase_r[phase_ant]),
       .o_valid(trig_valid),
       .o_cos  (cos_val),
       .o_sin  (sin_val)
   );
 
   // derotate the antennas in turn
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) slot_r <= '0;
-    else slot_r <= {slot_r[NUM_ANT-3:0], trig_valid};
-  end
-
-  assign mul_valid = trig_valid || (|slot_r);
-
-  always_comb begin
-    mul_ant = '0;
-    for (int a = 1; a < NUM_ANT; a++) begin
-      if (slot_r[a-1]) mul_ant = ANT_W'(a);
-    end
-  end
-
   oui_cmul #(
       .A_W(SMP_W),
       .B_W(TRIG_W)
   ) u_cmul (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (mul_valid),
+      .i_valid (trig_valid),
       .i_a_re  (data_r[mul_ant].re),
       .i_a_im  (data_r[mul_ant].im),
       .i_b_re  (cos_val),
@@ -244,6 +252,16 @@ module oui_cfo
   // a pending trim belongs to the loaded packet
   a_trim_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_pend_r |-> loaded_r);
+
+  // the sine table returns each phase in its antenna's multiplier slot
+  a_trig_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trig_valid == (|slot_r[SLOT_W-1:TRIG_LATENCY]));
+
+  // every antenna holds the same phase at each sample
+  a_phase_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_r[0] |-> (phase_r == {NUM_ANT{phase_r[0]}}));
 
   // a load or clear only comes with a sample
   a_cmd_with_sample :
