@@ -1,10 +1,15 @@
-Derotator (oui_cfo)
-===================
+NCO and derotator (oui_cfo)
+===========================
 
-``oui_cfo`` removes the carrier frequency offset from the four antennas. One NCO phase serves
-all four antennas, because they share the local oscillator and every load and trim is common
-to them. The phase drives one ``oui_sincos`` per sample, and one two-stage complex multiplier
-derotates the four antennas in turn, one per cycle.
+``oui_cfo`` removes the carrier frequency offset from the four antennas. Each antenna has its
+own NCO phase accumulator, and the four accumulators share one increment. One ``oui_sincos``
+and one two-stage complex multiplier are time-shared by the antennas. The sine table takes the
+phase of one antenna per cycle, and the multiplier derotates each antenna with its own sine and
+cosine four cycles later.
+
+Loads from ``oui_sync`` and trims from ``oui_trk`` change only the shared increment, and a clear
+zeroes every phase at once. The four phases are therefore always equal, and the outputs are
+the same as those of a single phase shared by the antennas.
 
 Ports
 -----
@@ -41,20 +46,23 @@ Ports
 NCO
 ---
 
-The phase ``theta`` is an unsigned 24-bit accumulator (``NCO_W``) in which a full turn is
-2^24. The increment ``f`` is a signed 24-bit value in the same units per sample. A flag
-``loaded`` records that a load has been made since the last clear. All three are zero after
-reset. For each sample ``n`` the NCO takes these steps in order:
+The phase ``theta_a`` of antenna ``a`` is an unsigned 24-bit accumulator (``NCO_W``) in which
+a full turn is 2^24. The increment ``f`` is a signed 24-bit value in the same units per sample
+and is shared by the four accumulators. A flag ``loaded`` records that a load has been made
+since the last clear. The phases, the increment and the flag are zero after reset. For each
+sample ``n`` the NCO takes these steps in order:
 
-1. If ``i_nco_clear`` is high with the sample, ``f = 0``, ``theta[n] = 0`` and ``loaded = 0``,
-   any pending trim is dropped, and steps 2 to 4 are skipped.
+1. If ``i_nco_clear`` is high with the sample, ``f = 0``, ``theta_a[n] = 0`` for every antenna
+   and ``loaded = 0``, any pending trim is dropped, and steps 2 to 4 are skipped.
 2. If ``i_nco_load`` is high with the sample, ``f = i_nco_freq`` and ``loaded = 1``.
 3. If a trim is pending and ``(n - idx) mod 2^16 < 2^15``, where ``idx`` is its
    ``i_trim_idx``, then ``f = f + trim`` modulo 2^24 and the trim is no longer pending.
-4. ``theta[n] = (theta[n-1] + f) mod 2^24``.
+4. ``theta_a[n] = (theta_a[n-1] + f) mod 2^24`` for every antenna.
 
-Loads and trims change only the increment, so the phase stays continuous across them. A load
-on sample ``m`` gives ``theta[m] = theta[m-1] + i_nco_freq``.
+Loads and trims change only the increment, so every phase stays continuous across them. A load
+on sample ``m`` gives ``theta_a[m] = theta_a[m-1] + i_nco_freq``. The assertion
+``a_phase_equal`` checks at every sample that the four phases are equal, and the text below
+writes ``theta`` for any of them.
 
 A trim given with ``i_trim_valid`` in cycle ``t`` becomes pending in cycle ``t + 1`` only if
 ``loaded`` is high then, that is after the clear or load of a sample whose ``i_in_valid`` is in
@@ -90,10 +98,10 @@ second trim while one is pending replaces it, and an assertion flags that case.
 Derotation
 ----------
 
-For each sample ``n`` the sine and cosine come from ``oui_sincos`` with ``PHASE_W = 24`` and
-``OUT_W = 16`` (``doc/sync.rst``, Shared arithmetic), so the phase is rounded to 12 bits,
-``u = ((theta[n] + 2^11) >> 12) mod 2^12``, and ``cs`` and ``sn`` are the table values for
-``u``. Each antenna is multiplied by ``exp(-j phi)``:
+For each sample ``n`` and antenna ``a`` the sine and cosine come from ``oui_sincos`` with
+``PHASE_W = 24`` and ``OUT_W = 16`` (``doc/sync.rst``, Shared arithmetic), so the phase of the
+antenna is rounded to 12 bits, ``u = ((theta_a[n] + 2^11) >> 12) mod 2^12``, and ``cs`` and
+``sn`` are the table values for ``u``. Each antenna is multiplied by ``exp(-j phi)``:
 
 .. code-block:: text
 
@@ -110,6 +118,37 @@ the magnitude. In a 200-packet run of the reference model at 30 dB with the AGC 
 -15 dBFS, one saturated sample cost up to 0.7 dB of post-detection SNR on a single packet and
 0.013 dB on average. Set the AGC target lower if that matters to you.
 
+Antenna slots
+-------------
+
+A one-hot slot register, started by the phase step of each sample, schedules the shared sine
+table and multiplier. The table has a latency of four cycles, so antenna ``a`` presents its
+phase in slot ``a`` and takes the multiplier in slot ``4 + a``, when its sine and cosine
+leave the table. Cycles are counted from ``i_in_valid`` of the sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Step
+   * - 0
+     - The sample set is registered, and the increment takes the clear, load or due trim
+   * - 1
+     - Every phase is advanced by the increment, or cleared
+   * - 2 + ``a``
+     - The phase of antenna ``a`` enters ``oui_sincos``
+   * - 6 + ``a``
+     - The sine and cosine of antenna ``a`` and its sample enter the complex multiplier
+   * - 8 + ``a``
+     - The product of antenna ``a`` is rounded into the output set
+   * - 12
+     - ``o_rot_valid``
+
+The last slot of a sample ends in cycle 11, before the slots of the next sample start in cycle
+12 at the ten-cycle spacing. The assertion ``a_trig_slot`` checks that the table output lines
+up with the multiplier slots.
+
 Output
 ------
 
@@ -118,14 +157,58 @@ Output
 ``i_in_valid``, so the derotated set of a sample is complete before the next sample arrives
 when strobes come every ten cycles, and the unit never stalls.
 
+Registers
+---------
+
+The unit holds these registers besides the pipelines of ``oui_sincos`` and ``oui_cmul``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 10 55
+
+   * - Register
+     - Flops
+     - Content
+   * - ``phase_r``
+     - 96
+     - One 24-bit phase per antenna
+   * - ``freq_r``
+     - 24
+     - Shared increment
+   * - ``loaded_r``, ``trim_pend_r``, ``step_r``, ``clear_r``
+     - 4
+     - Load flag, pending trim, phase step and clear
+   * - ``slot_r``
+     - 8
+     - One-hot slot of the sine table and the multiplier
+   * - ``trim_freq_r``, ``trim_idx_r``
+     - 40
+     - Pending trim and its landing sample
+   * - ``idx_r``, ``idx_hold_r``, ``rot_idx_r``
+     - 48
+     - Sample index
+   * - ``rot_valid_r``
+     - 1
+     - Output strobe
+   * - ``data_r``, ``rot_r``
+     - 96 each
+     - Input and output sample sets
+   * - Antenna delay
+     - 4
+     - Antenna of each product
+
+A generic Yosys synthesis of the unit alone gives 664 flops and 11,402 cells, of which the
+three phase accumulators beyond the first and the wider slot register take 76 flops and about
+600 cells.
+
 Reset
 -----
 
-Reset clears the increment, the phase, the load flag, the pending trim and every valid bit.
-The registers below are reset as well, although the RTL loads each before reading it, because a
-netlist that starts from X does not always mask them with the flag or valid bit that guards
-them. An unknown increment would stay in the phase until the next clear and reach every
-derotated sample, and with it the timing search of ``oui_sync``.
+Reset clears the increment, the four phases, the load flag, the pending trim, the slot
+register and every valid bit. The registers below are reset as well, although the RTL loads
+each before reading it, because a netlist that starts from X does not always mask them with the
+flag or valid bit that guards them. An unknown increment would stay in the phases until the
+next clear and reach every derotated sample, and with it the timing search of ``oui_sync``.
 
 .. list-table::
    :header-rows: 1

@@ -379,10 +379,11 @@ stopped by the kernel for lack of memory after 86 minutes in detailed routing, w
 job held 12 GB, and the table gives the second run, which resumed from the global routing.
 ``oui_ctl`` was laid out from the RTL before its whole-word renaming and its merged descriptor
 fill. ``oui_trk`` was laid out from the RTL before its whole-word renaming. ``oui_cfo`` was laid out
-from the present RTL, and so were ``oui_fft_twiddle``, ``oui_sync_acorr``, ``oui_cmul``,
-``oui_det_row`` and ``oui_sqrd_single``, none of which the later FFT zero gate and tone-beat
-register touch. The other blocks and the whole-unit runs were made from the RTL before the
-whole-word renaming of their units. Every renaming was proved equivalent with eqy or Yosys
+from the RTL before its per-antenna phase accumulators, which add 76 flops. ``oui_fft_twiddle``,
+``oui_sync_acorr``, ``oui_cmul``, ``oui_det_row`` and ``oui_sqrd_single`` were laid out from the
+present RTL, which the later FFT zero gate and tone-beat register do not touch. The other
+blocks and the whole-unit runs were made from the RTL before the whole-word renaming of their
+units. Every renaming was proved equivalent with eqy or Yosys
 ``equiv_*``. The ``oui_chest`` run came after its renaming but before the reset audit, which
 adds 228 reset flops to that unit and changes nothing else. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
 streams instead of four, and so are the blocks of ``oui_sync``, ``oui_chest``, ``oui_det`` and
