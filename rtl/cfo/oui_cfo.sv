@@ -28,44 +28,44 @@ module oui_cfo
   localparam int ROUND_W = PRODUCT_W - ROTATE_SHIFT;
 
   // NCO state
-  logic signed [    NCO_W-1:0] freq_r;
+  logic signed [    NCO_W-1:0]            freq_r;
   logic        [  NUM_ANT-1:0][NCO_W-1:0] phase_r;
-  logic                        step_r;
-  logic                        clear_r;
-  logic                        loaded_r;
-  logic                        loaded_nxt;
-  logic                        trim_take;
-  logic                        trim_pend_r;
-  logic signed [    NCO_W-1:0] trim_freq_r;
-  logic        [SMP_IDX_W-1:0] trim_idx_r;
-  logic signed [    NCO_W-1:0] freq_base;
-  logic        [SMP_IDX_W-1:0] trim_rel;
-  logic                        trim_due;
+  logic                                   step_r;
+  logic                                   clear_r;
+  logic                                   loaded_r;
+  logic                                   loaded_nxt;
+  logic                                   trim_take;
+  logic                                   trim_pend_r;
+  logic signed [    NCO_W-1:0]            trim_freq_r;
+  logic        [SMP_IDX_W-1:0]            trim_idx_r;
+  logic signed [    NCO_W-1:0]            freq_base;
+  logic        [SMP_IDX_W-1:0]            trim_rel;
+  logic                                   trim_due;
 
   // sample under work
-  smp_set_t                    data_r;
-  logic        [SMP_IDX_W-1:0] idx_r;
-  logic        [SMP_IDX_W-1:0] idx_hold_r;
+  smp_set_t                               data_r;
+  logic        [SMP_IDX_W-1:0]            idx_r;
+  logic        [SMP_IDX_W-1:0]            idx_hold_r;
 
   // sine and cosine
-  logic                        phase_valid;
-  logic        [    ANT_W-1:0] phase_ant;
-  logic                        trig_valid;
-  logic signed [   TRIG_W-1:0] cos_val;
-  logic signed [   TRIG_W-1:0] sin_val;
+  logic                                   phase_valid;
+  logic        [    ANT_W-1:0]            phase_ant;
+  logic                                   trig_valid;
+  logic signed [   TRIG_W-1:0]            cos_val;
+  logic signed [   TRIG_W-1:0]            sin_val;
 
   // antenna slots
-  logic        [   SLOT_W-1:0] slot_r;
-  logic        [    ANT_W-1:0] mul_ant;
-  logic        [    ANT_W-1:0] prod_ant;
-  logic                        prod_valid;
-  logic signed [PRODUCT_W-1:0] prod_re;
-  logic signed [PRODUCT_W-1:0] prod_im;
+  logic        [   SLOT_W-1:0]            slot_r;
+  logic        [    ANT_W-1:0]            mul_ant;
+  logic        [    ANT_W-1:0]            prod_ant;
+  logic                                   prod_valid;
+  logic signed [PRODUCT_W-1:0]            prod_re;
+  logic signed [PRODUCT_W-1:0]            prod_im;
 
   // output
-  smp_set_t                    rot_r;
-  logic                        rot_valid_r;
-  logic        [SMP_IDX_W-1:0] rot_idx_r;
+  smp_set_t                               rot_r;
+  logic                                   rot_valid_r;
+  logic        [SMP_IDX_W-1:0]            rot_idx_r;
 
   // round and saturate a rotated component
   function automatic logic signed [SMP_W-1:0] round_rot(logic signed [PRODUCT_W-1:0] value);
