@@ -85,10 +85,10 @@ module oui_fft_bf_ram
       valid_r        <= 1'b0;
     end else begin
       if (i_valid) position_r <= position_r + 1'b1;
-      initial_r    <= 1'b0;
+      initial_r      <= 1'b0;
       read_pending_r <= read_enable;
-      write_enable_r   <= i_valid && (antenna == ANT_W'(NUM_ANT - 1));
-      valid_r   <= i_valid;
+      write_enable_r <= i_valid && (antenna == ANT_W'(NUM_ANT - 1));
+      valid_r        <= i_valid;
     end
   end
 
