@@ -160,7 +160,7 @@ module oui_cfo
   end
 
   // Antenna a reads the sine table in slot a and the multiplier in slot TRIG_LATENCY + a,
-  // when the table returns its phase.
+  // when the table returns its sine and cosine.
   always_comb begin
     phase_ant = '0;
     mul_ant   = '0;
@@ -253,7 +253,7 @@ module oui_cfo
   a_trim_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_pend_r |-> loaded_r);
 
-  // the sine table returns each phase in its antenna's multiplier slot
+  // the sine and cosine of each antenna arrive in its multiplier slot
   a_trig_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       trig_valid == (|slot_r[SLOT_W-1:TRIG_LATENCY]));
