@@ -64,9 +64,9 @@ gate-replay-x: $(GATE_RECORD)/info.txt $(GATE_NETLIST) dv/gate/oui_gate_replay_t
 	  grep -q '^GATE REPLAY: PASS$$' $(GATE_DIR)/replay.log || { echo "FAIL gate-replay-x $(GATE_BUILD)"; exit 1; }
 
 # Replay the test on the whole netlist with every flop and macro word starting at 0 or 1, as
-# silicon powers up, once per seed. power_up.py gives each flop of a netlist copy a power-up cell drawn from the seed, and
-# the register-file models draw their words from +random_start. The builds run one at a time
-# for memory, and the runs at once.
+# silicon powers up, once per seed. power_up.py gives each flop of a netlist copy a power-up
+# cell drawn from the seed, and the register-file models draw their words from +random_start.
+# The builds run one at a time for memory, and the runs at once.
 GATE_RANDOM_SEEDS ?= 1 2
 GATE_RANDOM_LIBS  := $(filter-out $(wildcard $(GATE_STDCELL)/*SEQ*.v),$(GATE_ICARUS_LIBS)) \
                      dv/gate/oui_gate_power_up.v
