@@ -34,7 +34,7 @@ def main():
     cycles = len((args.record / "inputs.hex").read_text().splitlines()) - 1
     recorded = int(re.search(r"^cycles (\d+)$", info_text, re.M).group(1))
     if beats < 2 or cycles != recorded:
-        sys.exit(f"replay_faults.py: {args.record} holds {beats} beats and {cycles} of "
+        sys.exit(f"FAIL gate-replay-selftest: {args.record} holds {beats} beats and {cycles} of "
                  f"{recorded} cycles")
 
     # Pick a beat in the middle of a block, so that its TLAST is low
@@ -66,13 +66,13 @@ def main():
         return verdicts[-1] if verdicts else "no verdict", output
 
     # Find where half the beats are in, from the progress of the clean replay
-    print(f"== {args.record}: {cycles} cycles, {beats} beats in {blocks} blocks")
+    print(f"== {args.record}: {cycles} cycles, {beats} beats in {blocks} blocks", flush=True)
     verdict, output = run("clean", plusargs=("+progress=100",))
     half = None
     for match in re.finditer(r"^cycle (\d+) of \d+: (\d+) beats", output, re.M):
         if half is None and int(match.group(2)) >= beats // 2:
             half = int(match.group(1))
-    print(f"clean copy: {verdict}")
+    print(f"clean copy: {verdict}", flush=True)
     if verdict != "GATE REPLAY: PASS" or half is None:
         sys.exit("FAIL gate-replay-selftest: the clean copy does not pass")
 
@@ -109,7 +109,7 @@ def main():
         verdict, _ = run(name, **edits)
         good = re.match(expected, verdict) is not None
         failed += not good
-        print(f"{'ok  ' if good else 'BAD '} {fault}: {verdict}")
+        print(f"{'ok  ' if good else 'BAD '} {fault}: {verdict}", flush=True)
 
     if failed:
         sys.exit(f"FAIL gate-replay-selftest: {failed} of {len(faults)} faults not caught as "
