@@ -414,11 +414,11 @@ beat, because only the results of real frames are sent. The RAMs are neither wri
 while ``i_rst_n`` is low, whatever the state before reset. No descriptor is accepted during
 reset (``o_desc_ready`` is low), and sets on ``i_rot_valid`` are ignored.
 
-The delay lines are not reset either. Their old words reach only the flush frame ahead of the
-first window. In a netlist simulated from X, the mapped multiplexer of the sum, the difference
-and the raw value lets unknown old bits into the words stored for the first window, which is
-cell-model pessimism, so the netlist replay starts its flops at random 0 or 1 values
-(``doc/synthesis.rst``).
+The old words of the delay lines reach only the flush frame ahead of the first window. In a
+netlist simulated from X, the mapped multiplexer of the sum, the difference and the raw value
+lets unknown old bits into the words stored for the first window. This is pessimism of the cell
+models, and ``make gate-replay`` therefore starts every flop and register-file word at a random
+0 or 1 (``doc/synthesis.rst``).
 
 Every register that holds a descriptor, a bank, a tag, a bin or a first or last mark is reset
 as well, although the RTL loads each before a valid bit lets it out. The downstream units
