@@ -13,9 +13,10 @@ Running the flow
 Three units fit the machine whole. You lay them out with ``make pnr-<unit>`` (for example
 ``make pnr-oui_cfo``). The other five are far past 40,000 cells, so blocks and a global routing
 stand in for each of them. ``make pnr-<block>`` lays out one block of a unit in full, through
-detailed routing, with the top parameters of the instance it stands for. ``make pnr-grt-<unit>`` places the whole
-unit, builds its clock tree and routes it globally, but does not route it in detail. It then
-times the placed unit at both corners with wires estimated from the global routing guides.
+detailed routing, with the top parameters of the instance it stands for.
+``make pnr-grt-<unit>`` places the whole unit, builds its clock tree and routes it globally, but
+does not route it in detail. It then times the placed unit at both corners with wires estimated
+from the global routing guides.
 
 .. list-table::
    :header-rows: 1
@@ -320,9 +321,9 @@ port. ``oui_sqrd_single`` (35,609 cells after placement) got through global rout
 ``syn/pnr/corners.tcl`` gave +389.0 ps WC setup, +27.7 ps WC hold, +1,195.2 ps BC setup and
 +27.1 ps BC hold. Its detailed routing was stopped by the kernel for lack of memory at 10.6 GB,
 with 3,283 violations left 60% into its second iteration, while other layouts and simulations
-held the rest of the machine. It has not been run again. The second table holds the whole larger units after
-placement, clock tree and global routing, timed with wires estimated from the routing guides.
-They have no detailed routes, so their DRC and unrouted nets are not known.
+held the rest of the machine. It has not been run again. The second table holds the whole
+larger units after placement, clock tree and global routing, timed with wires estimated from the
+routing guides. They have no detailed routes, so their DRC and unrouted nets are not known.
 
 .. list-table::
    :header-rows: 1
@@ -373,21 +374,19 @@ They have no detailed routes, so their DRC and unrouted nets are not known.
      - 186
      - 2.1
 
-The runs shared the machine with testbench builds, proofs and synthesis, with two to four
-OpenROAD threads each, so their minutes are long. The first run of ``oui_chest_noise`` was
-stopped by the kernel for lack of memory after 86 minutes in detailed routing, while another
-job held 12 GB, and the table gives the second run, which resumed from the global routing.
-``oui_ctl`` was laid out from the RTL before its whole-word renaming and its merged descriptor
-fill. ``oui_trk`` was laid out from the RTL before its whole-word renaming. ``oui_cfo`` was laid out
-from the RTL before its per-antenna phase accumulators, which add 76 flops. ``oui_fft_twiddle``,
-``oui_sync_acorr``, ``oui_cmul``, ``oui_det_row`` and ``oui_sqrd_single`` were laid out from the
-present RTL, which the later FFT zero gate and tone-beat register do not touch. The other
-blocks and the whole-unit runs were made from the RTL before the whole-word renaming of their
-units. Every renaming was proved equivalent with eqy or Yosys
-``equiv_*``. The ``oui_chest`` run came after its renaming but before the reset audit, which
-adds 228 reset flops to that unit and changes nothing else. ``oui_trk`` is laid out in the minimum build, where the tracking loops serve two
-streams instead of four, and so are the blocks of ``oui_sync``, ``oui_chest``, ``oui_det`` and
-``oui_sqrd``.
+The runs shared the machine with testbench builds, proofs and synthesis, with two to four OpenROAD
+threads each, so their minutes are long. The first run of ``oui_chest_noise`` was stopped by the
+kernel for lack of memory after 86 minutes in detailed routing, while another job held 12 GB, and
+the table gives the second run, which resumed from the global routing. ``oui_ctl`` was laid out from
+the RTL before its whole-word renaming and its merged descriptor fill. ``oui_trk`` was laid out from
+the RTL before its whole-word renaming. ``oui_cfo`` was laid out from the RTL before its per-antenna
+phase accumulators, which add 76 flops. ``oui_fft_twiddle``, ``oui_sync_acorr``, ``oui_cmul``,
+``oui_det_row`` and ``oui_sqrd_single`` were laid out from the present RTL. The other blocks and the
+whole-unit runs were made from the RTL before the whole-word renaming of their units. Every renaming
+was proved equivalent with eqy or Yosys ``equiv_*``. The ``oui_chest`` run came after its renaming
+but before the reset audit, which adds 228 reset flops to that unit and changes nothing else.
+``oui_trk`` is laid out in the minimum build, where the tracking loops serve two streams instead of
+four, and so are the blocks of ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd``.
 
 The estimate from the global routing guides is close to the routed result. For ``oui_trk``,
 ``syn/pnr/corners.tcl`` gives +794.2 ps WC setup and +61.0 ps WC hold on the global routing of
