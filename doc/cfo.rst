@@ -145,9 +145,10 @@ leave the table. Cycles are counted from ``i_in_valid`` of the sample.
    * - 12
      - ``o_rot_valid``
 
-The last slot of a sample ends in cycle 11, before the slots of the next sample start in cycle
-12 at the ten-cycle spacing. The assertion ``a_trig_slot`` checks that the table output lines
-up with the multiplier slots.
+The slots of a sample occupy cycles 2 to 9. At the ten-cycle spacing the next sample is
+registered in cycle 10 and its slots start in cycle 12, so the slots of two samples never
+overlap. The assertion ``a_trig_slot`` checks that the table output lines up with the multiplier
+slots.
 
 Output
 ------
