@@ -9,7 +9,9 @@ cosine four cycles later.
 
 Loads from ``oui_sync`` and trims from ``oui_trk`` change only the shared increment, and a clear
 zeroes every phase at once. The four phases are therefore always equal, and the outputs are
-the same as those of a single phase shared by the antennas.
+the same as those of a single phase shared by the antennas. The receiver's requirements call
+for a per-antenna NCO, and the separate accumulators keep that structure at the cost given
+under Registers.
 
 Ports
 -----
@@ -198,9 +200,9 @@ The unit holds these registers besides the pipelines of ``oui_sincos`` and ``oui
      - 4
      - Antenna of each product
 
-A generic Yosys synthesis of the unit alone gives 664 flops and 11,402 cells, of which the
-three phase accumulators beyond the first and the wider slot register take 76 flops and about
-600 cells.
+``make synth`` maps the unit to 13,097 cells, 1,048 more than with one phase shared by the
+antennas. The three accumulators beyond the first and the wider slot register take 76 of them
+as flops.
 
 Reset
 -----
