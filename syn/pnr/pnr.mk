@@ -40,6 +40,12 @@ PNR_PARAMS_oui_sqrd_single ?= META_W 9
 # update (about 52,000 cells) is too large to route in detail
 PNR_PARAMS_oui_cmul        ?= A_W 16 B_W 16
 
+# Flow settings of one block, as make assignments
+# Repair hold of oui_cmul to 40 ps rather than 10 ps. Its fast-corner clock tree is about
+# 51 ps, shorter than the 70 ps of the port clock, and with 10 ps its registered outputs
+# failed port hold at BC by 4.1 ps after routing.
+PNR_VARS_oui_cmul          ?= HOLD_SLACK_MARGIN=40
+
 PNR_ALL = $(PNR_UNITS) $(PNR_BLOCKS)
 PNR_ANY = $(PNR_ALL) $(PNR_LARGE)
 
@@ -47,7 +53,7 @@ PNR_ANY = $(PNR_ALL) $(PNR_LARGE)
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath syn/pnr/config.mk) OUI_UNIT=$(1) \
            OUI_FLIST=$(FLIST_$(PNR_BUILD_$(1))) FLOW_VARIANT=$(2) \
-           VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))" NUM_CORES=$(PNR_CORES)
+           VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))" NUM_CORES=$(PNR_CORES) $(PNR_VARS_$(1))
 
 PNR_CHECK = @test -n "$(FLIST_$(PNR_BUILD_$(1)))" || { echo "FAIL pnr $(1): no file list for build $(PNR_BUILD_$(1))"; exit 1; }
 
