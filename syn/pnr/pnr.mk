@@ -18,7 +18,7 @@ PNR_BUILD_oui_ctl   ?= default
 
 # Blocks of the large units are laid out in full, each with the top parameters of the
 # instance it stands for
-PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul oui_sqrd_step \
+PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul \
               oui_cmul oui_sync_acorr oui_sqrd_single oui_fft_twiddle oui_det_row oui_sqrd_store
 PNR_BUILD_oui_fft_bf       ?= default
 PNR_BUILD_oui_fft_twiddle  ?= default
@@ -29,13 +29,11 @@ PNR_BUILD_oui_cmul         ?= min
 PNR_BUILD_oui_det_rotate   ?= min
 PNR_BUILD_oui_det_row      ?= min
 PNR_BUILD_oui_sqrd_cmul    ?= min
-PNR_BUILD_oui_sqrd_step    ?= min
 PNR_BUILD_oui_sqrd_single  ?= min
 PNR_BUILD_oui_sqrd_store   ?= default
 PNR_PARAMS_oui_fft_bf      ?= STAGE 2
 PNR_PARAMS_oui_fft_twiddle ?= STAGE 6
 PNR_PARAMS_oui_sqrd_cmul   ?= A_W 23 B_W 18 CONJ 0
-PNR_PARAMS_oui_sqrd_step   ?= STEP 0
 PNR_PARAMS_oui_sqrd_single ?= META_W 9
 # oui_cmul stands for one antenna of the rotation in oui_chest_update, because the whole
 # update (about 52,000 cells) is too large to route in detail
