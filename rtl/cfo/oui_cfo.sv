@@ -138,6 +138,7 @@ module oui_cfo
     end
   end
 
+  // register the sample set
   always_ff @(posedge i_clk) begin
     if (i_in_valid) data_r <= i_in_data;
   end
@@ -170,6 +171,7 @@ module oui_cfo
     end
   end
 
+  // feed the table in the first NUM_ANT slots
   assign phase_valid = |slot_r[NUM_ANT-1:0];
 
   // look up each antenna phase in turn
@@ -225,11 +227,13 @@ module oui_cfo
     end
   end
 
+  // flag the complete set
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rot_valid_r <= 1'b0;
     else rot_valid_r <= prod_valid && (prod_ant == ANT_W'(NUM_ANT - 1));
   end
 
+  // hold the index of the complete set
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rot_idx_r <= '0;
     else if (prod_valid && (prod_ant == ANT_W'(NUM_ANT - 1))) rot_idx_r <= idx_hold_r;
@@ -258,7 +262,8 @@ module oui_cfo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       trig_valid == (|slot_r[SLOT_W-1:TRIG_LATENCY]));
 
-  // every antenna holds the same phase at each sample
+  // Every antenna keeps its own accumulator for the per-antenna NCO, and the shared increment
+  // and clear keep the four phases equal at each sample.
   a_phase_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slot_r[0] |-> (phase_r == {NUM_ANT{phase_r[0]}}));
