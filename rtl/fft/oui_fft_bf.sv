@@ -56,17 +56,20 @@ module oui_fft_bf
   assign difference.re = delayed.re - lower.re;
   assign difference.im = delayed.im - lower.im;
 
+  // count the frame position
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       position_r <= FRAME_W'(stage_pos_init(STAGE));
-      valid_r <= 1'b0;
+      valid_r    <= 1'b0;
     end else begin
       if (i_valid) position_r <= position_r + 1'b1;
       valid_r <= i_valid;
     end
   end
 
-  // shift the delay line on every value
+  // Shift the delay line on every value. It has no reset, because its power-up words reach only
+  // the flush frame, and the unknown first window of a netlist simulated from X is pessimism of
+  // the cell models.
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       delay_r[0] <= second ? difference : raw;
