@@ -54,6 +54,7 @@ module oui_fft_bf_ram
   logic                       valid_r;
   level_t                     out_r;
 
+  // decode the frame position
   assign antenna      = position_r[ANT_W-1:0];
   assign set_position = position_r[FRAME_W-1:ANT_W];
   assign second       = set_position[BIN_W-1];
@@ -92,7 +93,9 @@ module oui_fft_bf_ram
     end
   end
 
-  // register the RAM word before use
+  // Register the RAM word before use. Neither the RAM nor these registers have a reset, because
+  // their power-up words reach only the flush frame, and the unknown first window of a netlist
+  // simulated from X is pessimism of the cell models.
   always_ff @(posedge i_clk) begin
     if (read_pending_r) hold_r <= level_set_t'(read_data);
     if (i_valid && (antenna == '0)) current_r <= hold_r;
@@ -107,6 +110,7 @@ module oui_fft_bf_ram
   assign difference.re = delayed.re - raw.re;
   assign difference.im = delayed.im - raw.im;
 
+  // register the output and the word to store
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       out_r <= second ? sum : delayed;
@@ -114,6 +118,7 @@ module oui_fft_bf_ram
     end
   end
 
+  // latch the write address of each set
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) write_address_r <= '0;
     else if (i_valid && (antenna == ANT_W'(NUM_ANT - 1)))
