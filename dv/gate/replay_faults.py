@@ -27,6 +27,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per replay")
     args = parser.parse_args()
 
+    # Read the recording and check its length
     beats_text = (args.record / "beats.hex").read_text().splitlines(keepends=True)
     info_text = (args.record / "info.txt").read_text()
     beats = len(beats_text) - 1
@@ -37,12 +38,12 @@ def main():
         sys.exit(f"FAIL gate-replay-selftest: {args.record} holds {beats} beats and {cycles} of "
                  f"{recorded} cycles")
 
-    # Pick a beat in the middle of a block, so that its TLAST is low
+    # Pick the middle beat, or the nearest one before it with TLAST low
     middle = beats // 2
     while beats_text[middle + 1].split()[2] != "0":
         middle -= 1
 
-    # Replay one copy of the recording, edited, the way gate-replay-rtl runs it
+    # Replay an edited copy of the recording the way gate-replay-rtl runs it
     def run(name, edit_beats=None, edit_info=None, plusargs=()):
         copy = args.work / name
         shutil.rmtree(copy, ignore_errors=True)
@@ -65,7 +66,7 @@ def main():
         verdicts = [line for line in output.splitlines() if line.startswith("GATE REPLAY:")]
         return verdicts[-1] if verdicts else "no verdict", output
 
-    # Find where half the beats are in, from the progress of the clean replay
+    # Replay a clean copy and find the cycle at which half the beats are in
     print(f"== {args.record}: {cycles} cycles, {beats} beats in {blocks} blocks", flush=True)
     verdict, output = run("clean", plusargs=("+progress=100",))
     half = None
@@ -80,13 +81,13 @@ def main():
     block_reason = r"(, \d+ blocks, \d+ expected)?\)$"
     faults = [
         ("tdata", f"TDATA bit 0 of beat {middle} inverted",
-         dict(edit_beats=lambda lines: change_beat(lines, middle, 0, lambda f: flip(f, 0))),
+         dict(edit_beats=lambda lines: change_beat(lines, middle, 0, lambda field: flip(field, 0))),
          r"GATE REPLAY: FAIL \(1 beats differ\)$"),
         ("tuser", f"TUSER bit 0 of beat {middle} inverted",
-         dict(edit_beats=lambda lines: change_beat(lines, middle, 1, lambda f: flip(f, 0))),
+         dict(edit_beats=lambda lines: change_beat(lines, middle, 1, lambda field: flip(field, 0))),
          r"GATE REPLAY: FAIL \(1 beats differ\)$"),
         ("tlast", f"TLAST of beat {middle} set",
-         dict(edit_beats=lambda lines: change_beat(lines, middle, 2, lambda f: "1")),
+         dict(edit_beats=lambda lines: change_beat(lines, middle, 2, lambda field: "1")),
          rf"GATE REPLAY: FAIL \(1 beats differ, {blocks} blocks, {blocks + 1} expected\)$"),
         ("removed", f"beat {middle} removed",
          dict(edit_beats=lambda lines: lines.pop(middle + 1)),
@@ -111,6 +112,7 @@ def main():
         failed += not good
         print(f"{'ok  ' if good else 'BAD '} {fault}: {verdict}", flush=True)
 
+    # Give the verdict of the self-test
     if failed:
         sys.exit(f"FAIL gate-replay-selftest: {failed} of {len(faults)} faults not caught as "
                  f"expected, logs in {args.work}")
