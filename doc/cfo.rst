@@ -31,15 +31,16 @@ Ports
    * - ``i_nco_clear``
      - in
      - 1
-     - With ``i_in_valid``: phase and increment to zero from this sample
+     - Zeroes every phase and the increment from this sample, when high with ``i_in_valid``
    * - ``i_nco_load``, ``i_nco_freq``
      - in
      - 1, 24
-     - With ``i_in_valid``: new increment from this sample
+     - Loads ``i_nco_freq`` as the increment from this sample, when high with ``i_in_valid``
    * - ``i_trim_valid``, ``i_trim_freq``, ``i_trim_idx``
      - in
      - 1, 24, 16
-     - Pulse from ``oui_trk``: add ``i_trim_freq`` to the increment from sample ``i_trim_idx``
+     - Pulse from ``oui_trk`` that adds ``i_trim_freq`` to the increment from sample
+       ``i_trim_idx``
    * - ``o_rot_valid``, ``o_rot_data``, ``o_rot_idx``
      - out
      - 1, ``smp_set_t``, 16
