@@ -416,9 +416,10 @@ reset (``o_desc_ready`` is low), and sets on ``i_rot_valid`` are ignored.
 
 The old words of the delay lines reach only the flush frame ahead of the first window. In a
 netlist simulated from X, the mapped multiplexer of the sum, the difference and the raw value
-lets unknown old bits into the words stored for the first window. This is pessimism of the cell
-models, and ``make gate-replay`` therefore starts every flop and register-file word at a random
-0 or 1 (``doc/synthesis.rst``).
+lets unknown old bits into the words stored for the first window, and the tones of the first
+symbol were unknown in ``make gate-replay-x``. This is pessimism of the cell models, and
+``make gate-replay`` therefore starts every flop and register-file word at a random 0 or 1
+(``doc/synthesis.rst``).
 
 Every register that holds a descriptor, a bank, a tag, a bin or a first or last mark is reset
 as well, although the RTL loads each before a valid bit lets it out. The downstream units
