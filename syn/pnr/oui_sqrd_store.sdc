@@ -4,9 +4,12 @@ source [file join [file dirname $::env(SDC_FILE)] .. constraint.sdc]
 
 # Launch the inputs with the insertion delay of the macro clock pins instead of the
 # 70 ps of a neighbouring unit. Inside oui_sqrd they come from flops on the same tree
-# as the 32 register-file macros, and the first layout of this block reached the macro
-# clock pins after about 440 ps at WC (350 ps at BC), so the shared latency failed
-# every write-data hold check by about 300 ps.
+# as the 32 register-file macros, so the shared latency failed every write-data hold
+# check by about 300 ps once the tree was built.
+# The clock tree step estimates that insertion delay from placement, at 440 ps (WC) in
+# the first floorplan and 370 ps in the present one. Global routing puts the macro clock
+# pins at 150 to 270 ps, but a latency that small would make the clock tree step repair
+# hold violations that routing does not confirm.
 set macro_latency 440
 set launch_shift [expr {$macro_latency - $tree_latency}]
 set_input_delay -clock $io_clk_name -max [expr {$io_max_delay + $launch_shift}] $data_inputs
