@@ -46,9 +46,12 @@ PNR_PARAMS_oui_cmul        ?= A_W 16 B_W 16
 PNR_VARS_oui_cmul          ?= HOLD_SLACK_MARGIN=40
 
 # oui_sqrd_store times its inputs against the clock of its macros, in its own SDC, and
-# gives its 32 macros 10 um channels for the 200 pins on one edge of each. The first
-# layout packed them 4 um apart and global routing overflowed between them. The flow
+# gives its 32 macros 10 um channels for the 200 pins on one edge of each. Earlier
+# layouts packed them 4 um apart and global routing overflowed between them. The flow
 # reads the synthesis clock period from the SDC, which no longer states it.
+# Note that its detailed routing does not fit this machine. The router grew by about
+# 4 GB for every tenth of its first pass and was stopped at 12 GB, so only
+# make pnr-grt-oui_sqrd_store completes.
 PNR_PERIOD := $(shell sed -nE 's/^set\s+clk_period\s+([0-9]+).*/\1/p' syn/constraint.sdc)
 PNR_VARS_oui_sqrd_store    ?= SDC_FILE=$(abspath syn/pnr/oui_sqrd_store.sdc) \
                               ABC_CLOCK_PERIOD_IN_PS=$(PNR_PERIOD) \
