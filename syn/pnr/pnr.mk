@@ -19,7 +19,9 @@ PNR_BUILD_oui_ctl   ?= default
 # Blocks of the large units are laid out in full, each with the top parameters of the
 # instance it stands for
 PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul \
-              oui_cmul oui_sync_acorr oui_sqrd_single oui_fft_twiddle oui_det_row oui_sqrd_store
+              oui_cmul oui_sync_acorr oui_sqrd_single oui_fft_twiddle oui_det_row
+# Blocks whose detailed routing does not fit this machine, placed and routed globally only
+PNR_GRT_BLOCKS ?= oui_sqrd_store
 PNR_BUILD_oui_fft_bf       ?= default
 PNR_BUILD_oui_fft_twiddle  ?= default
 PNR_BUILD_oui_sync_fcfo    ?= min
@@ -58,7 +60,8 @@ PNR_VARS_oui_sqrd_store    ?= SDC_FILE=$(abspath syn/pnr/oui_sqrd_store.sdc) \
                               CORE_UTILIZATION=25 MACRO_PLACE_HALO="5 3"
 
 PNR_ALL = $(PNR_UNITS) $(PNR_BLOCKS)
-PNR_ANY = $(PNR_ALL) $(PNR_LARGE)
+PNR_GRT = $(PNR_LARGE) $(PNR_GRT_BLOCKS)
+PNR_ANY = $(PNR_ALL) $(PNR_GRT)
 
 # $(1) unit or block, $(2) flow variant
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
@@ -80,10 +83,10 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
 
-# Place and globally route every large unit whole
+# Place and globally route every large unit whole, and the blocks too large to route in detail
 pnr-grt:
 	@status=0; \
-	for unit in $(PNR_LARGE); do \
+	for unit in $(PNR_GRT); do \
 	  $(MAKE) --no-print-directory pnr-grt-$$unit || { echo "FAIL pnr $$unit: global routing stopped"; status=1; }; \
 	done; \
 	$(MAKE) --no-print-directory pnr-report-grt || status=1; \
@@ -123,4 +126,4 @@ pnr-report:
 	python3 scripts/pnr_report.py --dir $(PNR_DIR) $(foreach u,$(PNR_ALL),$(u):$(PNR_BUILD_$(u)))
 
 pnr-report-grt:
-	python3 scripts/pnr_report.py --dir $(PNR_DIR) --stage grt $(foreach u,$(PNR_LARGE),$(u):$(PNR_BUILD_$(u)))
+	python3 scripts/pnr_report.py --dir $(PNR_DIR) --stage grt $(foreach u,$(PNR_GRT),$(u):$(PNR_BUILD_$(u)))
