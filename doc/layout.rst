@@ -41,13 +41,10 @@ from the global routing guides.
    * - ``oui_sqrd``
      - ``oui_sqrd_cmul`` (``A_W`` 23, ``B_W`` 18)
      - The 23x18 complex product of the column update, split over two stages
-   * - ``oui_sqrd``
-     - ``oui_sqrd_step`` (``STEP`` 0)
-     - Column step 0 with its coefficient module, the largest step of the unit
    * - ``oui_fft``
      - ``oui_fft_twiddle`` (``STAGE`` 6)
-     - Holds the worst path of ``oui_fft`` in the synthesis before the zero gate of the delay
-       lines, from the operand register into the split low product
+     - Holds the worst path of ``oui_fft``, from the operand register into the split low
+       product
    * - ``oui_sync``
      - ``oui_sync_acorr``
      - Holds the worst path of ``oui_sync``, from the slot select into the complex product
@@ -62,9 +59,14 @@ from the global routing guides.
      - ``oui_sqrd_single`` (``META_W`` 9)
      - Holds the worst path of ``oui_sqrd`` in the minimum build, from the H read port into
        the squares
+   * - ``oui_sqrd``
+     - ``oui_sqrd_store`` (default build), placed and routed globally only
+     - Holds the worst path of ``oui_sqrd`` in the default build, from the tone port into the
+       read address of a QR-store macro
 
-``make pnr`` lays out the three whole units and the eleven blocks, and
-``make pnr-grt`` runs the global routing of the five large units. Each run is built in
+``make pnr`` lays out the three whole units and ten of the blocks, and ``make pnr-grt`` runs
+the global routing of the five large units and of ``oui_sqrd_store``
+(``PNR_GRT_BLOCKS``), whose detailed routing does not fit this machine. Each run is built in
 ``build/pnr/<unit>`` with the flow variant named after its build (``-grt`` added for global
 routing), so the results of ``oui_trk`` are in ``build/pnr/oui_trk/results/asap7/oui_trk/min``.
 After the flow, the target times the design at both corners with ``syn/pnr/corners.tcl``,
@@ -85,12 +87,17 @@ Yosys step, which is enough to learn the cell count.
      - Units that ``make pnr`` lays out whole
    * - ``PNR_BLOCKS``
      - Blocks that ``make pnr`` lays out for the large units
+   * - ``PNR_GRT_BLOCKS``
+     - Blocks that ``make pnr-grt`` places and routes globally only
    * - ``PNR_LARGE``
      - Units that ``make pnr-grt`` places and routes globally
    * - ``PNR_BUILD_<name>``
      - ``default`` or ``min`` (``rtl/oui_rx_min.f``)
    * - ``PNR_PARAMS_<name>``
      - Top parameters of a block, as name and value pairs
+   * - ``PNR_VARS_<name>``
+     - Flow variables of one run, as make assignments (``HOLD_SLACK_MARGIN=40`` for
+       ``oui_cmul``)
    * - ``PNR_CORES``
      - Threads given to OpenROAD, 4 by default
 
@@ -123,7 +130,7 @@ The port delays refer to a virtual clock, ``core_io_clk``, with a source latency
 Note that a unit's neighbours sit on the same clock tree. Timed against an ideal clock at the
 port, every input that is registered directly fails hold by about the insertion delay once
 the tree is built, and the hold repair in ``oui_ctl`` gave up after 1,651 buffers. The 70 ps is
-the fast-corner insertion delay of the ``oui_cfo`` layout. The slow-corner tree is longer
+the fast-corner insertion delay of the first ``oui_cfo`` layout. The slow-corner tree is longer
 (about 120 ps), which costs input hold slack at WC and is repaired by the flow. Before the
 clock tree is built, ``core_clk`` carries the same 70 ps as ideal latency, so synthesis
 timing is not changed by the virtual clock.
@@ -158,30 +165,30 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - Peak GB
    * - ``oui_ctl``
      - default
-     - 8,296
+     - 7,904
      - 7
-     - 7,115
-     - 1,336.4
-     - 48.2
-     - 1,680.3
-     - 24.8
+     - 7,110
+     - 1,267.9
+     - 29.5
+     - 1,648.1
+     - 10.5
      - 0
      - 0
-     - 23
-     - 4.1
+     - 52
+     - 3.9
    * - ``oui_cfo``
      - default
-     - 11,495
+     - 12,370
      - 0
-     - 3,516
-     - 714.3
-     - 36.0
-     - 1,392.2
-     - 9.4
+     - 3,776
+     - 757.9
+     - 48.2
+     - 1,435.5
+     - 11.2
      - 0
      - 0
-     - 111
-     - 3.9
+     - 79
+     - 4.1
    * - ``oui_trk``
      - min
      - 39,676
@@ -236,16 +243,16 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 4.1
    * - ``oui_sync_fcfo``
      - min
-     - 7,758
+     - 7,729
      - 2
-     - 3,763
-     - 623.0
-     - 23.3
-     - 1,574.8
-     - 25.9
+     - 3,733
+     - 628.8
+     - 38.7
+     - 1,556.7
+     - 21.6
      - 0
      - 0
-     - 52
+     - 35
      - 3.1
    * - ``oui_chest_noise``
      - min
@@ -262,17 +269,17 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 5.9
    * - ``oui_cmul`` (16x16)
      - min
-     - 7,785
+     - 7,959
      - 0
      - 2,396
-     - 447.2
-     - 45.9
-     - 1,261.6
-     - -4.1
+     - 448.6
+     - 73.9
+     - 1,266.1
+     - 24.3
      - 0
      - 0
-     - 71
-     - 2.7
+     - 34
+     - 3.3
    * - ``oui_fft_twiddle``
      - default
      - 7,500
@@ -312,18 +319,57 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 0
      - 135
      - 10.7
+   * - ``oui_sqrd_single``
+     - min
+     - 35,609
+     - 0
+     - 11,466
+     - 419.9
+     - 53.8
+     - 1,243.3
+     - 24.2
+     - 0
+     - 0
+     - 121
+     - 10.4
 
-Every complete layout meets every goal but one. ``oui_cmul`` misses BC hold by 4.1 ps on the
-path from its output flop ``o_p_im[8]`` to its port, because the fast-corner clock tree of so
-small a block is about 51 ps, shorter than the 70 ps of the virtual clock, and the flow did not
-repair it. Inside ``oui_chest`` the same flop feeds a register of ``oui_chest_update``, not a
-port. ``oui_sqrd_single`` (35,609 cells after placement) got through global routing, where
-``syn/pnr/corners.tcl`` gave +389.0 ps WC setup, +27.7 ps WC hold, +1,195.2 ps BC setup and
-+27.1 ps BC hold. Its detailed routing was stopped by the kernel for lack of memory at 10.6 GB,
-with 3,283 violations left 60% into its second iteration, while other layouts and simulations
-held the rest of the machine. It has not been run again. The second table holds the whole
-larger units after placement, clock tree and global routing, timed with wires estimated from the
-routing guides. They have no detailed routes, so their DRC and unrouted nets are not known.
+Every complete layout meets every goal. ``oui_cmul`` repairs hold to a 40 ps margin instead of
+the 10 ps of the other runs (``PNR_VARS_oui_cmul`` in ``syn/pnr/pnr.mk``). The fast-corner clock
+tree of so small a block is about 51 ps, shorter than the 70 ps of the virtual clock, and with
+10 ps its output flop ``o_p_im[8]`` missed port hold at BC by 4.1 ps after routing. Inside
+``oui_chest`` that flop feeds a register of ``oui_chest_update``, not a port. The first layout
+of ``oui_sqrd_single`` was stopped by the kernel for lack of memory in detailed routing at
+10.6 GB, while other jobs held the rest of the machine, and the table gives the second run. Its
+worst WC path runs from the H input into the squares (``i_h[115]`` to ``square_r[222]``), the
+same kind of path as the worst path of ``oui_sqrd`` in ``make synth``, and that path itself
+(``i_h[67]`` to ``square_r[184]``) has +677.0 ps at WC and +1,371.3 ps at BC in the routed
+block.
+
+``oui_sqrd_store`` (6,355 cells and 32 macros after its own synthesis, default build) holds the
+default build's worst path of ``oui_sqrd`` whole, from ``i_rd_tone[1]`` to the read address of
+a QR-store macro. Its first two layouts failed. The first stopped in clock-tree synthesis when
+hold repair reached its buffer limit after 2,636 buffers with -301.8 ps left, because the
+block's input ports drive the write data of its macros directly and were timed against the
+70 ps of the virtual clock, while the macro clock arrives about 300 ps later. The second
+skipped hold repair (``HOLD_SLACK_MARGIN=-400`` on the command line) and stopped in global
+routing with 18 overflowed edges in the 4 um channels between the macros.
+
+The block now has its own SDC, ``syn/pnr/oui_sqrd_store.sdc``, which launches the inputs at
+440 ps, the insertion delay that the clock-tree step estimates at the macros, because inside
+``oui_sqrd`` they come from flops on the same tree. Its macros are placed with a 5 um halo on
+their pin sides (10 um channels) in a core at 25% utilization (``PNR_VARS_oui_sqrd_store``).
+With these settings the block needs no hold repair, and global routing ends without overflow
+at +889.8 ps WC setup and +52.2 ps BC hold (second table). Its detailed routing does not fit
+this machine. In the third run the router grew by about 4 GB for every tenth of its first pass
+and was stopped at 12 GB, so ``make pnr-grt`` runs the block and ``make pnr`` does not. After
+global routing the macro clock pins see 150 to 270 ps at WC, so the 440 ps launch overstates
+the input hold slack. Timed by hand with each input launched at its macro's routed clock
+arrival, outside any make target, the worst input hold slack was still positive (about +44 ps
+at WC and +20 ps at BC).
+
+The second table holds the whole larger units after placement, clock tree and global routing,
+timed with wires estimated from the routing guides, and ``oui_sqrd_store``. They have no
+detailed routes, so their DRC and unrouted nets are not known.
 
 .. list-table::
    :header-rows: 1
@@ -373,20 +419,39 @@ routing guides. They have no detailed routes, so their DRC and unrouted nets are
      - 26.0
      - 186
      - 2.1
+   * - ``oui_sqrd_store``
+     - default
+     - 12,341
+     - 32
+     - 39,126
+     - 889.8
+     - 103.5
+     - 1,175.1
+     - 52.2
+     - 17
+     - 1.1
 
-The runs shared the machine with testbench builds, proofs and synthesis, with two to four OpenROAD
-threads each, so their minutes are long. The first run of ``oui_chest_noise`` was stopped by the
-kernel for lack of memory after 86 minutes in detailed routing, while another job held 12 GB, and
-the table gives the second run, which resumed from the global routing. ``oui_ctl`` was laid out from
-the RTL before its whole-word renaming and its merged descriptor fill. ``oui_trk`` was laid out from
-the RTL before its whole-word renaming. ``oui_cfo`` was laid out from the RTL before its per-antenna
-phase accumulators, which add 76 flops. ``oui_fft_twiddle``, ``oui_sync_acorr``, ``oui_cmul``,
-``oui_det_row`` and ``oui_sqrd_single`` were laid out from the present RTL. The other blocks and the
-whole-unit runs were made from the RTL before the whole-word renaming of their units. Every renaming
-was proved equivalent with eqy or Yosys ``equiv_*``. The ``oui_chest`` run came after its renaming
-but before the reset audit, which adds 228 reset flops to that unit and changes nothing else.
-``oui_trk`` is laid out in the minimum build, where the tracking loops serve two streams instead of
-four, and so are the blocks of ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd``.
+The runs shared the machine with testbench builds, proofs, synthesis and gate-level
+simulations, with two to four OpenROAD threads each, so their minutes are long. The first run
+of ``oui_chest_noise`` was stopped by the kernel for lack of memory after 86 minutes in
+detailed routing, and the table gives the second run, which resumed from the global routing.
+The detailed routing of ``oui_cfo`` was stopped once after 41 minutes to free memory for a
+gate-level simulation and run again from the global routing, and its minutes count the second
+run only.
+
+``oui_ctl``, ``oui_cfo``, ``oui_sync_fcfo``, ``oui_cmul`` and ``oui_sqrd_single`` were laid out
+from the present RTL, and so were ``oui_fft_twiddle``, ``oui_sync_acorr`` and ``oui_det_row``,
+whose RTL has not changed since. ``oui_fft_bf``, ``oui_det_rotate``, ``oui_sqrd_cmul`` and
+``oui_chest_noise`` were laid out before the whole-word renaming of their modules, which eqy or
+Yosys ``equiv_*`` proved equivalent, and have not changed since. ``oui_trk`` was laid out from
+the RTL before its whole-word renaming and its reset audit, which adds reset flops and changes
+nothing else. The whole-unit runs were made before the reset audit too, and all but
+``oui_chest`` before the renaming of their units. The ``oui_det`` run also predates its smaller
+cancellation stages.
+
+``oui_trk`` is laid out in the minimum build, where the tracking loops serve two streams instead
+of four, and so are the blocks of ``oui_sync``, ``oui_chest``, ``oui_det`` and ``oui_sqrd``
+other than the QR store.
 
 The estimate from the global routing guides is close to the routed result. For ``oui_trk``,
 ``syn/pnr/corners.tcl`` gives +794.2 ps WC setup and +61.0 ps WC hold on the global routing of
@@ -397,15 +462,18 @@ Units not laid out whole
 
 No unit larger than ``oui_trk`` is routed in detail whole. Detailed routing of ``oui_trk``
 took 11.8 GB for 39,676 cells, and the larger units have 63,233 to 922,734 cells after
-``make synth``, so their detailed routing does not fit on a 24 GB machine beside other work.
+``make synth``, so their detailed routing does not fit on this 23 GB machine beside other work.
 Each is represented by its block in the first table. ``oui_fft``, ``oui_det`` and ``oui_chest``
 are also placed and routed globally whole, with positive slack at both corners. The run of
 ``oui_sync`` was stopped in global placement after about 90 minutes, because its RTL had moved
 its detector histories into a RAM during the run, and an earlier run was stopped after about
 20 minutes for time. ``oui_sqrd`` (331,052 cells in the minimum build) has not been placed
-whole, and its column step 0 (137,245 cells) was not laid out, because that is more than three
-times the size whose detailed routing took 11.8 GB. ``oui_det_row`` (40,483 cells) peaked at
-10.7 GB in detailed routing.
+whole. Placement and global routing of ``oui_det`` (104,574 cells) took 157 minutes, so those of
+``oui_sqrd``, three times larger, were not attempted beside the other runs. Its column step 0
+(137,245 cells) holds none of the worst paths and is more than three times the size whose
+detailed routing took 11.8 GB, so it is not laid out and is not part of ``make pnr``.
+``oui_det_row`` (40,483 cells) peaked at 10.7 GB and ``oui_sqrd_single`` (35,609 cells) at
+10.4 GB in detailed routing.
 
 The table gives the size of each unit after ``make synth`` on the present RTL.
 
@@ -417,14 +485,14 @@ The table gives the size of each unit after ``make synth`` on the present RTL.
      - Cells, default build
      - Cells, minimum build
    * - ``oui_fft``
-     - 63,233 (before the zero gate)
-     - 65,439
+     - 63,233
+     - 63,233
    * - ``oui_sync``
      - 80,784
      - 80,393
    * - ``oui_chest``
-     - 127,234
-     - 96,447
+     - 127,302
+     - 96,278
    * - ``oui_det``
      - 129,077
      - 107,098
@@ -444,9 +512,8 @@ path of each unit in ``make synth`` and the block laid out for it.
      - Slack (ps)
      - Block laid out
    * - ``oui_fft``
-     - Twiddle product of stage 6 (``oui_fft_twiddle``) before the zero gate of the delay
-       lines. With the gate, the twiddle product of stage 2 (1,103.6 ps), a 16x16
-       ``oui_cmul``, which was not laid out as a block
+     - Operand register of the stage 6 twiddle multiplier into its split low product
+       (``oui_fft_twiddle``)
      - 1,080.3
      - ``oui_fft_twiddle`` (``STAGE`` 6), every goal met
    * - ``oui_sync``
@@ -456,13 +523,14 @@ path of each unit in ``make synth`` and the block laid out for it.
    * - ``oui_chest``
      - Rotation angle of ``oui_chest_cordic`` into the products of ``oui_chest_update``
      - 1,037.8
-     - ``oui_cmul`` (16x16), without the start flop, BC hold missed by 4.1 ps at a port
+     - ``oui_cmul`` (16x16), without the start flop, every goal met
    * - ``oui_det``
      - Row register into the antenna products of ``oui_det_row``
      - 721.3
      - ``oui_det_row``, every goal met
    * - ``oui_sqrd``
      - H read port into the squares of ``oui_sqrd_single``. In the default build, the tone
-       port into the read address of a QR-store macro (814.4 ps), which was not laid out
+       port into the read address of a QR-store macro (814.4 ps)
      - 1,045.3
-     - ``oui_sqrd_single``, global routing only
+     - ``oui_sqrd_single``, every goal met. ``oui_sqrd_store`` for the default build, placed
+       and routed globally with positive slack, detailed routing does not fit this machine
