@@ -88,8 +88,8 @@ gate-replay: $(GATE_RECORD)/info.txt $(GATE_NETLIST) dv/gate/oui_gate_replay_tb.
 	@echo "== gate-replay $(GATE_BUILD): seeds $(GATE_RANDOM_SEEDS) at once, logs $(GATE_DIR)/replay_random_<seed>.log"
 	@for seed in $(GATE_RANDOM_SEEDS); do \
 	  ( ulimit -v $(GATE_REPLAY_MEM_KB); /usr/bin/time -f "run wall %e s, peak %M KB" -o $(GATE_DIR)/replay_random_$$seed.time \
-	    vvp -n $(GATE_DIR)/replay_random_$$seed.vvp +record=$(GATE_RECORD) +random_start=$$seed $(GATE_REPLAY_ARGS) \
-	    > $(GATE_DIR)/replay_random_$$seed.log 2>&1 ) & \
+	    vvp -n $(GATE_DIR)/replay_random_$$seed.vvp +record=$(GATE_RECORD) +random_start=$$seed $(GATE_REPLAY_ARGS) 2>&1 ) \
+	    | tee $(GATE_DIR)/replay_random_$$seed.log | sed -nu "s/^cycle /-- seed $$seed: cycle /p" & \
 	done; wait; \
 	rc=0; for seed in $(GATE_RANDOM_SEEDS); do \
 	  echo "-- seed $$seed: $$(grep '^GATE REPLAY:' $(GATE_DIR)/replay_random_$$seed.log || echo 'no verdict'), $$(cat $(GATE_DIR)/replay_random_$$seed.time)"; \
