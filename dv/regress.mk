@@ -19,3 +19,17 @@ regress:
 	python3 dv/tests/run_tests.py --list $(REGRESS_LIST) --known dv/tests/known_issues.txt \
 	  --build $(BUILD) --jobs $(REGRESS_JOBS) --timeout $(TB_TIMEOUT) || rc=1; \
 	exit $$rc
+
+QR_MARGIN_FIRST ?= 7001
+QR_MARGIN_SEEDS ?= 20
+QR_MARGIN_ONLY  ?=
+
+.PHONY: qr-margin
+
+# worst QR deadline margin and latency over the hardest cases and a seed range
+qr-margin:
+	@rc=0; $(MAKE) --no-print-directory -j2 $(addprefix tb-,$(TB_BUILDS)) || rc=1; \
+	python3 scripts/qr_margin.py --build $(BUILD) --first $(QR_MARGIN_FIRST) \
+	  --seeds $(QR_MARGIN_SEEDS) --jobs $(REGRESS_JOBS) --timeout $(TB_TIMEOUT) \
+	  --only '$(QR_MARGIN_ONLY)' || rc=1; \
+	exit $$rc

@@ -24,6 +24,13 @@ package oui_tests_pkg;
     return env.cfg.arg_int("gi_short", 1) != 0;
   endfunction
 
+  // Set the multipath delay spread of the next packet from +spread (ns), else keep 50 ns.
+  function automatic void arg_spread(oui_env env);
+    int spread;
+    spread = env.cfg.arg_int("spread", -1);
+    if (spread >= 0) oui_dpi_scn_delay_spread(spread);
+  endfunction
+
   // wait for n headers
   task automatic wait_headers(oui_env env, int n);
     while (env.hdr.n_decoded < n && !env.wd.fired) env.wait_cycles(1);
@@ -176,9 +183,12 @@ package oui_tests_pkg;
       oui_pkt_item pkt;
       env.cfg.bp = BP_NONE;
       env.cfg.check_latency = 1;
-      pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 12);
+      pkt = make_pkt(arg_bw40(env), arg_gi_short(env), env.cfg.arg_int("nss", MAX_STREAMS),
+                     MOD_QAM64, env.cfg.arg_int("len", 12));
       pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
-      pkt.cfo_hz = 150000;
+      pkt.cfo_hz = env.cfg.arg_int("cfo", 150000);
+      pkt.sfo_ppm_x100 = env.cfg.arg_int("sfo", 0);
+      arg_spread(env);
       env.add_packet(pkt);
       pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM64, 6);
       env.add_packet(pkt);
@@ -492,16 +502,27 @@ package oui_tests_pkg;
       env.cfg.auto_cfg = 0;
       for (int i = 0; i < 2; i++) begin
         oui_pkt_item pkt;
-        pkt = make_pkt(BW_MAX, 1, MAX_STREAMS, MOD_QAM64, 3);
+        pkt = make_pkt(arg_bw40(env), arg_gi_short(env), env.cfg.arg_int("nss", MAX_STREAMS),
+                       MOD_QAM64, 3);
         pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        pkt.cfo_hz = env.cfg.arg_int("cfo", 0);
+        pkt.sfo_ppm_x100 = env.cfg.arg_int("sfo", 0);
         pkt.gap = 1500;
+        if (env.cfg.arg_int("hdr_deadline", 0) != 0) pkt.hdr_timing = HDR_DEADLINE;
+        arg_spread(env);
         env.add_packet(pkt);
       end
     endfunction
 
     virtual task body(oui_env env);
       oui_apb_op op;
-      op = env.apb.write(oui_regs::CTRL, {28'd0, 1'b1, 1'b1, BW_MAX, 1'b1});
+      op = env.apb.write(oui_regs::CTRL, {
+                         28'd0,
+                         env.cfg.arg_int("smooth", 1) != 0,
+                         arg_gi_short(env),
+                         arg_bw40(env),
+                         1'b1
+                         });
     endtask
 
     virtual task check(oui_env env);
