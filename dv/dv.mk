@@ -4,7 +4,9 @@ TB_BUILDS     := default min
 TB_TOP        := oui_tb_top
 TB_THREADS    ?= 1
 TB_JOBS       ?= $(JOBS)
-TB_TIMEOUT    ?= 900
+# The cycle watchdog of the testbench catches a hang, so the wall-time limit of a run leaves
+# room for the 4,095-symbol runs on a loaded machine, where they passed 900 s
+TB_TIMEOUT    ?= 1800
 
 TB_SV := dv/tb/oui_sys_if.sv dv/tb/oui_smp_if.sv dv/tb/oui_llr_if.sv dv/tb/oui_hdr_if.sv \
          dv/tb/oui_apb_if.sv dv/tb/oui_probe_if.sv dv/tb/oui_dpi_pkg.sv dv/tb/oui_tb_pkg.sv \
