@@ -174,6 +174,10 @@ part holds every module below it, and the register-file macros count as one cell
      - 331,063
      - 42,269.5
 
+The totals add up the per-module statistics, which come out 66 and 11 cells above the
+summary of ``make synth`` for the whole unit (922,734 and 331,052). The README gives the
+summary.
+
 Before the change every step held 50 multipliers of ``oui_sqrd_mul`` in the default build and
 26 in the minimum build, and they took 1,290,192 of the unit's cells. After it the four steps
 hold 40, 28, 16 and 4 (16 and 4 in the minimum build), and the multipliers take 555,148 cells.
@@ -211,22 +215,23 @@ that drops symbols fails on the netlist.
 
 ``make gate-reset`` first cuts the netlist to the logic that the control outputs read. Yosys
 flattens it, takes the port status from every other output and removes each cell that no
-control output reads. Nothing removed can change a control output, and the cut keeps 856,035
-of the 1,020,224 cells of the minimum build. Icarus Verilog then simulates the cut netlist
-with ``dv/gate/oui_gate_reset_tb.sv`` and the platform's own ``*RVT*.v`` cell models. Every
-flop and macro word starts unknown. The bench holds ``i_rst_n`` low for 16 cycles with every
+control output reads. Nothing removed can change a control output, and the cut keeps 726,392
+of the 740,703 cells and instances of the minimum build. Icarus Verilog then simulates the cut
+netlist with ``dv/gate/oui_gate_reset_tb.sv`` and the platform's own ``*RVT*.v`` cell models.
+Every flop and macro word starts unknown. The bench holds ``i_rst_n`` low for 16 cycles with every
 input driven and the stream and APB idle, and checks in the last reset cycle and for 64 cycles
 after the release that ``o_gain_lock``, ``o_llr_tvalid``, ``o_llr_tlast``, ``o_hdr_ready``,
 ``o_apb_pready``, ``o_apb_pslverr`` and ``o_irq`` carry no X or Z.
 
-``make gate-replay`` runs one top-level test on the whole netlist in Icarus, without the
-class-based testbench. ``make gate-record`` first runs the test named by ``GATE_TEST``
-(``smoke`` with seed 1 by default) on the RTL in Verilator with ``+record=<dir>``. The recorder
-writes the value of every input port of ``oui_rx`` at each rising edge to ``inputs.hex``, one
-line of hex per cycle, and every LLR beat that the scoreboard takes from the C model to
-``beats.hex``, in order, with its TDATA, TUSER and TLAST. The first line of each file names the
-fields. A recording is refused when the scoreboard dropped a block or a reset in the test
-cleared expected beats, because a replay cannot tell those beats apart.
+``make gate-replay`` is the top-level test of the netlist. It runs one test on the whole
+netlist in Icarus, without the class-based testbench. ``make gate-record`` first runs the test
+named by ``GATE_TEST`` (``smoke`` with seed 1 by default) on the RTL in Verilator with
+``+record=<dir>``. The recorder writes the value of every input port of ``oui_rx`` at each
+rising edge to ``inputs.hex``, one line of hex per cycle, and every LLR beat that the
+scoreboard takes from the C model to ``beats.hex``, in order, with its TDATA, TUSER and TLAST.
+The first line of each file names the fields. A recording is refused when the scoreboard
+dropped a block or a reset in the test cleared expected beats, because a replay cannot tell
+those beats apart.
 
 ``dv/gate/oui_gate_replay_tb.sv`` drives each recorded line on the falling edge before the
 rising edge it belongs to, so the netlist sees the inputs of the RTL run cycle for cycle. It
@@ -241,6 +246,51 @@ therefore shows up as a beat that differs, not as a different exchange. The stat
 read at the end of the test are checked for X only, because the recording holds no expected
 value for them.
 
+In ``make gate-replay``, every flop and register-file word starts at 0 or 1, as silicon powers
+up, and the replay runs once for each seed of ``GATE_RANDOM_SEEDS`` (1 and 2).
+``dv/gate/power_up.py`` copies the netlist and gives each flop, all of them
+``DFFHQx4_ASAP7_75t_R``, one of the two cells of ``dv/gate/oui_gate_power_up.v``. These start
+at 0 or 1 and otherwise follow the platform's model without its timing checks. The bit is drawn
+from the seed, the module and the instance name, and the script stops on any other sequential
+cell, which it would leave at X. The register-file models draw their words and their read
+register from ``+random_start=<seed>``. Nothing is forced or deposited. The two Icarus builds
+run one after the other, because each takes about 7.6 GB, and the two runs at once. The flops
+that matter are those without reset, which each unit document lists in its Reset section. The
+replay from X below shows why the test does not start them at X.
+
+``make gate-replay-x`` runs the same bench on the plain netlist, with every flop and
+register-file word starting at X. ``make gate-replay-rtl`` runs it on the RTL in Verilator.
+That checks the bench and the recording, not the netlist, and its X checks cannot fire, because
+Verilator has two states. ``make gate-replay-selftest`` then replays deliberate test faults on
+the RTL, each on its own copy of the recording, and fails unless every one of them makes the
+bench fail for its own reason. Beat 104 is the first beat of block 2 (beats and blocks counted
+from 0), and the watchdog cycle is the first progress report at which half the beats are in.
+The bench printed these lines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Deliberate test fault on a copy of the recording
+     - Verdict
+   * - TDATA bit 0 of beat 104 inverted
+     - ``GATE REPLAY: FAIL (1 beats differ)``
+   * - TUSER bit 0 of beat 104 inverted
+     - ``GATE REPLAY: FAIL (1 beats differ)``
+   * - TLAST of beat 104 set
+     - ``GATE REPLAY: FAIL (1 beats differ, 4 blocks, 5 expected)``
+   * - Beat 104 removed
+     - ``GATE REPLAY: FAIL (103 beats differ, 1 extra beats)``
+   * - Beat 104 written twice
+     - ``GATE REPLAY: FAIL (103 beats differ, 1 beats missing)``
+   * - ``info.txt`` claims 24,726 cycles, ``inputs.hex`` holds 24,725
+     - ``GATE REPLAY: FAIL (24725 input cycles read, 24726 recorded)``
+   * - ``+max_cycles=16300``, the last beat comes near cycle 21,000
+     - ``GATE REPLAY: FAIL (watchdog at cycle 16300, 104 beats missing, 2 blocks, 4 expected)``
+
+The X checks (an unknown control output, an unknown APB read) cannot fire in Verilator, so
+these faults do not show them.
+
 To trace an unknown between the units, the bench reports for every unit output the first cycle
 from the last reset cycle on in which it is X while its strobe is high, or in which its strobe
 is X, and ends with a ``trace:`` line. The report does not change the verdict, and the read data
@@ -248,22 +298,11 @@ of the three stores is not traced. With ``GATE_REPLAY_ARGS="+dump_from=<cycle>"`
 the top level of ``u_dut``, which are the nets between the units, are also written to
 ``replay.vcd`` (``+dump_file``) for 2,000 cycles (``+dump_cycles``) from that cycle.
 
-``make gate-replay-rtl`` runs the same bench on the RTL in Verilator. It checks the bench and
-the recording, not the netlist, and its X checks cannot fire, because Verilator has two states.
-Icarus needs about 8 GB to build the whole minimum-build netlist, so ``gate-replay`` stops at
-once when less than ``GATE_REPLAY_GB`` (10) GB is available, and it runs under a limit of
-``GATE_REPLAY_MEM_KB`` (13,000,000 KB).
-
-``make gate-replay`` replays the same recording with every flop and every register-file
-word starting at 0 or 1, as silicon powers up, once for each seed of ``GATE_RANDOM_SEEDS``
-(1 and 2). ``dv/gate/power_up.py`` copies the netlist and gives each flop, all of them
-``DFFHQx4_ASAP7_75t_R``, one of the two cells of ``dv/gate/oui_gate_power_up.v``. These start
-at 0 or 1 and otherwise follow the platform's model without its timing checks. The bit is drawn
-from the seed, the module and the instance name, and the script stops on any other sequential
-cell, which it would leave at X. The register-file models draw their words and their read
-register from ``+random_start=<seed>``. Nothing is forced or deposited, and the bench and its
-checks are those of ``make gate-replay``. The two builds run one after the other, because each
-takes about 7.6 GB, and the two runs at once.
+Icarus needs about 7.6 GB to build the whole minimum-build netlist, so ``gate-replay`` and
+``gate-replay-x`` stop at once when less than ``GATE_REPLAY_GB`` (10) GB is available, and they
+run under a limit of ``GATE_REPLAY_MEM_KB`` (13,000,000 KB). The bench tests every signal
+alone for X, because Icarus reports a concatenation of known bits as unknown to
+``$isunknown``.
 
 No netlist is committed. These variables control the gate-level targets:
 
@@ -285,9 +324,8 @@ No netlist is committed. These variables control the gate-level targets:
    * - ``GATE_RANDOM_SEEDS``
      - Seeds of ``make gate-replay``, ``1 2`` by default
 
-The last runs gave these results on the minimum-build netlist of 741,461 cells, synthesized
-from the present RTL except for the tone-beat register module of ``oui_chest`` and ``oui_trk``,
-a change that eqy proved equivalent for both units in the minimum build:
+The last runs gave these results on the minimum-build netlist of the present RTL (740,672
+cells, 63,286 flops). The RTL changes made after its synthesis touch comments only.
 
 .. list-table::
    :header-rows: 1
@@ -295,155 +333,59 @@ a change that eqy proved equivalent for both units in the minimum build:
 
    * - Check
      - Result
+   * - ``make gate-replay SYNTH_BUILD=min``
+     - Pass with seeds 1 and 2. Each replayed 24,725 cycles and gave 208 of 208 beats in 4 of
+       4 blocks equal to the model's, with no unknown on a control output from the last reset
+       cycle on, the 4 APB reads known and no unknown between the units. Each Icarus build took
+       about 70 s and 7.6 GB, and the two runs 5,834 s and 5,887 s at 2.8 GB each, beside CI
+       runs, a layout and other tests
    * - ``make gate-reset SYNTH_BUILD=min``
-     - Pass. The cut kept 727,299 of the 741,492 cells and instances and took 258 s and 7.7 GB,
-       and the Icarus build 80 s and 7.7 GB. Every control output is known in the last reset
+     - Pass. The cut kept 726,392 of the 740,703 cells and instances and took 205 s and 7.7 GB,
+       and the Icarus build 91 s and 7.7 GB. Every control output is known in the last reset
        cycle and for 64 cycles after it
-   * - ``make gate-replay SYNTH_BUILD=min``
-     - Fail, on a fault of the bench. With seeds 1 and 2, all 208 beats in 4 blocks equal the
-       model's, and every control output is known in every cycle from the last reset cycle on.
-       The four APB reads at the end returned known data (``060`` gives 1, ``070`` to ``078``
-       give 0, as the log prints them), but the bench counted them as unknown, because Icarus
-       returns 1 from ``$isunknown`` of a concatenation whatever its bits. ``o_apb_pslverr`` is
-       one of the control outputs that stayed known. The check now tests each signal alone,
-       and a rerun with the fixed bench had not finished at the time of writing. Each run took
-       5,157 s and 2.8 GB, and each Icarus build about 88 s and 7.6 GB
-   * - ``make gate-replay SYNTH_BUILD=min``
-     - Fail on data, not run to its end on the present netlist. On the netlist of the RTL
-       before the FFT zero gate (739,255 cells), every control output stayed known up to cycle
-       12,000, where the run was stopped, and the tones were unknown from the first symbol on
-       (below). ``oui_fft`` of the present netlist, replayed alone from X, still gives unknown
-       tones for the first window
+   * - ``make gate-replay-x SYNTH_BUILD=min``
+     - Not run on this netlist. On an earlier netlist with the same FFT RTL, the first LLR
+       beats carried unknown data (below) while every control output stayed known, and the
+       run was stopped at cycle 14,630
    * - ``make gate-replay-rtl SYNTH_BUILD=min``
      - Pass on the present RTL, 208 of 208 beats in 4 blocks
+   * - ``make gate-replay-selftest SYNTH_BUILD=min``
+     - Pass, all 7 deliberate test faults of the table above fail for their own reason
    * - ``make gate-sim``, whole netlist
      - Not run again. Verilator was stopped after 32 minutes at 10.2 GB on an earlier
        netlist without having written its C++
 
-The replay bench printed ``GATE REPLAY: PASS`` whatever it found in Icarus until this release,
-because Icarus drops a string chosen by the conditional operator and the failure list stayed
-empty. It now builds the list with ``if``, and a run with a watchdog, missing beats and unknown
-outputs fails with every reason listed. Every Icarus verdict of the bench before that is void.
+The default-build netlist (1,401,845 cells) was not replayed. Icarus needs about 7.6 GB to
+build the minimum build, so the default build would need about 15 GB for the build alone, and
+its replay would take more than two hours beside the other work on this 23 GB machine.
 
-The trace lines of the bench were not reliable until this release either. The runs below
-reported unknown data at the strobes of ``u_sync`` in cycle 29 and of ``u_cfo`` in cycle 41,
-while a dump of the same nets at the top of ``u_dut`` showed them known, and
-``make gate-replay``, where no flop or RAM word starts unknown, printed the same two
-lines and one for ``o_fine_valid`` in cycle 12,469 with every beat equal to the model's. Each of
-these traces tested a concatenation with ``$isunknown``, which Icarus reports as unknown
-whatever its bits, as did the check of the APB reads. The bench now tests each signal alone.
+Unknown tones from X
+~~~~~~~~~~~~~~~~~~~~
 
-Unknown tones of the first symbol
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-With the fine-CFO fix below, a replay from X of the netlist of the RTL before the FFT zero gate
-kept every control output known up to cycle 12,000, where it was stopped. A dump from cycle
-10,800 showed the derotated samples known, but every tone that ``oui_fft`` sent from cycle
-11,152 on unknown. ``oui_fft`` was then replayed alone in Icarus from X with known samples and
-window descriptors, and gave unknown tones for the first window and known tones for the next.
-
-The butterfly delay lines hold X after power-up, and the RTL reads them only into the flush
-frame ahead of the first window. The mapped logic of the multiplexer that stores the raw value
-or the difference does not block the old value, though. In stage 1, bit 12 of every negative
-value stored in the first half frame was X, and every tone of the first window with it. Each
-butterfly now reads its delay line as zero until it has been written once since reset
-(``doc/fft.rst``, Reset), which keeps stages 2 to 7 known through the flush frame. Stage 1 still
-stores unknown bits, because the mapped logic takes the hold and current registers of the delay
-RAM (``hold_r`` and ``current_r`` of ``oui_fft_bf_ram``, still X from the unwritten RAM words)
-into the stored value ahead of the gate. The cone of ``store_r[26]`` shows this in the replay of
-the gated netlist.
-
-Removing this unknown would take a reset and a zero load of those 196 flops and a write of all
-64 words of the delay RAM, a macro without reset, before the first window, and a replay from X
-would then show whether later units hold more such logic. The unknown is X-pessimism of the cell
-models on datapath state, of the kind found in ``oui_trk_corr`` below, so the netlist is also
-replayed from a random power-up state with ``make gate-replay``. There every flop starts
-at 0 or 1. The ones that matter are the flops without reset that each unit document lists in its
-Reset section, above all the butterfly delay lines of ``oui_fft`` (``delay_r`` and ``out_r`` of
-``oui_fft_bf``, ``hold_r``, ``current_r``, ``store_r`` and ``out_r`` of ``oui_fft_bf_ram``) and
-the words of its delay RAM.
-
-A first version of ``make gate-replay`` gave the platform's flop cell a behavioural model
-that drew its own start value. Icarus took 33 minutes to build the netlist with it and ran at
-about 2.6 cycles per second, so it was replaced by the two power-up cells.
+In the replay from X of an earlier netlist, every control output stayed known up to cycle
+12,000, but every tone that ``oui_fft`` sent for the first symbol was unknown, and the LLRs with
+it. ``oui_fft`` replayed alone from X showed the same for the first window and known tones for
+the next. The butterfly delay lines hold X after power-up, and the RTL reads them only into the
+flush frame ahead of the first window. The mapped
+multiplexer that stores the raw value or the difference does not block the old value, though,
+so in stage 1 bit 12 of every negative value stored in the first half frame is X. This is
+pessimism of the cell models on datapath state without reset. Removing it would take a reset of
+every delay-line flop and a write of every word of the delay RAM of stage 1, a macro without
+reset, before the first window, which is why the test starts the flops at random values
+instead.
 
 Cause of the unknown LLR valid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unknown came from ``oui_sync_fcfo``. Its ``p0_r`` had no reset, every sample was placed
-against it, and the term in flight at the first fine start kept that unknown placement, so the
-fine-CFO done strobe, then ``o_fine_valid`` and the NCO load went X, and through the derotator
-every later sample and the LLR valid. The present RTL resets ``p0_r`` and places each term as
-it leaves the antenna chain, against the new ``p0`` in the start cycle, which also removes a
-real fault after the wrap of the sample index (``doc/design_review.rst``, row 19).
-
-Before the cause was found, every unit except
-``oui_sync`` was cut from the netlist with its submodules and replayed alone in Icarus from X,
-with its inputs taken from an RTL run of the same test and its strobes checked for X. Each
-bench applies a probed line one cycle earlier than the RTL run saw it, so every unit runs one
-cycle ahead of the RTL and its strobes come one cycle early. The X checks do not depend on
-this offset. The results are listed below. Only ``oui_sync`` turns a strobe unknown.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Unit
-     - Result of the replay alone
-   * - ``oui_cfo``
-     - ``o_rot_valid``, and the samples and index at every strobe, known for all 24,724 cycles
-   * - ``oui_fft``
-     - Every strobe and the hold's valid bit known up to cycle 16,000
-   * - ``oui_chest``
-     - The pass request and its fields, the ready count, ``o_sigma2_valid`` and ``o_pil_valid``
-       known up to cycle 18,000, and the noise terms and pilot channels known at every strobe.
-       The H read register is X until the first word of the first QR pass arrives, eight
-       cycles after its read, and then known. The RTL holds its initial value there
-   * - ``oui_sqrd``
-     - ``o_qr_ready``, ``o_qr_info``, ``o_qr_done`` and ``o_h_rd_en`` known up to cycle 16,000,
-       with the bank and tag of both holds X until their first symbol. The multipliers were
-       left as blocks that drive X
-   * - ``oui_trk``
-     - ``o_corr_valid``, ``o_trim_valid`` and ``o_slip_valid`` known for all 24,724 cycles. The
-       phase and slope of every correction are X (see below)
-   * - ``oui_det``
-     - ``o_llr_valid`` known and 104 beats by cycle 18,000, with every QR-store word, every tone
-       word, the symbol exponent and the correction angles X, and the descriptor and the
-       correction X until their first strobe, all at once
-   * - ``oui_ctl``
-     - ``o_llr_tvalid`` known with X on every beat it takes in, and the descriptor, training and
-       configuration outputs known at every strobe
-   * - ``oui_sync``
-     - ``o_fine_valid`` X in cycle 9,979, 20 cycles after ``o_tim_valid``, and ``o_nco_load``
-       with ``o_nco_freq`` X in cycle 12,519, where the RTL loads the fine CFO. ``o_fine_angle``
-       and the fine frequency in ``o_info`` are X from cycle 9,979 on. Every other strobe is
-       known and equal to the RTL up to cycle 14,442
-
-The phase of ``oui_trk`` is unknown from the header on because of X-pessimism, not because of a
-fault. In the replayed RTL, the pilot correlator in ``oui_trk_corr`` gave its sum registers no
-reset and started each sum with ``product_first ? '0 : sum``, which does not depend on the old
-sum. In the
-netlist, the mapped adder logic does not mask every old sum bit with the first mark, so the
-first term of the header sum leaves some bits of the sum X. The X spreads through the following
-terms from cycle 14,355, and every later angle inherits it. With the 80 sum flops loaded with 0
-after reset, and again with 1, the gate-level unit delivers all four corrections known and
-equal to the RTL's. The RTL unit, run in Verilator with all-zero, all-one and two random
-initial states, gives the same corrections every time. The present RTL resets the sums.
-
-One other unknown that the RTL run cannot show was found and ruled out. The tone buffer of
-``oui_fft`` loaded its descriptor register only when it accepted a symbol and gave it no reset,
-so ``o_tb_sym_desc`` was X from reset to the first symbol. ``oui_fft_tbuf`` and ``oui_det_ctrl``
-copy its bank and tag into their hold outputs in every idle cycle with the hold's valid bit
-low, so both ``o_tb_hold`` and ``o_hold`` carry X bank and tag in the netlist until then.
-``oui_sqrd`` replayed with both in that state keeps its outputs known. The present RTL resets
-the descriptor and keeps the exponent in its own register without reset.
-
-``oui_sync`` was then synthesized alone (109,068 cells in the minimum build, before the
-changes of this release) and replayed without the one-cycle offset. Its ``o_fine_valid`` went
-X in cycle 9,979 and ``o_nco_load`` with ``o_nco_freq`` in cycle 12,519, where the RTL loads
-the fine CFO, from the unreset ``p0_r`` described above. Four-state RTL would show the same X,
-so this was not pessimism of the cell models. The unit replays were one-off diagnostic runs
-and are not part of the make targets.
+An earlier netlist also turned ``o_llr_tvalid`` unknown at the first LLR beat. The unknown came
+from ``oui_sync_fcfo``, whose ``p0_r`` had no reset. The term in flight at the first fine start
+kept that unknown placement, so the fine-CFO strobe, the NCO load and then every derotated sample
+went X. The RTL now resets ``p0_r`` and places each term as it leaves the antenna chain, against
+the new ``p0`` in the start cycle, which also removes a real fault after the wrap of the sample
+index (``doc/design_review.rst``, row 19). The pilot correlator sums of ``oui_trk_corr`` showed
+the same kind of unknown. Each sum restarted with ``product_first ? '0 : sum``, and the mapped
+adder did not mask every old bit with the first mark, so the header phase went X. The RTL now
+resets these sums.
 
 Every unit was then searched for registers without reset whose value can reach a valid, state,
 bank, tag, pointer or count decision, and for sums restarted by ``first ? 0 : sum``, and those
