@@ -297,6 +297,9 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   The RTL and the model agree, and the packet ends with cause 2 (pre-empted). No run with 50 or
   100 ns of delay spread did this. `qr_flat_restart` (seed 7343) stays in the top-level list as
   a known failure on both builds.
+- The antenna-slot decode of `oui_cfo` has no mutant row, because the table's rows were drawn
+  before it. Its `TRIG_LATENCY` repeats the latency of `oui_sincos`, which only the assertion
+  `a_trig_slot` checks. `oui_fft_bf` has no assertions.
 - The fakeregfile macros have one Liberty file, which the layout reads for both corners, so
   their fast-corner timing is their slow-corner timing.
 - Detection at 3 dB is measured at a received SNR of 3 dB per packet. Taken as the mean SNR
