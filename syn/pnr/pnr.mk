@@ -54,7 +54,7 @@ PNR_VARS_oui_cmul          ?= HOLD_SLACK_MARGIN=40
 # Note that its detailed routing does not fit this machine. The router grew by about
 # 4 GB for every tenth of its first pass and was stopped at 12 GB, so only
 # make pnr-grt-oui_sqrd_store completes.
-PNR_PERIOD := $(shell sed -nE 's/^set\s+clk_period\s+([0-9]+).*/\1/p' syn/constraint.sdc)
+PNR_PERIOD = $(shell sed -nE 's/^set\s+clk_period\s+([0-9]+).*/\1/p' syn/constraint.sdc)
 PNR_VARS_oui_sqrd_store    ?= SDC_FILE=$(abspath syn/pnr/oui_sqrd_store.sdc) \
                               ABC_CLOCK_PERIOD_IN_PS=$(PNR_PERIOD) \
                               CORE_UTILIZATION=25 MACRO_PLACE_HALO="5 3"
