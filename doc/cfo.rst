@@ -32,10 +32,11 @@ Ports
      - in
      - 1
      - Zeroes every phase and the increment from this sample, when high with ``i_in_valid``
-   * - ``i_nco_load``, ``i_nco_freq``
+   * - ``i_nco_load``, ``i_nco_fine``, ``i_nco_freq``
      - in
-     - 1, 24
-     - Loads ``i_nco_freq`` as the increment from this sample, when high with ``i_in_valid``
+     - 1, 1, 24
+     - Loads ``i_nco_freq`` as the increment from this sample, when high with ``i_in_valid``.
+       ``i_nco_fine`` marks the fine load
    * - ``i_trim_valid``, ``i_trim_freq``, ``i_trim_idx``
      - in
      - 1, 24, 16
@@ -51,13 +52,14 @@ NCO
 
 The phase ``theta_a`` of antenna ``a`` is an unsigned 24-bit accumulator (``NCO_W``) in which
 a full turn is 2^24. The increment ``f`` is a signed 24-bit value in the same units per sample
-and is shared by the four accumulators. A flag ``loaded`` records that a load has been made
-since the last clear. The phases, the increment and the flag are zero after reset. For each
+and is shared by the four accumulators. A flag ``fine`` records that the fine load has been
+made since the last clear. The phases, the increment and the flag are zero after reset. For each
 sample ``n`` the NCO takes these steps in order:
 
 1. If ``i_nco_clear`` is high with the sample, ``f = 0``, ``theta_a[n] = 0`` for every antenna
-   and ``loaded = 0``, any pending trim is dropped, and steps 2 to 4 are skipped.
-2. If ``i_nco_load`` is high with the sample, ``f = i_nco_freq`` and ``loaded = 1``.
+   and ``fine = 0``, any pending trim is dropped, and steps 2 to 4 are skipped.
+2. If ``i_nco_load`` is high with the sample, ``f = i_nco_freq``, and ``fine = 1`` if
+   ``i_nco_fine`` is high too.
 3. If a trim is pending and ``(n - idx) mod 2^16 < 2^15``, where ``idx`` is its
    ``i_trim_idx``, then ``f = f + trim`` modulo 2^24 and the trim is no longer pending.
 4. ``theta_a[n] = (theta_a[n-1] + f) mod 2^24`` for every antenna.
@@ -68,11 +70,15 @@ on sample ``m`` gives ``theta_a[m] = theta_a[m-1] + i_nco_freq``. The assertion
 writes ``theta`` for any of them.
 
 A trim given with ``i_trim_valid`` in cycle ``t`` becomes pending in cycle ``t + 1`` only if
-``loaded`` is high then, that is after the clear or load of a sample whose ``i_in_valid`` is in
-cycle ``t``, and is dropped otherwise. A trim thus belongs to the packet whose load is in the
-NCO. A trim in the cycle of a coarse load is kept. A trim in the cycle of a clear, or after it
-and before the next load, is dropped, so the trim that ``oui_trk`` may still send for a packet
-pre-empted by a restart (``doc/trk.rst``) never reaches the next packet.
+``fine`` is high then, that is after the clear or load of a sample whose ``i_in_valid`` is in
+cycle ``t``, and is dropped otherwise. A trim in the cycle of a fine load is kept. A trim in
+the cycle of a clear, or after it and before the next fine load, is dropped. A trim thus
+belongs to the packet whose fine estimate is in the NCO. The first trim of a packet comes from
+its data symbol 0, long after its fine load in the first header symbol. The last trim of a
+packet pre-empted by a restart comes at most TRIM_BOUND samples after the restart sample
+``n_e``, while the next packet's fine load comes at least 257 samples after ``n_e``, because
+it follows the 256 samples of that packet's long training, which start after its detection. So
+that trim never reaches the next packet.
 
 A pending trim applies to sample ``m``, the first sample whose ``i_in_valid`` is in cycle
 ``t + 1`` or later and for which ``(m - i_trim_idx) mod 2^16 < 2^15``. ``i_in_valid`` of a

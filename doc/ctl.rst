@@ -158,8 +158,10 @@ Data windows follow each other by ``G + 128`` samples, ``G = 16`` when ``ctx.gi_
 and 32 otherwise. A slip request on ``i_slip_valid`` is held and carried by the next data
 descriptor presented after it, which moves that window and every later one by ``i_slip``. A
 request that arrives before the first data descriptor waits for it. A held request is dropped
-when the packet ends, and a request made while no packet is running is ignored, so a slip
-never reaches another packet. Only one request can be held. ``oui_trk`` never makes a second
+when the packet ends, and a request made while no packet is running, or before the running
+packet's header is accepted, is ignored. Slip requests come only from data symbols, which
+follow the acceptance, and those of a pre-empted packet end long before the next packet's
+header can be accepted, so a slip never reaches another packet. Only one request can be held. ``oui_trk`` never makes a second
 request while one is outstanding, and this is asserted. In normal timing the carrying symbol
 is the first one whose window has not started, because the tracking fit of symbol ``n``
 completes about 56 samples after its end while the descriptor of symbol ``n+2`` is issued at
@@ -271,6 +273,10 @@ end of the deadline cycle, or another end of the packet. A transfer is checked i
 3. ``i_hdr_nss`` is 0 or above ``MAX_STREAMS``: unsupported.
 4. ``i_hdr_len`` is 0: header invalid.
 5. Otherwise accepted. Stream count, modulation and length are kept for the packet.
+
+From the cycle after an accepted transfer until the packet ends, ``o_hdr_accepted`` is high
+and ``o_hdr_streams`` holds ``Nss - 1``. ``oui_sync`` ends its training guard with them
+(``doc/sync.rst``, Restart on a stronger packet), and the slip rule below uses the same state.
 
 Every modulation code is supported. A discarded transfer increments the discard counter and
 sets ``HDR_DISCARD`` in the interrupt status. Any other transfer ends the wait. A transfer in

@@ -392,7 +392,9 @@ Errors and collisions
    * - A packet stronger than the current one by more than ``2^RESTART_RATIO`` in power
      - The current packet is aborted as pre-empted. The gain lock is held low for
        ``AGC_SETTLE`` samples with the search off, so the AGC can set the gain for the new
-       packet, and the search then resumes on the rest of its STF (``doc/sync.rst``)
+       packet, and the search then resumes on the rest of its STF (``doc/sync.rst``). A packet
+       arriving in the MTF of the current packet is not taken, because it cannot be told from
+       the current packet's own step in power there.
    * - A symbol reaches the tone buffer while the previous one is still being read
      - The new symbol is dropped whole and the overflow flag is set. Its LLR block is missing,
        which the symbol numbers in TUSER show, and the packet goes on.
@@ -518,8 +520,9 @@ clear) and WO (write only, reads zero).
      - RW
      - 3
      - Restart ratio, live. A packet is pre-empted when the detector window power exceeds the
-       power at detection by more than a factor 2^RESTART_RATIO, and 15 turns the restart off.
-       See ``doc/sync.rst``
+       packet's restart reference by more than a factor 2^RESTART_RATIO, and 15 turns the
+       restart off. The reference is the power at detection and, from data symbol 0, the
+       packet's own data power. See ``doc/sync.rst``
    * - 0x020
      - ``AGC_SETTLE``
      - 15:0

@@ -189,10 +189,15 @@ Ports
      - out
      - 1
      - High with ``o_in_valid`` when the set is clipped
-   * - ``o_nco_clear``, ``o_nco_load``, ``o_nco_freq``
+   * - ``i_hdr_accepted``, ``i_hdr_streams``
+     - in
+     - 1, 2
+     - The header of the running packet is accepted, and its ``Nss - 1``, from ``oui_ctl``
+   * - ``o_nco_clear``, ``o_nco_load``, ``o_nco_fine``, ``o_nco_freq``
      - out
-     - 1, 1, 24
-     - NCO control, with ``o_in_valid`` of the sample they apply to
+     - 1, 1, 1, 24
+     - NCO control, with ``o_in_valid`` of the sample they apply to. ``o_nco_fine`` marks the
+       fine load
    * - ``o_gain_lock``
      - out
      - 1
@@ -235,8 +240,9 @@ is dropped and ``o_smp_err`` pulses for one cycle in the next cycle, and ``oui_c
 sticky flag. ``o_smp_clip`` is high with ``o_in_valid`` when any of the eight components of
 the set is -2048 or +2047. Strobes are ignored during reset.
 
-Every later rule is stated per sample. The only cycle-level inputs are ``i_arm`` and the live
-configuration, and the rule for each says which sample it reaches.
+Every later rule is stated per sample. The only cycle-level inputs are ``i_arm``, the header
+state from ``oui_ctl`` and the live configuration, and the rule for each says which sample it
+reaches.
 
 Auto-correlation detector
 -------------------------
@@ -358,7 +364,8 @@ NCO control
 ``doc/cfo.rst``). While the receiver searches, the NCO phase and increment are 0, so the
 derotated stream equals the input stream. A clear goes with the first sample of every new
 search, after ``i_arm``, after a false alarm and after a restart, so at detection the phase
-and increment are still 0. Two loads follow in a packet, the coarse CFO and then the fine CFO.
+and increment are still 0. Two loads follow in a packet, the coarse CFO and then the fine CFO,
+and ``o_nco_fine`` is high with the second.
 
 Coarse CFO
 ----------
@@ -506,18 +513,44 @@ can set the gain for the new packet, and the search then starts again on the res
 ``oui_ctl`` does not need to arm after a restart.
 
 The detector keeps running during a packet. Every sample ``n`` after ``n_d`` is checked until
-the packet ends, with ``ok[n]`` and ``P[n]`` of the auto-correlation detector and the power at
-detection ``P[n_d]`` (``o_info.power``):
+the packet ends, except the samples of the training guard below, with ``ok[n]`` and ``P[n]`` of
+the auto-correlation detector and the restart reference ``R``:
 
 .. code-block:: text
 
-   strong[n] = ok[n] and ((P[n] >> restart_ratio) > P[n_d])
+   strong[n] = ok[n] and ((P[n] >> restart_ratio) > R)
 
 ``restart_ratio`` is the value of ``i_cfg.restart_ratio`` in the cycle of ``o_in_valid`` of
-sample ``n``. The test holds exactly when ``P[n] >= (P[n_d] + 1) * 2^restart_ratio``, so the
-window power must exceed the power at detection by more than a factor of ``2^restart_ratio``,
-3 dB per step. ``P`` never exceeds 2^21 and ``P[n_d]`` is at least 64, so
-``restart_ratio = 15`` turns the restart off. The check does not depend on ``i_cfg.enable``.
+sample ``n``. The test holds exactly when ``P[n] >= (R + 1) * 2^restart_ratio``, so the window
+power must exceed the reference by more than a factor of ``2^restart_ratio``, 3 dB per step.
+``P`` never exceeds 2^21 and ``R`` is at least 64, so ``restart_ratio = 15`` turns the restart
+off. The check does not depend on ``i_cfg.enable``.
+
+``R`` is the power at detection ``P[n_d]`` (``o_info.power``) until the packet's own fields
+change their power. The STF, LTF and header are sent from transmit antenna 0, but the MTF and
+the data from every transmit antenna, so the packet's own window power from the MTF on can
+exceed ``P[n_d]`` by any factor, for example when the channel of transmit antenna 0 is weak.
+The reference therefore follows the packet's own fields through a training guard. With ``p``
+the packet sample of ``n`` (``n - p0`` with ``p0`` of the packet's fine timing):
+
+- The guard starts once per packet, at the first sample after ``o_tim_valid`` with
+  ``p = 576``, the first sample of the MTF.
+- It ends at sample ``z = 639 + 160 N_LTF``, which completes the first 64-sample window that
+  lies wholly in data symbol 0. ``N_LTF`` is 1, 2 or 4 for ``i_hdr_streams`` 0, 1 or 2 and 3
+  while ``i_hdr_accepted`` is high, and 4 while it is low, both read in the cycle of
+  ``o_in_valid`` of the sample. The header of a running packet is accepted by packet sample
+  751 at the latest (``doc/ctl.rst``, Header return), so ``z`` is 799, 959 or 1279 by the
+  packet's own stream count.
+- Samples ``p = 576`` to ``z`` are not checked and their restart count is 0.
+- At ``z`` the reference becomes ``R = max(P[z], 64)``, from the window power of the packet's
+  first data samples, and it keeps that value until the packet ends.
+
+The MTF symbols differ in power from each other and from the data because of the training
+cover, which is why no sample of the MTF is checked. The guard costs pre-emption in one place.
+A stronger packet whose restart count would reach ``max(plateau_len, 1)`` on a guard sample is
+not taken there, and if its samples are in the window at ``z`` the reference includes it, so it
+is not taken afterwards either and the current packet goes on. A stronger packet arriving in
+the STF, LTF, header or data from sample ``z - 63`` on still pre-empts the current packet.
 
 The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
 previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The restart

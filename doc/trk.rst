@@ -455,8 +455,9 @@ requested when the predicted slope is above half a sample. A slip of +1 does the
 
 The tracker has no view of a pre-emption, so it may still send the trim of a pre-empted
 packet's last data symbols, before or after the restart clears the NCO. The NCO drops that trim
-in both cases, because it takes a trim only while a load since the last clear is in place
-(``doc/cfo.rst``, NCO).
+in both cases, because it takes a trim only while the fine load of the current packet is in
+place (``doc/cfo.rst``, NCO). A slip request of such a symbol is ignored by ``oui_ctl``
+(``doc/ctl.rst``, Descriptors).
 
 Reset
 -----
