@@ -38,7 +38,8 @@ Ports
    * - ``o_gain_lock``
      - out
      - 1
-     - High from detection to the end or abort of the packet, for the AGC
+     - High from detection to the end or abort of the packet, for the AGC. It is the gain lock
+       of ``oui_sync`` (``doc/sync.rst``), with no further register
    * - ``o_llr_tvalid``, ``i_llr_tready``
      - out, in
      - 1, 1
@@ -325,7 +326,9 @@ LLR stream
 
 Every header and data symbol that is accepted into the tone buffer yields exactly one block of
 beats. Within a block the tones come in ascending tone order and every tone gives ``Nss``
-beats, streams 0 to ``Nss-1``. ``o_llr_tlast`` marks the last beat of the block.
+beats, streams 0 to ``Nss-1``. ``o_llr_tlast`` marks the last beat of the block. With
+``i_llr_tready`` held high, the last LLR of a symbol leaves at most 1,200 cycles after the port
+strobe of the symbol's last sample, in every mode of both builds.
 
 .. list-table::
    :header-rows: 1
@@ -354,8 +357,8 @@ Post-detection SNR
 data tones of the last symbol that ``oui_det`` finished, taken against the nearest constellation
 point in the squared units of 16 LSBs of the H word (``doc/det.rst``, Error energy). They change
 when the last beat of a symbol enters the LLR buffer. With ``i_llr_tready`` held high you can
-therefore read them after the ``o_llr_tlast`` beat of a block has left and before that of the
-next block.
+therefore read them from the ``o_llr_tlast`` beat of a block until four cycles before that of
+the next block is presented.
 
 The post-detection SNR of stream ``s`` over the data symbols of a packet is
 
@@ -431,8 +434,9 @@ You reach the registers through the APB4 port. Addresses are byte offsets and re
 ``o_apb_pready`` is high in every cycle outside reset. Address bits 1:0 and ``pprot`` are
 ignored. ``pstrb`` selects the bytes that a write changes, and a write with ``pstrb`` zero
 changes nothing. A read of an unmapped address returns zero with ``pslverr``, and a write to
-it changes nothing. A write to a read-only register is ignored and completes without error.
-Bits not listed read as zero. The timing of reads and writes is given under Register races.
+it changes nothing and also completes with ``pslverr``. A write to a read-only register is
+ignored and completes without error. Bits not listed read as zero. The timing of reads and
+writes is given under Register races.
 
 Configuration fields marked "copied" belong to the packet context, and the others are read
 live by their units. Access types are RO (read only), RW (read and write), W1C (write one to
@@ -768,8 +772,9 @@ or unsupported and in the deadline cycle on a header timeout.
      - Strobe dropped as too early
      - *T* + 1
    * - ``DROP_CNT``, ``IRQ_STATUS.OVERFLOW``
-     - Symbol dropped from the tone buffer, the cycle *D* in which ``tb_drop`` of ``oui_rx``
-       is high
+     - Symbol dropped from the tone buffer. *D* is 45 cycles after the port strobe of the
+       dropped symbol's last window sample, later when earlier sets still wait in the FFT
+       input FIFO
      - *D*
    * - ``IRQ_STATUS.LLR_OVF``
      - Beat lost at the full LLR buffer, the cycle *L* in which ``llr_valid`` of ``oui_rx`` is

@@ -91,7 +91,7 @@ precision at elaboration. For the defaults it is 32768, 19344, 10221, 5188, 2604
 
 ``o_angle`` is ``atan2(im, re)`` in units of 2^-ANGLE_W turns. ``o_mag`` is the magnitude times
 the CORDIC gain, about 1.64676 for 14 iterations, and is not compensated. For inputs of
-magnitude 2^13 or more the angle is within 2.5 LSB of the exact value. The error grows for
+magnitude 2^13 or more the angle is within 3 LSB of the exact value. The error grows for
 smaller inputs, because the shifts truncate, to about 5 LSB at 2^11 and 37 LSB at 2^8 (worst
 cases over 60,000 random inputs of the bit-exact model). Feed it values that use most of
 ``IN_W`` where the angle matters. An input of zero gives ``rnd(sum A[i], 2)``, which is 18182
@@ -345,8 +345,8 @@ the search state.
 The plateau count is 0 for a sample that is not searching or has ``ok[n] = 0``, and otherwise
 one more than the count of the previous sample, saturating at 255. The count of the sample
 before the first searching sample is taken as 0. The detection sample ``n_d`` is the first
-searching sample whose count reaches ``max(plateau_len, 1)``, with ``plateau_len`` read in the
-cycle of ``o_in_valid`` of that sample. At detection:
+searching sample whose count is at least ``max(plateau_len, 1)``, with ``plateau_len`` read in
+the cycle of ``o_in_valid`` of that sample. At detection:
 
 - ``o_det_valid`` pulses and ``o_gain_lock`` rises, 20 cycles after ``o_in_valid`` of ``n_d``.
 - ``o_info.power`` takes ``P[n_d]``, zero-extended to 32 bits.
@@ -547,17 +547,18 @@ the packet sample of ``n`` (``n - p0`` with ``p0`` of the packet's fine timing):
 
 The MTF symbols differ in power from each other and from the data because of the training
 cover, which is why no sample of the MTF is checked. The guard costs pre-emption in one place.
-A stronger packet whose restart count would reach ``max(plateau_len, 1)`` on a guard sample is
-not taken there, and if its samples are in the window at ``z`` the reference includes it, so it
-is not taken afterwards either and the current packet goes on. A stronger packet arriving in
-the STF, LTF, header or data from sample ``z - 63`` on still pre-empts the current packet.
+A stronger packet whose restart count would be at least ``max(plateau_len, 1)`` on a guard
+sample is not taken there, and if its samples are in the window at ``z`` the reference includes
+it, so it is not taken afterwards either and the current packet goes on. A stronger packet
+arriving in the STF, LTF, header or data from sample ``z - 63`` on still pre-empts the current
+packet.
 
 The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
 previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The restart
-sample ``n_r`` is the first checked sample whose count reaches ``max(plateau_len, 1)``, with
-``plateau_len`` read in the cycle of ``o_in_valid`` of ``n_r``. A sample reached by ``i_arm``
-(see below) or any later one is not checked, and neither is a sample after a false alarm at
-``n_f``.
+sample ``n_r`` is the first checked sample whose count is at least ``max(plateau_len, 1)``,
+with ``plateau_len`` read in the cycle of ``o_in_valid`` of ``n_r``. A sample reached by
+``i_arm`` (see below) or any later one is not checked, and neither is a sample after a false
+alarm at ``n_f``.
 
 Within one sample the restart check comes after the end of the plateau ``n_o`` and the
 capture of ``Cc``, and before the completion of the fine CFO sum and the fine-timing decision.
