@@ -396,8 +396,9 @@ Errors and collisions
      - The current packet is aborted as pre-empted. The gain lock is held low for
        ``AGC_SETTLE`` samples with the search off, so the AGC can set the gain for the new
        packet, and the search then resumes on the rest of its STF (``doc/sync.rst``). A packet
-       arriving in the MTF of the current packet is not taken, because it cannot be told from
-       the current packet's own step in power there.
+       arriving in the MTF of the current packet, or shortly before or after it, is not taken,
+       because it cannot be told from the current packet's own step in power there
+       (``doc/sync.rst``, Restart on a stronger packet).
    * - A symbol reaches the tone buffer while the previous one is still being read
      - The new symbol is dropped whole and the overflow flag is set. Its LLR block is missing,
        which the symbol numbers in TUSER show, and the packet goes on.
