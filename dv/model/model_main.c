@@ -251,27 +251,34 @@ static void test_fft(void) {
 
 /* Derotator against a double-precision rotation by the summed increments */
 static void test_cfo(void) {
-  char text[200];
+  char text[240];
   printf("== cfo\n");
   oui_rx_t *rx = oui_rx_new(4, 1);
   oui_rng_t rng;
   oui_rng_seed(&rng, 99);
-  const int32_t load_freq = 123457, trim_freq = -300001, reload_freq = -98765;
-  const uint32_t load_at = 40, trim_at = 300, trim_sent = 250, late_at = 500, late_sent = 520;
-  const uint32_t clear_at = 600, stale_sent = 610, stale_at = 640, reload_at = 660, kept_at = 700;
+  const int32_t coarse_freq = 45678, load_freq = 123457, trim_freq = -300001;
+  const int32_t recoarse_freq = -55555, reload_freq = -98765;
+  const uint32_t coarse_at = 20, early_sent = 30, early_at = 200, load_at = 40;
+  const uint32_t trim_at = 300, trim_sent = 250, late_at = 500, late_sent = 520;
+  const uint32_t clear_at = 600, stale_sent = 610, stale_at = 640, recoarse_at = 650;
+  const uint32_t coarse_sent = 655, coarse_trim_at = 680, reload_at = 660, kept_at = 700;
   double theta = 0.0, worst_excess = -1e9;
   int32_t freq = 0;
   for (uint32_t n = 0; n < 800; n++) {
     rx->n = n;
-    if (n == load_at) oui_cfo_load(rx, load_freq, n);
+    if (n == coarse_at) oui_cfo_load(rx, coarse_freq, 0, n);
+    if (n == load_at) oui_cfo_load(rx, load_freq, 1, n);
     if (n == clear_at) oui_cfo_clear(rx, n);
-    if (n == reload_at) oui_cfo_load(rx, reload_freq, n);
+    if (n == recoarse_at) oui_cfo_load(rx, recoarse_freq, 0, n);
+    if (n == reload_at) oui_cfo_load(rx, reload_freq, 1, n);
 
-    /* follow the expected increment, without the trim sent after the clear */
+    /* follow the expected increment, without the trims sent before a fine load */
+    if (n == coarse_at) freq = coarse_freq;
     if (n == load_at) freq = load_freq;
     if (n == trim_at) freq += trim_freq;
     if (n == late_sent + 1) freq += trim_freq;
     if (n == clear_at) freq = 0;
+    if (n == recoarse_at) freq = recoarse_freq;
     if (n == reload_at) freq = reload_freq;
     if (n == kept_at) freq += trim_freq;
     theta = n == clear_at ? 0.0 : theta + freq;
@@ -292,16 +299,19 @@ static void test_cfo(void) {
         worst_excess = e - bound;
     }
 
-    /* send one trim in time, one late, one after the clear and one with the reload */
+    /* send trims before and after the fine loads, late, and after the clear */
+    if (n == early_sent) oui_cfo_trim(rx, trim_freq, early_at);
     if (n == trim_sent) oui_cfo_trim(rx, trim_freq, trim_at);
     if (n == late_sent) oui_cfo_trim(rx, trim_freq, late_at);
     if (n == stale_sent) oui_cfo_trim(rx, trim_freq, stale_at);
+    if (n == coarse_sent) oui_cfo_trim(rx, trim_freq, coarse_trim_at);
     if (n == reload_at) oui_cfo_trim(rx, trim_freq, kept_at);
   }
   oui_rx_free(rx);
   snprintf(text, sizeof(text),
-           "load, trim at its index, late trim, trim dropped after a clear and trim kept with the "
-           "next load: largest error over the bound %.2f LSB",
+           "coarse and fine loads, trim at its index, late trim, trims dropped after a coarse "
+           "load and after a clear, trim kept with the next fine load: largest error over the "
+           "bound %.2f LSB",
            worst_excess);
   result(worst_excess <= 0.0, "cfo derotation", text);
 }
@@ -453,23 +463,15 @@ static void test_channel(void) {
   oui_stream_free(st);
 }
 
-/* Bits of every data symbol from the LLR signs, and the block structure */
-static long check_bits(const oui_run_t *run, int pkt, const oui_pkt_cfg_t *cfg, long *blocks,
-                       char *why, size_t why_len) {
-  oui_truth_t truth;
-  oui_stream_truth(run->stream, pkt, &truth);
+/* Bits of every data symbol of one tag from the LLR signs, and the block structure */
+static long check_llrs(const oui_rx_t *rx, int tag, const uint8_t *truth_bits, int n_bits,
+                       const oui_pkt_cfg_t *cfg, long *blocks, char *why, size_t why_len) {
   int m = oui_bits_per_tone(cfg->mod), ndata = oui_data_tones(cfg->bw40);
   long errors = 0, beats = 0, last_ok = 1, hdr_beats = 0;
-  int tag = -1;
-  for (long i = 0; i < oui_rx_num_recs(run->rx, OUI_REC_HDR_RET); i++) {
-    oui_rec_t rec;
-    oui_rx_rec(run->rx, OUI_REC_HDR_RET, i, &rec);
-    if (rec.pkt == pkt) tag = rec.v[0];
-  }
   *blocks = 0;
   why[0] = 0;
-  for (long i = 0; i < oui_rx_num_beats(run->rx); i++) {
-    const oui_beat_t *b = oui_rx_beat(run->rx, i);
+  for (long i = 0; i < oui_rx_num_beats(rx); i++) {
+    const oui_beat_t *b = oui_rx_beat(rx, i);
     int btag = (int)((b->user >> 22) & 0xf), hdr = (int)((b->user >> 21) & 1);
     int sym = (int)((b->user >> 9) & 0xfff), stream = (int)(b->user & 3);
     int k = (int)((b->user >> 2) & 0x7f);
@@ -488,7 +490,7 @@ static long check_bits(const oui_run_t *run, int pkt, const oui_pkt_cfg_t *cfg, 
     int expect_last = d == ndata - 1 && stream == cfg->nss - 1;
     if (b->last != expect_last) last_ok = 0;
     if (b->last) (*blocks)++;
-    const uint8_t *bits = truth.bits + ((size_t)sym * cfg->nss + stream) * truth.n_bits;
+    const uint8_t *bits = truth_bits + ((size_t)sym * cfg->nss + stream) * n_bits;
     for (int j = 0; j < m; j++) {
       int llr = llr_of(b, j);
       if (llr == 0 || (llr > 0) != (bits[d * m + j] != 0)) errors++;
@@ -502,6 +504,20 @@ static long check_bits(const oui_run_t *run, int pkt, const oui_pkt_cfg_t *cfg, 
     return -1;
   }
   return errors;
+}
+
+/* The same for a scenario packet, with the tag of its header return */
+static long check_bits(const oui_run_t *run, int pkt, const oui_pkt_cfg_t *cfg, long *blocks,
+                       char *why, size_t why_len) {
+  oui_truth_t truth;
+  oui_stream_truth(run->stream, pkt, &truth);
+  int tag = -1;
+  for (long i = 0; i < oui_rx_num_recs(run->rx, OUI_REC_HDR_RET); i++) {
+    oui_rec_t rec;
+    oui_rx_rec(run->rx, OUI_REC_HDR_RET, i, &rec);
+    if (rec.pkt == pkt) tag = rec.v[0];
+  }
+  return check_llrs(run->rx, tag, truth.bits, truth.n_bits, cfg, blocks, why, why_len);
 }
 
 /* Header return the model played against the transmitted header */
@@ -879,16 +895,31 @@ static void test_track(void) {
   }
 }
 
-/* A packet 20 dB stronger pre-empts the current one, a 3 dB step does not */
-static void test_restart(void) {
+/* Count restarts and pre-empted packet ends of a run */
+static void count_restarts(const oui_rx_t *rx, long *restarts, long *preempted, long *completed) {
+  *restarts = oui_rx_num_recs(rx, OUI_REC_RESTART);
+  *preempted = *completed = 0;
+  for (long r = 0; r < oui_rx_num_recs(rx, OUI_REC_PKT); r++) {
+    oui_rec_t rec;
+    oui_rx_rec(rx, OUI_REC_PKT, r, &rec);
+    *preempted += rec.v[1] == OUI_PKT_PREEMPTED;
+    *completed += rec.v[1] == OUI_PKT_OK;
+  }
+}
+
+/* Stronger packets in the preamble or data of another pre-empt it, weaker steps do not */
+static void test_restart_steps(void) {
   char text[400], why[160];
-  printf("== restart on a stronger packet\n");
   static const struct {
+    int nss;
     long overlap;
     double step_db;
     int restarts;
-  } cases[3] = {{200, 20.0, 1}, {1200, 20.0, 1}, {1200, 3.0, 0}};
-  for (int c = 0; c < 3; c++) {
+    const char *where;
+  } cases[6] = {{1, 200, 20.0, 1, "STF"},   {1, 1200, 20.0, 1, "data"},
+                {1, 1200, 3.0, 0, "data"},  {2, 150, 15.0, 1, "STF"},
+                {2, 500, 15.0, 1, "LTF"},   {2, 1444, 15.0, 1, "data after the guard"}};
+  for (int c = 0; c < 6; c++) {
     oui_scn_t scn;
     oui_scn_default(&scn);
     scn.seed = 23;
@@ -897,13 +928,14 @@ static void test_restart(void) {
     for (int i = 0; i < 2; i++) {
       oui_pkt_cfg_t *p = &scn.pkt[i];
       oui_pkt_default(p);
-      p->nss = 1;
+      p->nss = i ? 1 : cases[c].nss;
       p->mod = OUI_QPSK;
-      p->len = 6;
+      p->len = i ? 6 : 8;
       p->level_dbfs = -30.0 + i * cases[c].step_db;
       p->snr_db = 25.0 + i * cases[c].step_db;
       p->chan_seed = 40u + (uint32_t)i;
       p->data_seed = 50u + (uint32_t)i;
+      if (cases[c].nss > 1) p->profile = OUI_CHAN_FLAT;
     }
     scn.pkt[1].overlap = cases[c].overlap;
     oui_run_t run;
@@ -911,26 +943,319 @@ static void test_restart(void) {
       result(0, "restart", oui_model_error());
       continue;
     }
-    long restarts = oui_rx_num_recs(run.rx, OUI_REC_RESTART), preempted = 0, blocks = 0;
-    for (long r = 0; r < oui_rx_num_recs(run.rx, OUI_REC_PKT); r++) {
-      oui_rec_t rec;
-      oui_rx_rec(run.rx, OUI_REC_PKT, r, &rec);
-      preempted += rec.v[1] == OUI_PKT_PREEMPTED;
-    }
+    long restarts, preempted, completed, blocks = 0;
+    count_restarts(run.rx, &restarts, &preempted, &completed);
     int ok = restarts == cases[c].restarts && preempted == cases[c].restarts;
     if (cases[c].restarts) {
       long errors = check_bits(&run, 1, &scn.pkt[1], &blocks, why, sizeof(why));
-      ok = ok && errors == 0 && blocks == scn.pkt[1].len;
-      snprintf(text, sizeof(text), "+%.0f dB %ld sets after the STF: %ld restart, %ld pre-empted, "
-               "second packet %ld blocks, %ld bit errors%s%s", cases[c].step_db,
+      ok = ok && errors == 0 && blocks == scn.pkt[1].len && check_header(&run, 1, &scn.pkt[1]);
+      snprintf(text, sizeof(text), "+%.0f dB in the %s of %d stream%s, %ld sets after the STF: "
+               "%ld restart, %ld pre-empted, second packet %ld blocks, %ld bit errors%s%s",
+               cases[c].step_db, cases[c].where, cases[c].nss, cases[c].nss > 1 ? "s" : "",
                cases[c].overlap, restarts, preempted, blocks, errors, why[0] ? ", " : "", why);
     } else {
-      snprintf(text, sizeof(text), "+%.0f dB %ld sets after the STF: %ld restarts, %ld pre-empted",
-               cases[c].step_db, cases[c].overlap, restarts, preempted);
+      snprintf(text, sizeof(text), "+%.0f dB in the %s of %d stream%s, %ld sets after the STF: "
+               "%ld restarts, %ld pre-empted", cases[c].step_db, cases[c].where, cases[c].nss,
+               cases[c].nss > 1 ? "s" : "", cases[c].overlap, restarts, preempted);
     }
     result(ok, "restart", text);
     oui_run_free(&run);
   }
+}
+
+/* Push a word stream and answer each header from its own LLRs, as the external decoder does */
+static void push_with_headers(oui_rx_t *rx, const uint32_t (*words)[OUI_NUM_ANT], long len,
+                              int bw40) {
+  long acc[32] = {0}, beat_at = 0, det_seen = 0, det_smp = -1;
+  int ndata = oui_data_tones(bw40), answer = 0, tag = 0;
+  uint32_t info = 0;
+
+  for (long n = 0; n < len; n++) {
+    /* answer a decoded header before the next set */
+    if (answer) {
+      int ok = oui_crc8(info & 0xffffffu) == (info >> 24);
+      oui_rx_hdr(rx, tag, ok, (int)(info & 3) + 1, (int)((info >> 2) & 3),
+                 (int)((info >> 4) & 0xfff));
+      answer = 0;
+    }
+    oui_rx_push(rx, words[n]);
+
+    /* report o_det_valid between the strobes of sets n_d + 2 and n_d + 3 */
+    if (oui_rx_num_recs(rx, OUI_REC_DET) > det_seen) {
+      oui_rec_t rec;
+      oui_rx_rec(rx, OUI_REC_DET, det_seen++, &rec);
+      det_smp = (long)rec.smp;
+    }
+    if (det_smp >= 0 && n == det_smp + 2) {
+      oui_rx_det_edge(rx, (int)det_smp);
+      det_smp = -1;
+    }
+
+    /* combine the header LLRs */
+    for (; beat_at < oui_rx_num_beats(rx); beat_at++) {
+      const oui_beat_t *b = oui_rx_beat(rx, beat_at);
+      if (!((b->user >> 21) & 1)) continue;
+      int sym = (int)((b->user >> 9) & 0xfff), k = (int)((b->user >> 2) & 0x7f);
+      int d = data_index(bw40, k >= 64 ? k - 128 : k);
+      if (d < 0) continue;
+      if (sym == 0 && d == 0) memset(acc, 0, sizeof(acc));
+      int j = sym * ndata + d;
+      acc[j % 32] += oui_pn(j) ? -llr_of(b, 0) : llr_of(b, 0);
+      if (sym == 1 && b->last) {
+        info = 0;
+        for (int i = 0; i < 32; i++)
+          if (acc[i] > 0) info |= 1u << i;
+        tag = (int)((b->user >> 22) & 0xf);
+        answer = 1;
+      }
+    }
+  }
+}
+
+/*
+ * A multi-stream packet whose transmit antenna 0 is weak, alone or with a second packet on the
+ * plain unitary channel arriving at its packet sample arrive_p, step_db above its data power.
+ */
+static void weak_column_case(int bw40, int nss, int two, double step_db, long arrive_p,
+                             int preempt) {
+  char text[400], why[160];
+  const double column0_db = -12.0, level_dbfs = -21.0, noise_dbfs = -60.0;
+  const long lead = 400, tail = 1200;
+  oui_pkt_cfg_t pkt[2];
+  oui_tx_t tx[2];
+  long start[2] = {lead, lead + 384 + arrive_p};
+  double amp[2], gain0[2] = {pow(10.0, column0_db / 20.0), 1.0};
+  for (int i = 0; i < 1 + two; i++) {
+    oui_pkt_default(&pkt[i]);
+    pkt[i].bw40 = bw40;
+    pkt[i].nss = i ? 1 : nss;
+    pkt[i].mod = OUI_QPSK;
+    pkt[i].len = 6;
+    pkt[i].data_seed = (uint32_t)(61 + 8 * bw40 + 2 * nss + i);
+    if (oui_tx_build(&tx[i], &pkt[i]) != 0) {
+      result(0, "restart weak column", "transmitter rejected the packet");
+      return;
+    }
+  }
+
+  /* set the second packet's long training step_db above the first packet's data */
+  double data_power = (gain0[0] * gain0[0] + 3.0) / 4.0;
+  amp[0] = pow(10.0, level_dbfs / 20.0);
+  amp[1] = amp[0] * sqrt(data_power) * pow(10.0, step_db / 20.0);
+
+  /* apply the unitary flat channel with column 0 scaled, then noise and the ADC */
+  long len = (two ? start[1] + tx[1].n_smp : lead + tx[0].n_smp) + tail;
+  uint32_t (*words)[OUI_NUM_ANT] = malloc(sizeof(*words) * (size_t)len);
+  double sigma = pow(10.0, noise_dbfs / 20.0);
+  oui_rng_t rng;
+  oui_rng_seed(&rng, (uint64_t)(62 + 8 * bw40 + 2 * nss + two));
+  for (long n = 0; n < len; n++) {
+    oui_cpx_t adc[OUI_NUM_ANT];
+    for (int r = 0; r < OUI_NUM_ANT; r++) {
+      double complex v = 0.0;
+      for (int i = 0; i < 1 + two; i++) {
+        long k = n - start[i];
+        for (int t = 0; k >= 0 && k < tx[i].n_smp && t < OUI_NUM_ANT; t++) {
+          double complex x = tx[i].x[t][k].re + I * tx[i].x[t][k].im;
+          v += amp[i] * (t == 0 ? gain0[i] : 1.0) * cexp(-I * 2.0 * M_PI * r * t / 4.0) * x;
+        }
+      }
+      double re, im;
+      oui_rng_gauss(&rng, &re, &im);
+      v += sigma * (re + I * im);
+      adc[r].re = (int32_t)oui_sat(llround(creal(v) * 2048.0), OUI_SMP_W);
+      adc[r].im = (int32_t)oui_sat(llround(cimag(v) * 2048.0), OUI_SMP_W);
+    }
+    for (int r = 0; r < OUI_NUM_ANT; r++) words[n][r] = oui_pack_smp(adc, r);
+  }
+
+  oui_rx_t *rx = oui_rx_new(4, 1);
+  oui_cfg_t cfg;
+  oui_cfg_default(&cfg);
+  cfg.bw40 = bw40;
+  cfg.gi_short = pkt[0].gi_short;
+  oui_rx_cfg(rx, &cfg);
+  push_with_headers(rx, (const uint32_t(*)[OUI_NUM_ANT])words, len, bw40);
+
+  /* find the received packet by its accepted stream count */
+  long restarts, preempted, completed, blocks = 0, errors;
+  int received = two && preempt, tag = -1, ok;
+  count_restarts(rx, &restarts, &preempted, &completed);
+  for (long i = 0; i < oui_rx_num_recs(rx, OUI_REC_HDR_RET); i++) {
+    oui_rec_t rec;
+    oui_rx_rec(rx, OUI_REC_HDR_RET, i, &rec);
+    if (tag < 0 && rec.v[5] == OUI_HDR_R_ACCEPT && rec.v[2] == pkt[received].nss) tag = rec.v[0];
+  }
+  errors = check_llrs(rx, tag, tx[received].bits, tx[received].n_bits, &pkt[received], &blocks,
+                      why, sizeof(why));
+
+  /* check bits only where no other packet overlaps the received one */
+  if (received)
+    ok = restarts == 1 && preempted == 1 && completed == 1 && errors == 0;
+  else
+    ok = restarts == 0 && preempted == 0 && completed >= 1 && errors >= 0 && (two || errors == 0);
+  ok = ok && blocks == pkt[received].len;
+  char second[80] = "";
+  if (two)
+    snprintf(second, sizeof(second), ", +%.0f dB over its data at p = %ld", step_db, arrive_p);
+  snprintf(text, sizeof(text), "bw%d, %d streams, flat, transmit antenna 0 %+.0f dB%s: %ld "
+           "restarts, %ld completed, packet %d %ld blocks, %ld bit errors%s%s",
+           bw40 ? 40 : 20, nss, column0_db, second, restarts, completed, received, blocks, errors,
+           why[0] ? ", " : "", why);
+  result(ok, "restart weak column", text);
+  oui_rx_free(rx);
+  free(words);
+  for (int i = 0; i < 1 + two; i++) oui_tx_free(&tx[i]);
+}
+
+static void test_restart_weak_column(void) {
+  for (int bw40 = 0; bw40 < 2; bw40++)
+    for (int nss = 2; nss <= OUI_MAX_STREAMS; nss++) weak_column_case(bw40, nss, 0, 0.0, 0, 0);
+
+  /* Step the second packet's long training 6 and 15 dB above the data, so its STF adds 3 and
+     12 dB. Only the second step takes the window power past 2^3 times the data power. */
+  for (int bw40 = 0; bw40 < 2; bw40++) {
+    int nss = bw40 ? 4 : 2;
+    long arrive = bw40 ? 1400 : 1040;
+    weak_column_case(bw40, nss, 1, 6.0, arrive, 0);
+    weak_column_case(bw40, nss, 1, 15.0, arrive, 1);
+  }
+}
+
+/* Last record of a kind made before sample limit, -1 when none */
+static long last_rec_before(const oui_rx_t *rx, int kind, uint32_t limit, oui_rec_t *rec) {
+  long found = -1;
+  for (long i = 0; i < oui_rx_num_recs(rx, kind); i++) {
+    oui_rec_t r;
+    oui_rx_rec(rx, kind, i, &r);
+    if (r.smp < limit) {
+      found = i;
+      *rec = r;
+    }
+  }
+  return found;
+}
+
+/* Fine increment of a packet whose NCO holds only its coarse load from the clear on */
+static int32_t fine_without_trim(const oui_stream_t *st, uint32_t clear_at, uint32_t coarse_at,
+                                 int32_t coarse, uint32_t p0, int32_t *angle) {
+  oui_cpx_t y[OUI_FFT_N][OUI_NUM_ANT];
+  uint32_t theta = 0;
+  int32_t freq = 0;
+  int64_t f_re = 0, f_im = 0;
+
+  memset(y, 0, sizeof(y));
+  for (uint32_t n = clear_at; n <= p0 + 255; n++) {
+    uint32_t word[OUI_NUM_ANT];
+    oui_cpx_t raw[OUI_NUM_ANT], rot[OUI_NUM_ANT];
+    int32_t cs, sn;
+
+    /* step the phase with the coarse increment alone */
+    if (n == coarse_at) freq = coarse;
+    theta = n == clear_at ? 0 : (theta + (uint32_t)freq) & 0xffffffu;
+    oui_stream_set(st, (long)n, word);
+    oui_unpack_set(word, raw);
+    oui_sincos(theta, OUI_NCO_W, 16, &cs, &sn);
+    for (int a = 0; a < OUI_NUM_ANT; a++) {
+      rot[a].re = (int32_t)oui_sat(
+          oui_round_shift((int64_t)raw[a].re * cs + (int64_t)raw[a].im * sn, 15), OUI_SMP_W);
+      rot[a].im = (int32_t)oui_sat(
+          oui_round_shift((int64_t)raw[a].im * cs - (int64_t)raw[a].re * sn, 15), OUI_SMP_W);
+    }
+
+    /* sum the lag-128 products over the second long symbol */
+    if (n >= p0 + 128) {
+      int64_t re = 0, im = 0;
+      for (int a = 0; a < OUI_NUM_ANT; a++) {
+        const oui_cpx_t *d = &y[n % OUI_FFT_N][a];
+        re += (int64_t)rot[a].re * d->re + (int64_t)rot[a].im * d->im;
+        im += (int64_t)rot[a].im * d->re - (int64_t)rot[a].re * d->im;
+      }
+      f_re += oui_sat(oui_round_shift(re, 9), 17);
+      f_im += oui_sat(oui_round_shift(im, 9), 17);
+    }
+    memcpy(y[n % OUI_FFT_N], rot, sizeof(y[0]));
+  }
+  *angle = oui_cordic(f_re, f_im, 24, OUI_ANGLE_W, 14, NULL);
+  int64_t fine = ((int64_t)*angle * 2) & 0xffffff;
+  return (int32_t)(fine >= 0x800000 ? fine - 0x1000000 : fine);
+}
+
+/* The last trim of a pre-empted packet, sent after the next coarse load, never reaches it */
+static void test_restart_trim(void) {
+  char text[400], why[160];
+  oui_scn_t scn;
+  oui_scn_default(&scn);
+  scn.seed = 29;
+  scn.noise_dbfs = -55.0;
+  scn.cfg.agc_settle = 1;
+  scn.cfg.loop_gain = 0x91;
+  scn.n_pkts = 2;
+  for (int i = 0; i < 2; i++) {
+    oui_pkt_cfg_t *p = &scn.pkt[i];
+    oui_pkt_default(p);
+    p->nss = 1;
+    p->mod = OUI_QPSK;
+    p->len = i ? 6 : 12;
+    p->level_dbfs = -30.0 + i * 15.0;
+    p->snr_db = 25.0 + i * 15.0;
+    p->cfo_hz = i ? -60e3 : 90e3;
+    p->chan_seed = 70u + (uint32_t)i;
+    p->data_seed = 80u + (uint32_t)i;
+  }
+
+  /* Start the stronger packet so that the restart comes soon after a data window starts. That
+     symbol still completes and sends its trim after the next packet's coarse load. */
+  scn.pkt[1].overlap = 1500;
+  oui_run_t run;
+  if (oui_run(&scn, &run) != 0) {
+    result(0, "restart trim", oui_model_error());
+    return;
+  }
+
+  /* find the restart and the next packet's clear, coarse load, timing and fine estimate */
+  oui_rec_t restart, det, clear, coarse, tim, fine, trim;
+  int have = oui_rx_rec(run.rx, OUI_REC_RESTART, 0, &restart) == 0 &&
+             oui_rx_num_recs(run.rx, OUI_REC_RESTART) == 1 &&
+             oui_rx_rec(run.rx, OUI_REC_DET, 1, &det) == 0 &&
+             oui_rx_rec(run.rx, OUI_REC_COARSE, oui_rx_num_recs(run.rx, OUI_REC_COARSE) - 1,
+                        &coarse) == 0 &&
+             oui_rx_rec(run.rx, OUI_REC_TIM, 1, &tim) == 0 &&
+             oui_rx_rec(run.rx, OUI_REC_FINE, 1, &fine) == 0 &&
+             last_rec_before(run.rx, OUI_REC_NCO_CLEAR, det.smp, &clear) >= 0;
+  uint32_t p0 = 0, fine_load = 0;
+  if (have) {
+    p0 = tim.smp - ((tim.smp - (uint32_t)tim.v[0]) & 0xffffu);
+    fine_load = p0 + OUI_FINE_CFO_LAND;
+    have = coarse.smp > restart.smp && last_rec_before(run.rx, OUI_REC_TRIM, fine_load, &trim) >= 0;
+  }
+  if (!have) {
+    result(0, "restart trim", "the run lacks a restart, a second detection, timing or trim");
+    oui_run_free(&run);
+    return;
+  }
+
+  /* the precondition: a non-zero trim of the pre-empted packet after the next coarse load */
+  int late = trim.smp > coarse.smp && trim.v[0] != 0;
+  int32_t angle = 0;
+  int32_t expect = fine_without_trim(run.stream, clear.smp, coarse.smp, coarse.v[2], p0, &angle);
+  long blocks = 0;
+  long errors = check_bits(&run, 1, &scn.pkt[1], &blocks, why, sizeof(why));
+  snprintf(text, sizeof(text), "AGC_SETTLE 1, LOOP_GAIN 0x91: restart at set %u, coarse load at "
+           "%u, trim %d sent at %u, fine %d (angle %d) against %d (angle %d) without the trim, "
+           "second packet %ld blocks, %ld bit errors%s%s", restart.smp, coarse.smp, trim.v[0],
+           trim.smp, fine.v[3], fine.v[4], expect, angle, blocks, errors, why[0] ? ", " : "", why);
+  result(late && fine.v[3] == expect && fine.v[4] == angle && errors == 0 &&
+             blocks == scn.pkt[1].len,
+         "restart trim", text);
+  oui_run_free(&run);
+}
+
+static void test_restart(void) {
+  printf("== restart on a stronger packet\n");
+  test_restart_steps();
+  test_restart_weak_column();
+  test_restart_trim();
 }
 
 /* Detection at 3 dB and false alarms on noise */

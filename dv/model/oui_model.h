@@ -409,7 +409,7 @@ void oui_sync_arm(oui_rx_t *rx);               /* gain lock falls at once, searc
 void oui_cfo_init(oui_rx_t *rx);
 void oui_cfo_free(oui_rx_t *rx);
 void oui_cfo_clear(oui_rx_t *rx, uint32_t smp);
-void oui_cfo_load(oui_rx_t *rx, int32_t freq, uint32_t smp);
+void oui_cfo_load(oui_rx_t *rx, int32_t freq, int fine, uint32_t smp); /* fine: o_nco_fine */
 void oui_cfo_trim(oui_rx_t *rx, int32_t freq, uint32_t smp);
 void oui_cfo_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT], oui_cpx_t rot[OUI_NUM_ANT]);
 
@@ -436,6 +436,7 @@ void oui_ctl_restart(oui_rx_t *rx);
 void oui_ctl_flush(oui_rx_t *rx, const oui_desc_t *desc);
 void oui_ctl_drop(oui_rx_t *rx, const oui_desc_t *desc);
 void oui_ctl_slip(oui_rx_t *rx, int slip);
+int oui_ctl_hdr_accepted(const oui_rx_t *rx, int *streams); /* o_hdr_accepted, o_hdr_streams */
 int oui_ctl_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len);
 void oui_ctl_hdr_timeout(oui_rx_t *rx);
 int oui_ctl_ctx_open(const oui_rx_t *rx, uint32_t *det_smp); /* context awaits o_det_valid */

@@ -10,7 +10,8 @@ struct oui_cfo_state {
   int clear;
   int load;
   int32_t load_freq;
-  int loaded;
+  int load_fine;
+  int fine;
   int trim_pending;
   int32_t trim_freq;
   uint32_t trim_idx;
@@ -30,18 +31,19 @@ void oui_cfo_clear(oui_rx_t *rx, uint32_t smp) {
   oui_rec_add(rx, OUI_REC_NCO_CLEAR, 1, v);
 }
 
-void oui_cfo_load(oui_rx_t *rx, int32_t freq, uint32_t smp) {
+void oui_cfo_load(oui_rx_t *rx, int32_t freq, int fine, uint32_t smp) {
   (void)smp;
   rx->cfo->load = 1;
+  rx->cfo->load_fine = fine;
   rx->cfo->load_freq = freq;
 }
 
-/* A trim is pending from the next set on, and only for a packet whose load is in the NCO */
+/* A trim is pending from the next set on, and only for a packet whose fine load is in the NCO */
 void oui_cfo_trim(oui_rx_t *rx, int32_t freq, uint32_t smp) {
   struct oui_cfo_state *c = rx->cfo;
 
-  /* drop a trim that comes after a clear and before the next load */
-  if (!c->loaded) return;
+  /* drop a trim that comes after a clear and before the next fine load */
+  if (!c->fine) return;
   c->trim_pending = 1;
   c->trim_freq = freq;
   c->trim_idx = smp & 0xffffu;
@@ -59,12 +61,12 @@ void oui_cfo_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT], oui_cpx_t ro
   if (c->clear) {
     c->freq = 0;
     c->theta = 0;
-    c->loaded = 0;
+    c->fine = 0;
     c->trim_pending = 0;
   } else {
     if (c->load) {
       c->freq = c->load_freq;
-      c->loaded = 1;
+      if (c->load_fine) c->fine = 1;
     }
     if (c->trim_pending && ((rx->n - c->trim_idx) & 0xffffu) < 0x8000u) {
       c->freq = wrap24((int64_t)c->freq + c->trim_freq);
@@ -74,6 +76,7 @@ void oui_cfo_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT], oui_cpx_t ro
   }
   c->clear = 0;
   c->load = 0;
+  c->load_fine = 0;
 
   /* derotate every antenna */
   int32_t cs, sn, v[1 + 2 * OUI_NUM_ANT];

@@ -423,12 +423,22 @@ void oui_ctl_drop(oui_rx_t *rx, const oui_desc_t *desc) {
   (void)desc;
 }
 
+/* Ignore a slip unless a packet is running and its header is accepted */
 void oui_ctl_slip(oui_rx_t *rx, int slip) {
   struct oui_ctl_state *s = rx->ctl;
 
-  if (s->state != SEQ_RUNNING) return;
+  if (s->state != SEQ_RUNNING || !s->hdr_accepted) return;
   s->slip_held = 1;
   s->slip_value = slip;
+}
+
+/* Header state of the running packet as oui_sync sees it on the set being processed */
+int oui_ctl_hdr_accepted(const oui_rx_t *rx, int *streams) {
+  const struct oui_ctl_state *s = rx->ctl;
+  int accepted = s->state == SEQ_RUNNING && s->hdr_accepted;
+
+  if (streams) *streams = accepted ? s->nss - 1 : 0;
+  return accepted;
 }
 
 int oui_ctl_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len) {

@@ -26,6 +26,8 @@ struct oui_sync_state {
 
   /* restart on a stronger packet */
   int strong_count, restart;
+  int guard, guard_done;
+  int64_t restart_ref;
   uint32_t n_r, n_e, settle_end;
   int64_t best_m;
   int32_t coarse, fine, fine_angle;
@@ -161,6 +163,14 @@ static int32_t wrap24(int64_t v) {
 
 static uint32_t idx16(uint32_t n) { return n & 0xffffu; }
 
+/* Last guard sample z, with N_LTF from the header state of this set and 4 before acceptance */
+static uint32_t guard_end(const oui_rx_t *rx) {
+  int streams, n_ltf = 4;
+
+  if (oui_ctl_hdr_accepted(rx, &streams)) n_ltf = oui_n_ltf(streams + 1);
+  return OUI_MTF_START + OUI_MTF_LEN * (uint32_t)n_ltf + 63;
+}
+
 /* Record one sync event with the o_info it leaves */
 static void sync_rec(oui_rx_t *rx, int kind, int32_t extra) {
   struct oui_sync_state *s = rx->sync;
@@ -282,7 +292,9 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
     s->window_open = s->have_x = s->tim_done = s->fine_done = 0;
     s->coarse_cancel = 0;
     s->strong_count = s->restart = 0;
+    s->guard = s->guard_done = 0;
     s->info_power = (uint32_t)s->power;
+    s->restart_ref = s->power;
     if (rx->auto_stream) rx->pkt = oui_stream_pkt_at(rx->auto_stream, (long)n);
     set_gain_lock(rx, 1);
     sync_rec(rx, OUI_REC_DET, (int32_t)idx16(n));
@@ -300,17 +312,33 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
     int restored = s->restart && s->n_r <= s->n_d + 65;
     if (n == s->n_d + 68 && (!s->coarse_cancel || restored)) {
       s->info_coarse = s->coarse;
-      oui_cfo_load(rx, s->coarse, n);
+      oui_cfo_load(rx, s->coarse, 0, n);
       sync_rec(rx, OUI_REC_COARSE, (int32_t)idx16(n));
     }
     if (s->fine_done && n == s->p0 + OUI_FINE_CFO_LAND)
-      oui_cfo_load(rx, wrap24((int64_t)s->coarse + s->fine), n);
+      oui_cfo_load(rx, wrap24((int64_t)s->coarse + s->fine), 1, n);
   }
 
   /* look for a stronger packet on every set after detection */
   if ((s->state == ST_ACQ || s->state == ST_PACKET) && !s->restart && n != s->n_d) {
+    int guarded = 0;
+
+    /* skip the training guard, then take the data power as the reference */
+    if (s->state == ST_PACKET && !s->guard_done) {
+      uint32_t p = n - s->p0;
+      if (p == OUI_MTF_START) s->guard = 1;
+      if (s->guard) {
+        guarded = 1;
+        if (p >= guard_end(rx)) {
+          s->guard = 0;
+          s->guard_done = 1;
+          s->restart_ref = s->power > 64 ? s->power : 64;
+        }
+      }
+    }
+
     int ratio = rx->cfg.restart_ratio & 0xf;
-    int strong = ok && ((s->power >> ratio) > (int64_t)s->info_power);
+    int strong = !guarded && ok && ((s->power >> ratio) > s->restart_ref);
     s->strong_count = strong ? (s->strong_count < 255 ? s->strong_count + 1 : 255) : 0;
     if (s->strong_count >= plateau) {
       s->restart = 1;
