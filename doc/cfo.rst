@@ -75,10 +75,14 @@ cycle ``t``, and is dropped otherwise. A trim in the cycle of a fine load is kep
 the cycle of a clear, or after it and before the next fine load, is dropped. A trim thus
 belongs to the packet whose fine estimate is in the NCO. The first trim of a packet comes from
 its data symbol 0, long after its fine load in the first header symbol. The last trim of a
-packet pre-empted by a restart comes at most TRIM_BOUND samples after the restart sample
-``n_e``, while the next packet's fine load comes at least 257 samples after ``n_e``, because
-it follows the 256 samples of that packet's long training, which start after its detection. So
-that trim never reaches the next packet.
+packet pre-empted by a restart comes before sample ``n_e + 141`` reaches the NCO, where
+``n_e`` is the restart sample. Its last window is issued by ``n_e`` and so ends by sample
+``n_e + 136``, and the trim leaves ``oui_trk`` 47 cycles, less than five sample periods, after
+the port strobe of that sample (``doc/trk.rst``, Trim and slip). The assertion
+``a_trim_lead`` in ``oui_rx`` checks that every trim leaves within four samples of the end of
+its symbol's window. The next packet's fine load comes at least 257 samples after ``n_e``,
+because it follows the 256 samples of that packet's long training, which start after its
+detection. So that trim never reaches the next packet.
 
 A pending trim applies to sample ``m``, the first sample whose ``i_in_valid`` is in cycle
 ``t + 1`` or later and for which ``(m - i_trim_idx) mod 2^16 < 2^15``. ``i_in_valid`` of a
@@ -185,9 +189,9 @@ The unit holds these registers besides the pipelines of ``oui_sincos`` and ``oui
    * - ``freq_r``
      - 24
      - Shared increment
-   * - ``loaded_r``, ``trim_pend_r``, ``step_r``, ``clear_r``
+   * - ``fine_r``, ``trim_pend_r``, ``step_r``, ``clear_r``
      - 4
-     - Load flag, pending trim, phase step and clear
+     - Fine-load flag, pending trim, phase step and clear
    * - ``slot_r``
      - 8
      - One-hot slot of the sine table and the multiplier
@@ -214,7 +218,7 @@ as flops.
 Reset
 -----
 
-Reset clears the increment, the four phases, the load flag, the pending trim, the slot
+Reset clears the increment, the four phases, the fine-load flag, the pending trim, the slot
 register and every valid bit. The registers below are reset as well, although the RTL loads
 each before reading it, because a netlist that starts from X does not always mask them with the
 flag or valid bit that guards them. An unknown increment would stay in the phases until the

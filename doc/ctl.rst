@@ -434,7 +434,7 @@ The RTL checks these properties in simulation:
 * No beat is written into the full elastic buffer, and the output queue never overflows.
 * No descriptor is transferred outside the running state, and ``o_desc`` is stable while
   ``o_desc_valid`` is high and ``i_desc_ready`` low, unless the packet ends.
-* At most one slip request is held.
+* At most one slip request is held, and only while the running packet's header is accepted.
 * ``o_train_valid`` is sent at most once per packet.
 * APB4 ``penable`` follows a setup cycle and the address and controls are stable in the access
   phase.

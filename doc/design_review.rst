@@ -184,14 +184,15 @@ Cases of the second reading
        phase stayed 176 units of 2^-24 turn ahead from its coarse load on. The model had
        dropped the trim at the clear, and the LLR beats differed (minimum build, seed 5123).
      - Low
-     - A trim belongs to the packet whose coarse CFO is loaded in the NCO. ``oui_cfo`` keeps a
-       flag that a load sets and a clear lowers, and drops a trim that arrives while the flag
-       is low (``doc/cfo.rst``, NCO). The C model and the unit-test model follow the same
-       rule, and the assertion ``a_trim_loaded`` checks that a pending trim has a load behind
-       it.
+     - A trim belongs to the packet whose fine CFO is loaded in the NCO. ``oui_cfo`` keeps a
+       flag that the fine load sets and a clear lowers, and drops a trim that arrives while
+       the flag is low (``doc/cfo.rst``, NCO). The C model and the unit-test model follow the
+       same rule, and the assertion ``a_trim_fine`` checks that a pending trim has the fine
+       load behind it.
      - ``random_restart_data`` (minimum build), the ``trim_after_clear`` case of
-       ``test-unit-sync`` (trims with a clear, after it and before the next coarse load
-       dropped, a trim with the coarse load kept), and the ``cfo`` part of ``test-model``
+       ``test-unit-sync`` (trims with a clear, after it, with the next coarse load and just
+       before the fine load dropped, a trim with the fine load kept), and the ``cfo`` part of
+       ``test-model``
    * - 19
      - The fine CFO placed each sample against ``p0`` as it entered ``oui_sync_fcfo``, so the
        term still in the antenna chain at a fine start kept the previous packet's ``p0``. The

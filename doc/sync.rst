@@ -691,10 +691,20 @@ bit-exact with the model.
      - ``oui_sync_acorr``
      - 4
      - Power check and threshold result read by the detection
-   * - ``check_ok_r``, ``check_power_r``, ``check_plateau_r``, ``check_index_r``
+   * - ``check_ok_r``, ``check_power_r``, ``check_plateau_r``, ``check_index_r``,
+       ``check_guard_r``
      - ``oui_sync_seq``
-     - 47
+     - 48
      - Restart check, read one cycle after the detector result
+   * - ``reference_r``
+     - ``oui_sync_seq``
+     - 22
+     - Restart reference, compared with the window power of every checked sample
+   * - ``guard_wait_r``, ``guard_active_r``, ``guard_first_r``, ``guard_last_r``
+     - ``oui_sync_seq``
+     - 6
+     - Training guard state and the guard marks of the last two samples, which decide the
+       checked samples and the reference
    * - ``det_index_r``, ``open_index_r``, ``p0_r``, ``rearm_index_r``, ``restart_index_r``,
        ``settle_index_r``
      - ``oui_sync_seq``

@@ -58,6 +58,7 @@ module oui_rx
   // NCO control
   logic                                nco_clear;
   logic                                nco_load;
+  logic                                nco_fine;
   logic signed [      NCO_W-1:0]       nco_freq;
   logic                                trim_valid;
   logic signed [      NCO_W-1:0]       trim_freq;
@@ -71,6 +72,10 @@ module oui_rx
   logic                                fail_valid;
   logic                                restart_valid;
   sync_info_t                          sync_info;
+
+  // header state of the running packet
+  logic                                hdr_accepted;
+  logic        [      NSS_W-1:0]       hdr_streams;
 
   // descriptors
   logic                                desc_valid;
@@ -144,6 +149,8 @@ module oui_rx
       .i_smp_data     (i_smp_data),
       .i_cfg          (cfg),
       .i_arm          (arm),
+      .i_hdr_accepted (hdr_accepted),
+      .i_hdr_streams  (hdr_streams),
       .i_rot_valid    (rot_valid),
       .i_rot_data     (rot_data),
       .i_rot_idx      (rot_idx),
@@ -154,6 +161,7 @@ module oui_rx
       .o_smp_clip     (smp_clip),
       .o_nco_clear    (nco_clear),
       .o_nco_load     (nco_load),
+      .o_nco_fine     (nco_fine),
       .o_nco_freq     (nco_freq),
       .o_gain_lock    (o_gain_lock),
       .o_det_valid    (det_valid),
@@ -173,6 +181,7 @@ module oui_rx
       .i_in_idx    (in_idx),
       .i_nco_clear (nco_clear),
       .i_nco_load  (nco_load),
+      .i_nco_fine  (nco_fine),
       .i_nco_freq  (nco_freq),
       .i_trim_valid(trim_valid),
       .i_trim_freq (trim_freq),
@@ -320,6 +329,8 @@ module oui_rx
       .i_fail_valid   (fail_valid),
       .i_restart_valid(restart_valid),
       .i_sync_info    (sync_info),
+      .o_hdr_accepted (hdr_accepted),
+      .o_hdr_streams  (hdr_streams),
       .o_desc_valid   (desc_valid),
       .i_desc_ready   (desc_ready),
       .o_desc         (desc),
@@ -367,6 +378,17 @@ module oui_rx
   a_ltf0_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (desc_valid && (desc.kind == SYM_LTF) && (desc.idx == '0)) |-> desc_ready);
+
+  // A trim leaves within four samples of the last sample of its symbol's window. The NCO relies
+  // on this to drop the last trim of a pre-empted packet before the next fine load.
+  logic [SMP_IDX_W-1:0] trim_window_last;
+
+  assign trim_window_last = trim_idx - SMP_IDX_W'(oui_trk_pkg::TRIM_LEAD - FFT_N + 1) -
+      (slip_valid ? SMP_IDX_W'(slip) : '0);
+
+  a_trim_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trim_valid |-> ((in_idx - trim_window_last) <= SMP_IDX_W'(4)));
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module oui_cfo
     input  logic        [SMP_IDX_W-1:0] i_in_idx,
     input  logic                        i_nco_clear,
     input  logic                        i_nco_load,
+    input  logic                        i_nco_fine,
     input  logic signed [    NCO_W-1:0] i_nco_freq,
     input  logic                        i_trim_valid,
     input  logic signed [    NCO_W-1:0] i_trim_freq,
@@ -32,8 +33,8 @@ module oui_cfo
   logic        [  NUM_ANT-1:0][NCO_W-1:0] phase_r;
   logic                                   step_r;
   logic                                   clear_r;
-  logic                                   loaded_r;
-  logic                                   loaded_nxt;
+  logic                                   fine_r;
+  logic                                   fine_nxt;
   logic                                   trim_take;
   logic                                   trim_pend_r;
   logic signed [    NCO_W-1:0]            trim_freq_r;
@@ -76,17 +77,17 @@ module oui_cfo
     return SMP_W'(rounded);
   endfunction
 
-  // track a load since the last clear
+  // track the fine load since the last clear
   always_comb begin
-    loaded_nxt = loaded_r;
-    if (i_in_valid && i_nco_clear) loaded_nxt = 1'b0;
-    else if (i_in_valid && i_nco_load) loaded_nxt = 1'b1;
+    fine_nxt = fine_r;
+    if (i_in_valid && i_nco_clear) fine_nxt = 1'b0;
+    else if (i_in_valid && i_nco_load && i_nco_fine) fine_nxt = 1'b1;
   end
 
   // Judge a trim by the flag after this cycle's clear or load, because the trim is pending only
   // from the next cycle. A trim of a pre-empted packet that arrives after the restart clear is
-  // dropped here.
-  assign trim_take = i_trim_valid && loaded_nxt;
+  // dropped here, even after the next packet's coarse load.
+  assign trim_take = i_trim_valid && fine_nxt;
 
   // apply a load and a due trim to the increment
   assign trim_rel  = i_in_idx - trim_idx_r;
@@ -96,10 +97,10 @@ module oui_cfo
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       freq_r      <= '0;
-      loaded_r    <= 1'b0;
+      fine_r      <= 1'b0;
       trim_pend_r <= 1'b0;
     end else begin
-      loaded_r <= loaded_nxt;
+      fine_r <= fine_nxt;
       if (i_in_valid && i_nco_clear) begin
         freq_r <= '0;
       end else if (i_in_valid) begin
@@ -253,9 +254,17 @@ module oui_cfo
   a_trim_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_valid |-> !trim_pend_r);
 
-  // a pending trim belongs to the loaded packet
-  a_trim_loaded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_pend_r |-> loaded_r);
+  // a pending trim belongs to the packet whose fine load is in place
+  a_trim_fine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_pend_r |-> fine_r);
+
+  // a trim is pending after its cycle exactly when the fine flag is set
+  a_trim_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_valid |=> trim_pend_r == fine_r);
+
+  // the fine mark comes only with a load
+  a_fine_with_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_nco_fine |-> i_nco_load);
 
   // the sine and cosine of each antenna arrive in its multiplier slot
   a_trig_slot :

@@ -40,6 +40,8 @@ module oui_ctl_seq
     input  logic                        i_header_result_valid,
     input  hdr_result_e                 i_header_result,
     input  hdr_info_t                   i_header_info,
+    output logic                        o_hdr_accepted,
+    output logic        [    NSS_W-1:0] o_hdr_streams,
     // packet end and status
     output logic                        o_end_valid,
     output logic        [    TAG_W-1:0] o_end_tag,
@@ -378,7 +380,7 @@ module oui_ctl_seq
 
         // hold a slip for the next data descriptor
         if (present && is_data) slip_held_r <= 1'b0;
-        if (running && i_slip_valid) begin
+        if (running && header_accepted_r && i_slip_valid) begin
           slip_held_r <= 1'b1;
           slip_r      <= i_slip;
         end
@@ -424,6 +426,8 @@ module oui_ctl_seq
   assign o_header_tag    = context_r.tag;
   assign o_header_p0     = i_p0;
   assign o_header_cancel = sync_end || end_hit;
+  assign o_hdr_accepted  = header_accepted_r;
+  assign o_hdr_streams   = nss_m1_r;
   assign o_end_valid     = end_valid_r;
   assign o_end_tag       = end_tag_r;
   assign o_end_cause     = end_cause_r;
@@ -449,6 +453,14 @@ module oui_ctl_seq
   a_one_slip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (running && i_slip_valid) |->
       !slip_held_r || (present && is_data));
+
+  // a slip is held only while the header of the running packet is accepted
+  a_slip_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slip_held_r |-> running && header_accepted_r);
+
+  // the header state ends with the packet
+  a_accepted_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_accepted |-> running);
 
   // training complete once per packet
   a_train_once :

@@ -151,33 +151,41 @@ def restart_preamble(build):
 
 
 def restart_data(build):
-    print("== restart: packet 15 dB stronger in the data of a 20 MHz packet, clipped throughout", flush=True)
-    rng = np.random.default_rng(72)
-    air = Air(4200, rng, 10 ** -2.5)
-    first = air.add(0, 250, -200e3, 0.0, 3, 12)
-    second = air.add(0, first["p0"] + 576 + 400, 150e3, 15.0, 1, 2)
-    i_part, q_part = air.adc(250.0)
-    stream = make_stream(rng, 0, i_part, q_part)
-    result = run_case(build, "restart_data", stream, 0)
-    if result is None:
-        return
-    ins, got, locks = result
-    names = [e[0] for e in got if e[0] != "COARSE"]
-    check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"], "restart_data: events %s" % names)
-    restarts = [e[1] for e in got if e[0] == "RESTART"]
-    if restarts:
-        restart_leads.append(restarts[0] - sync_model.RESTART_DELAY - second["start"])
-    acquired("restart_data: first", got, first)
-    acquired("restart_data: second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
-    lock_checks("restart_data", ins, got, locks, SETTLE)
+    print("== restart: packet 15 dB stronger in the data of a 20 MHz packet, clipped throughout, in the "
+          "training guard and after it", flush=True)
+
+    # The header state is held low, so the guard runs from p = 576 to 1279.
+    for name, place, restart in (("restart_guard", 976, False), ("restart_data", 1400, True)):
+        rng = np.random.default_rng(72)
+        air = Air(4200, rng, 10 ** -2.5)
+        first = air.add(0, 250, -200e3, 0.0, 3, 12)
+        second = air.add(0, first["p0"] + place, 150e3, 15.0, 1, 2)
+        i_part, q_part = air.adc(250.0)
+        stream = make_stream(rng, 0, i_part, q_part)
+        result = run_case(build, name, stream, 0)
+        if result is None:
+            continue
+        ins, got, locks = result
+        names = [e[0] for e in got if e[0] != "COARSE"]
+        want = ["DET", "TIM", "FINE"] + (["RESTART", "DET", "TIM", "FINE"] if restart else [])
+        check(names == want, "%s: stronger packet at p = %d, events %s" % (name, place, names))
+        acquired(name + ": first", got, first)
+        if not restart:
+            continue
+        restarts = [e[1] for e in got if e[0] == "RESTART"]
+        if restarts:
+            restart_leads.append(restarts[0] - sync_model.RESTART_DELAY - second["start"])
+        acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+        lock_checks(name, ins, got, locks, SETTLE)
 
 
 def restart_ratio(build):
-    print("== restart by the ratio: packet 4 dB stronger in the data, restart ratio 3 and then 1", flush=True)
+    print("== restart by the ratio: packet 4 dB stronger in the data after the training guard, restart ratio 3 "
+          "and then 1", flush=True)
     rng = np.random.default_rng(73)
     air = Air(3600, rng, 0.01)
     first = air.add(1, 200, 40e3, 0.0, 1, 10, fading=False)
-    second = air.add(1, first["p0"] + 700, -60e3, 4.0, 1, 2, fading=False)
+    second = air.add(1, first["p0"] + 1400, -60e3, 4.0, 1, 2, fading=False)
     i_part, q_part = air.adc(300.0)
     for ratio, settle, want in ((3, SETTLE, ["DET", "TIM", "FINE"]),
                                 (1, 0, ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"])):
@@ -492,8 +500,8 @@ def back_to_back(build):
 
 
 def trim_after_clear(build):
-    print("== trims around a clear: with the clear and after it dropped, with the next coarse load kept",
-          flush=True)
+    print("== trims around a clear: with the clear, after it and with the next coarse load dropped, with the "
+          "fine load kept", flush=True)
     rng = np.random.default_rng(77)
     air = Air(3400, rng, 10 ** -2.5)
     first = air.add(1, 250, 120e3, 0.0, 1, 4)
@@ -513,10 +521,12 @@ def trim_after_clear(build):
         return
     coarse_at, fine_at = later[0][0], later[1][0]
 
-    # place one trim with the clear, one after it, one before the coarse load and one with it
+    # place one trim with the clear, one after it, one with the coarse load, one just before the
+    # fine load and one with it
     plan = [(arm_at, arm_at + 3, "with the clear", 1, 0), (arm_at + 20, arm_at + 30, "after the clear", 0, 0),
-            (coarse_at - 1, coarse_at - 1, "before the coarse load", 0, 0),
-            (coarse_at, fine_at + 20, "with the coarse load", 0, 1)]
+            (coarse_at, coarse_at + 30, "with the coarse load", 0, 1),
+            (fine_at - 1, fine_at + 10, "before the fine load", 0, 0),
+            (fine_at, fine_at + 20, "with the fine load", 0, 1)]
     stream = ru.Stream(rng)
     stream.cfg(1, 1, 0x1800, PLATEAU, 3, SETTLE)
     pos = 0
@@ -546,7 +556,7 @@ def trim_after_clear(build):
 
     # check the kept trim moves the phase, so that dropping it would show
     kept = cfo_changed(ins, [trims[-1]])
-    check(kept > 0, "trim_after_clear: the trim kept with the coarse load changes %d derotated sets" % kept)
+    check(kept > 0, "trim_after_clear: the trim kept with the fine load changes %d derotated sets" % kept)
     names = [e[0] for e in ru.rtl_events(ins, events)]
     check(names == ["DET", "TIM", "FINE", "DET", "TIM", "FINE"], "trim_after_clear: events %s" % names)
 

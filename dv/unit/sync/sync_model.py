@@ -14,6 +14,10 @@ RESTART_DELAY = 4
 FINE_LAND = 264
 CANCEL_HIT = 60
 RESTORE_RESTART = 65
+GUARD_FIRST = 576
+GUARD_LAST = 639
+GUARD_STEP = 160
+POWER_FLOOR = 64
 
 
 def sign_tables():
@@ -67,11 +71,13 @@ def detector(x, det_thr):
     return ok, sums
 
 
-def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=(), hits=None):
+def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=(), hits=None,
+        n_ltf=4):
     """samples: list of 8 ints per set (I, Q of antennas 0 to 3).
 
     arms: indices of the samples that arms reach. Returns (events, clears, loads), and the
-    first fine-timing hit of every packet in hits when a list is given.
+    first fine-timing hit of every packet in hits when a list is given. n_ltf sets the end of
+    the training guard, 4 for a header state held low.
     The run must start at reset. The model has no reset or trim, so a run may have those
     only after its last sync event."""
     tables = sign_tables()
@@ -89,6 +95,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
     run_count = strong_count = 0
     rearm_at = restart_at = settle_end = None
     n_d = n_o = p0 = None
+    reference = guard = None
     coarse = fine_total = None
     coarse_cancel = False
     peak = None
@@ -140,6 +147,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             coarse = fine_total = None
             coarse_cancel = False
             strong_count = 0
+            reference, guard = sums[n][2], None
             f_sum = [0, 0]
             events.append(("DET", n, sums[n][2]))
             continue
@@ -156,8 +164,17 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         if n_o is None and n > n_d and not ok[n]:
             n_o = n
 
+        # skip the training guard and take the reference from the data at its end
+        guarded = False
+        if guard == "wait" and n - p0 == GUARD_FIRST:
+            guard = "on"
+        if guard == "on":
+            guarded = True
+            if n - p0 >= GUARD_LAST + GUARD_STEP * n_ltf:
+                reference, guard = max(sums[n][2], POWER_FLOOR), "done"
+
         # check for a restart
-        strong = ok[n] and (sums[n][2] >> ratio) > sums[n_d][2]
+        strong = not guarded and ok[n] and (sums[n][2] >> ratio) > reference
         strong_count = min(strong_count + 1, 255) if strong else 0
         if strong_count >= max(plateau, 1):
             state, restart_at = "restart", n + RESTART_DELAY
@@ -195,7 +212,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
                         events.append(("FAIL", n, 0))
                         state, rearm_at = "rearm", n + REARM_DELAY
                         continue
-                    p0 = est
+                    p0, guard = est, "wait"
                     events.append(("TIM", n, p0))
 
         # estimate the fine CFO

@@ -24,6 +24,7 @@ module tb_sync_top
     output logic                                     o_smp_clip,
     output logic                                     o_nco_clear,
     output logic                                     o_nco_load,
+    output logic                                     o_nco_fine,
     output logic signed [    NCO_W-1:0]              o_nco_freq,
     output logic                                     o_rot_valid,
     output logic        [  NUM_ANT-1:0][2*SMP_W-1:0] o_rot_data,
@@ -57,6 +58,7 @@ module tb_sync_top
     cfg.agc_settle    = i_agc_settle;
   end
 
+  // hold the header state low, which ends the training guard at p = 1279
   oui_sync u_sync (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -64,6 +66,8 @@ module tb_sync_top
       .i_smp_data     (i_smp_data),
       .i_cfg          (cfg),
       .i_arm          (i_arm),
+      .i_hdr_accepted (1'b0),
+      .i_hdr_streams  ('0),
       .i_rot_valid    (o_rot_valid),
       .i_rot_data     (rot_data),
       .i_rot_idx      (o_rot_idx),
@@ -74,6 +78,7 @@ module tb_sync_top
       .o_smp_clip     (o_smp_clip),
       .o_nco_clear    (o_nco_clear),
       .o_nco_load     (o_nco_load),
+      .o_nco_fine     (o_nco_fine),
       .o_nco_freq     (o_nco_freq),
       .o_gain_lock    (o_gain_lock),
       .o_det_valid    (o_det_valid),
@@ -93,6 +98,7 @@ module tb_sync_top
       .i_in_idx    (o_in_idx),
       .i_nco_clear (o_nco_clear),
       .i_nco_load  (o_nco_load),
+      .i_nco_fine  (o_nco_fine),
       .i_nco_freq  (o_nco_freq),
       .i_trim_valid(i_trim_valid),
       .i_trim_freq (i_trim_freq),
