@@ -259,3 +259,101 @@ first wording of the change, built as read, gives a wrong word.
      - The permutation sits in the step's input register, within the 38 cycles, because the
        pivot is known in cycle 37 and row 0 leaves in 38.
      - ``qr_deadline`` and ``latency`` on both builds, with unchanged margins
+
+Review of the restart reference
+-------------------------------
+
+Two faults of the restart on a stronger packet changed the architecture of ``oui_sync`` and
+the trim and slip rules of ``oui_cfo`` and ``oui_ctl``. The changed rules were read against
+the requirements and the documents alone, with an independent model of the detector written
+from ``doc/sync.rst`` and run on flat and three-tap Rayleigh channels at 30 dB. Rows 24 to 26
+are the faults that led to the change, and rows 27 to 32 are the findings of that reading.
+Rows 30 to 32 concern rules older than the change and are not fixed in this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 24
+     - One packet with ``Nss`` at the build's maximum on a flat Rayleigh channel whose column
+       for transmit antenna 0 is 12 dB below the others. The MTF is sent from every transmit
+       antenna and the STF from antenna 0 only, so the packet's own MTF passed the restart test
+       against the detection power, and 3 of 4 such packets pre-empted themselves.
+     - High
+     - The restart reference follows the packet's own fields. No sample of the training guard
+       (packet samples 576 to ``639 + 160 N_LTF``) is checked, and from its last sample the
+       reference is the window power of the first data samples (``doc/sync.rst``).
+     - ``weak_col0_*`` and ``qr_flat_restart`` on both builds, ``restart_guard`` of
+       ``test-unit-sync``, the restart cases of ``test-model``
+   * - 25
+     - ``AGC_SETTLE`` 1 and ``LOOP_GAIN`` 0x91, a one-stream packet pre-empted in its data by
+       one 15 dB stronger. The new packet's coarse load set the load flag of ``oui_cfo`` before
+       the old packet's last trim arrived, so the trim landed in the new packet's training and
+       its ``FINE_FREQ`` read -1468 against its own estimate of -806.
+     - Medium
+     - A trim is taken only after the fine load since the last clear. The last trim of a
+       pre-empted packet leaves before sample ``n_e + 141``, and the next fine load comes at
+       least 257 samples after ``n_e`` (``doc/cfo.rst``, NCO).
+     - ``restart_trim_*`` (true CFO and model), ``trim_after_clear`` of ``test-unit-sync``,
+       the ``cfo`` and trim cases of ``test-model``, the assertion ``a_trim_lead``
+   * - 26
+     - The slip rule rested on the same timing as the trim. A slip request of a pre-empted
+       packet after the next packet's detection would be held for that packet.
+     - Low
+     - ``oui_ctl`` takes a slip request only while a packet runs and its header is accepted.
+     - The assertion ``a_slip_accepted``, ``sfo_slip`` and the ``restart_*`` runs on both builds
+   * - 27
+     - The guard blocks pre-emption over more than the MTF. At 40 MHz a packet 15 dB stronger
+       arriving at samples 510 to 575 (header symbol 1) is decided inside the guard, and one
+       arriving at 1216 to 1271 (``z = 1279``) is in the window at ``z`` and raises the
+       reference. Arriving at 1270 to 1276 it can be taken late, on its own long training,
+       and then both packets are lost.
+     - Medium
+     - No rule can tell a packet arriving there from the packet's own step in power, so the
+       span and its outcome are stated (``doc/sync.rst``, ``doc/interface.rst``) and listed in
+       the known issues.
+     - ``restart_in_mtf`` and ``restart_in_mtf_late`` on both builds, ``restart_training``
+   * - 28
+     - Read literally, the guard samples ``p = 576`` to ``z`` recur every 2^16 samples in a long
+       packet, where a stronger packet would then not be taken.
+     - Low
+     - The guard is entered once per packet and left for good at ``z``.
+     - Reasoned from the RTL's guard flags, which only a new timing event sets. No run places a
+       stronger packet past 2^16 samples
+   * - 29
+     - ``AGC_SETTLE`` 0, ``PLATEAU_LEN`` 0 and a stale header return whose tag has wrapped to
+       the new packet's tag in the first cycle of its wait. That header is accepted at about
+       ``n_e + 135``, before the old packet's last slip request at about ``n_e + 141``, and the
+       slip is held for the new packet.
+     - Low
+     - None in this release. It needs a stale header with a wrapped tag, which is already a
+       listed limit. A packet tag on the slip request would remove it.
+     - Reasoned, listed in the known issues
+   * - 30
+     - The settle rule ``agc_settle + plateau_len <= 170`` leaves out that the restart count
+       needs ``plateau_len`` samples too. With 64 and 106 the new packet was detected 274 to 279
+       samples after it arrived, past the 252 allowed, and ended as a false alarm.
+     - Medium
+     - None in this release. The review's model gives about
+       ``agc_settle + 2 plateau_len <= 200``, which has not been run on the RTL.
+     - Reasoned with a model of the documents, listed in the known issues
+   * - 31
+     - A packet 8 to 13 dB stronger arriving in the data is taken on its own long training,
+       which is 3 dB above its STF, 169 to 368 samples after it arrives. The current packet is
+       dropped and the new one is detected too late, so both are lost.
+     - Medium
+     - None in this release. A restart could be refused when the new packet can no longer be
+       acquired.
+     - Reasoned with a model of the documents, listed in the known issues
+   * - 32
+     - ``RESTART_RATIO`` 0 or 1. Before the guard the reference is the STF power, and the
+       packet's own long training, 3 dB above it, passes the test (runs of up to 42 samples at
+       ratio 1 and 20 MHz against a plateau of 32).
+     - Low
+     - None. Ratios from 2 up are the usable range (``doc/interface.rst``, ``RESTART_RATIO``).
+     - Reasoned with a model of the documents, listed in the known issues

@@ -527,7 +527,8 @@ clear) and WO (write only, reads zero).
      - Restart ratio, live. A packet is pre-empted when the detector window power exceeds the
        packet's restart reference by more than a factor 2^RESTART_RATIO, and 15 turns the
        restart off. The reference is the power at detection and, from data symbol 0, the
-       packet's own data power. See ``doc/sync.rst``
+       packet's own data power. Use 2 or more, because at 0 and 1 a packet's own long
+       training can pre-empt it. See ``doc/sync.rst``
    * - 0x020
      - ``AGC_SETTLE``
      - 15:0
