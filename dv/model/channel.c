@@ -117,8 +117,8 @@ static double complex interp(const double complex *z, long n, double t) {
   return acc;
 }
 
-/* Draw the channel of one packet, h[rx][tx][tap] */
-static int draw_channel(const oui_pkt_cfg_t *pkt, double complex h[4][4][MAX_TAPS]) {
+/* Draw the channel of one packet before the column gains, h[rx][tx][tap] */
+static int draw_taps(const oui_pkt_cfg_t *pkt, double complex h[4][4][MAX_TAPS]) {
   oui_rng_t rng;
   oui_rng_seed(&rng, ((uint64_t)pkt->chan_seed << 20) ^ 0x5a5a1234u);
   memset(h, 0, sizeof(double complex) * 4 * 4 * MAX_TAPS);
@@ -154,6 +154,20 @@ static int draw_channel(const oui_pkt_cfg_t *pkt, double complex h[4][4][MAX_TAP
   if (pkt->profile == OUI_CHAN_SAME_COLS)
     for (int r = 0; r < 4; r++)
       for (int t = 1; t < 4; t++) memcpy(h[r][t], h[r][0], sizeof(h[r][0]));
+  return taps;
+}
+
+/* Draw the channel of one packet, h[rx][tx][tap] */
+static int draw_channel(const oui_pkt_cfg_t *pkt, double complex h[4][4][MAX_TAPS]) {
+  int taps = draw_taps(pkt, h);
+
+  /* scale the transmit columns */
+  for (int t = 0; t < 4; t++) {
+    if (pkt->tx_gain_db[t] == 0.0) continue;
+    double gain = pow(10.0, pkt->tx_gain_db[t] / 20.0);
+    for (int r = 0; r < 4; r++)
+      for (int l = 0; l < taps; l++) h[r][t][l] *= gain;
+  }
   return taps;
 }
 

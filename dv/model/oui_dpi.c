@@ -1,5 +1,6 @@
 /* DPI-C entry points of the reference model */
 
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -14,6 +15,7 @@ static int scn_ready;
 static long pending_gap;
 static long pending_overlap;
 static int pending_delay_ns = -1;
+static double pending_tx_gain_db[OUI_NUM_ANT];
 static oui_stream_t *stream;
 static int stream_failed;
 static oui_rx_t *rx;
@@ -72,6 +74,7 @@ void oui_dpi_scn_reset(int seed) {
   pending_gap = 0;
   pending_overlap = 0;
   pending_delay_ns = -1;
+  memset(pending_tx_gain_db, 0, sizeof(pending_tx_gain_db));
   scn_ready = 1;
 }
 
@@ -108,6 +111,13 @@ void oui_dpi_scn_overlap(int n_smp) {
 void oui_dpi_scn_delay_spread(int ns) {
   need_scn();
   pending_delay_ns = ns;
+}
+
+/* Scale one transmit antenna's channel column of the next packet by gain_x1000 / 1000 */
+void oui_dpi_scn_tx_gain(int tx, int gain_x1000) {
+  need_scn();
+  if (tx >= 0 && tx < OUI_NUM_ANT && gain_x1000 > 0)
+    pending_tx_gain_db[tx] = 20.0 * log10(gain_x1000 / 1000.0);
 }
 
 void oui_dpi_scn_hdr_plan(int pkt, int outcome) {
@@ -167,9 +177,11 @@ int oui_dpi_scn_packet(int bw40, int gi_short, int nss, int modu, int len, int c
 
   /* a delay spread set for this packet replaces the 50 ns of the multipath profiles */
   if (pending_delay_ns >= 0 && (chan == 2 || chan == 3)) p->delay_spread_ns = pending_delay_ns;
+  memcpy(p->tx_gain_db, pending_tx_gain_db, sizeof(p->tx_gain_db));
   pending_gap = 0;
   pending_overlap = 0;
   pending_delay_ns = -1;
+  memset(pending_tx_gain_db, 0, sizeof(pending_tx_gain_db));
   scn.n_pkts++;
   return (int)oui_scn_p0(&scn, scn.n_pkts - 1);
 }

@@ -99,6 +99,7 @@ typedef struct {
   long gap;                /* idle sets before the first STF sample */
   long overlap;            /* if > 0, the STF starts this many sets after the previous STF */
   int hdr_outcome;         /* enum oui_hdr_outcome, what the decoder will do */
+  double tx_gain_db[OUI_NUM_ANT]; /* gain of each transmit antenna's channel column, 0 keeps it */
 } oui_pkt_cfg_t;
 
 /* A scenario: the whole sample stream from reset */

@@ -29,6 +29,7 @@ class oui_checkpoint;
   oui_rec      ref_q       [$];
   int          n_match          = 0;
   int          n_mismatch       = 0;
+  oui_rec      last_ref;
 
   function new(string name, rec_kind_e kind, bit enabled, bit required, oui_tb_cfg cfg,
                string label[$], int width[$]);
@@ -90,6 +91,7 @@ class oui_checkpoint;
       string  diff;
       dut = dut_q.pop_front();
       ref_rec = ref_q.pop_front();
+      last_ref = ref_rec;
 
       // compare the values
       diff = "";

@@ -22,6 +22,10 @@ package oui_dpi_pkg;
   );
   import "DPI-C" function void oui_dpi_scn_overlap(input int n_smp);
   import "DPI-C" function void oui_dpi_scn_delay_spread(input int ns);
+  import "DPI-C" function void oui_dpi_scn_tx_gain(
+    input int tx,
+    input int gain_x1000
+  );
   import "DPI-C" function void oui_dpi_scn_hdr_plan(
     input int pkt,
     input int outcome

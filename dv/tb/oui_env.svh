@@ -306,6 +306,8 @@ class oui_env;
     pkts.push_back(pkt);
     oui_dpi_scn_gap(pkt.gap);
     if (pkt.overlap > 0) oui_dpi_scn_overlap(pkt.overlap);
+    foreach (pkt.tx_gain_x1000[t])
+    if (pkt.tx_gain_x1000[t] != 1000) oui_dpi_scn_tx_gain(t, pkt.tx_gain_x1000[t]);
     ret = oui_dpi_scn_packet(
         pkt.bw40,
         pkt.gi_short,

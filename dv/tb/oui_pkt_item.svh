@@ -35,6 +35,9 @@ class oui_pkt_item;
   int unsigned      chan_seed;
   int unsigned      data_seed;
 
+  // channel column gain per transmit antenna, 1000 for unity
+  int               tx_gain_x1000[NUM_ANT] = '{default: 1000};
+
   // header return plan
   hdr_timing_e      hdr_timing    = HDR_AFTER;
   int               hdr_delay     = 40;
@@ -143,7 +146,12 @@ class oui_pkt_item;
   endfunction
 
   function string describe();
-    return $sformatf(
+    string gains;
+    gains = "";
+    foreach (tx_gain_x1000[t])
+    if (tx_gain_x1000[t] != 1000)
+      gains = {gains, $sformatf(" tx%0d gain %0.3f", t, real'(tx_gain_x1000[t]) / 1000.0)};
+    return {$sformatf(
         "pkt %0d: %0s MHz %0s GI nss %0d mod %0d len %0d chan %0d snr %0.2f dB level %0.2f dBFS cfo %0d Hz (+%0d at LTF) sfo %0.2f ppm gap %0d",
         index,
         bw40 ? "40" : "20",
@@ -158,7 +166,7 @@ class oui_pkt_item;
         cfo_ltf_hz,
         real'(sfo_ppm_x100) / 100.0,
         gap
-    );
+    ), gains};
   endfunction
 
 endclass

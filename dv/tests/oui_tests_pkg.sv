@@ -1251,6 +1251,7 @@ package oui_tests_pkg;
   `include "oui_tests_review.svh"
   `include "oui_tests_hunt.svh"
   `include "oui_tests_release.svh"
+  `include "oui_tests_restart.svh"
 
   // create a test by name
   function automatic oui_test create(string name);
@@ -1308,6 +1309,9 @@ package oui_tests_pkg;
     oui_test_release_len release_len;
     oui_test_release_stream_end release_stream_end;
     oui_test_release_drop_clear release_drop_clear;
+    oui_test_restart_trim restart_trim;
+    oui_test_weak_col0 weak_col0;
+    oui_test_restart_guard restart_guard;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1524,6 +1528,18 @@ package oui_tests_pkg;
       "release_len": begin
         release_len = new;
         return release_len;
+      end
+      "restart_trim": begin
+        restart_trim = new;
+        return restart_trim;
+      end
+      "weak_col0": begin
+        weak_col0 = new;
+        return weak_col0;
+      end
+      "restart_guard": begin
+        restart_guard = new;
+        return restart_guard;
       end
       default: return null;
     endcase

@@ -1,0 +1,403 @@
+// Restart reference and trim tests
+
+// Convert an rms amplitude in ADC LSB to the level in dBFS x 100, with 0 dBFS at 2048 LSB.
+function automatic int level_of(real lsb);
+  return int'(2000.0 * $log10(lsb / 2048.0));
+endfunction
+
+function automatic int sext24(bit [31:0] value);
+  return int'($signed(value[23:0]));
+endfunction
+
+// packet sample that ends the training guard
+function automatic int guard_end(int nss);
+  return 639 + MTF_LEN * ((nss <= 1) ? 1 : (nss == 2) ? 2 : 4);
+endfunction
+
+// shared restart checks
+class oui_restart_test extends oui_release_test;
+  longint restart_set[$];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // record each restart with its sample
+  task watch_restarts(oui_env env);
+    forever begin
+      @(posedge env.sys.clk);
+      if (!env.sys.rst_n || !env.probe.restart_valid) continue;
+      restart_set.push_back(env.timeline.stream_of(env.timeline.count() - 1));
+      oui_log::info($sformatf("restart at stream set %0d", restart_set[$]));
+    end
+  endtask
+
+  virtual task body(oui_env env);
+    start_release(env);
+    fork
+      watch_restarts(env);
+    join_none
+  endtask
+
+  // compare the model's packet ends with the plan
+  function void expect_ends(oui_env env, int completed, int preempted);
+    int want[6];
+    bit differ;
+    string text;
+    want = '{completed, 0, preempted, 0, 0, 0};
+    text = "";
+    differ = 0;
+    foreach (want[c]) begin
+      text = {text, $sformatf(" %0d", env.model.n_pkt_end[c])};
+      if (env.model.n_pkt_end[c] != want[c]) differ = 1;
+    end
+    if (differ)
+      oui_log::error($sformatf(
+                     "seed %0d: packet ends by cause 0 to 5:%0s, expected %0d completed and %0d pre-empted",
+                     env.cfg.seed,
+                     text,
+                     completed,
+                     preempted
+                     ));
+    else oui_log::info($sformatf("packet ends by cause 0 to 5:%0s as planned", text));
+  endfunction
+
+  // The restart must fall between the new STF and the latest detection the spec allows.
+  function void expect_restart_on(oui_env env, oui_pkt_item pkt);
+    longint stf;
+    stf = pkt.p0 - 3 * LTF_LEN;
+    if (restart_set.size() != 1)
+      oui_log::error($sformatf(
+                     "seed %0d: %0d restarts on the DUT, expected 1", env.cfg.seed, restart_set.size()
+                     ));
+    else if (restart_set[0] < stf || restart_set[0] > stf + 252)
+      oui_log::error($sformatf(
+                     "seed %0d: restart at set %0d, the stronger STF starts at set %0d",
+                     env.cfg.seed,
+                     restart_set[0],
+                     stf
+                     ));
+    else
+      oui_log::info($sformatf(
+                    "restart %0d sets after the stronger STF", restart_set[0] - stf));
+  endfunction
+
+  // check one packet's data blocks on the port
+  function void expect_blocks(oui_env env, int index, oui_pkt_item pkt);
+    if (index >= pkt_data_blocks.size())
+      oui_log::error($sformatf(
+                     "seed %0d: %0d packets on the port, packet %0d missing",
+                     env.cfg.seed,
+                     pkt_data_blocks.size(),
+                     pkt.index
+                     ));
+    else if (pkt_data_blocks[index] != pkt.len || pkt_nss[index] != pkt.nss)
+      oui_log::error($sformatf(
+                     "seed %0d: packet %0d gave %0d data blocks of %0d streams, sent %0d of %0d",
+                     env.cfg.seed,
+                     pkt.index,
+                     pkt_data_blocks[index],
+                     pkt_nss[index],
+                     pkt.len,
+                     pkt.nss
+                     ));
+  endfunction
+endclass
+
+// keep the pre-empted packet's trim out
+class oui_test_restart_trim extends oui_restart_test;
+  bit        fine_seen = 0;
+  bit [31:0] fine_info;
+  bit [31:0] coarse_reg;
+  bit [31:0] fine_reg;
+
+  function new();
+    super.new("restart_trim");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    oui_pkt_item first;
+    oui_pkt_item second;
+    int          symbol;
+    int          symbol_len;
+    int          spread;
+    env.cfg.expect_complete = 1;
+
+    // send the weak packet
+    first = make_pkt(arg_bw40(env), arg_gi_short(env), 1, MOD_BPSK, 8);
+    first.chan = oui_pkt_item::CHAN_MULTIPATH;
+    first.level_x100 = level_of(40.0);
+    first.cfo_hz = $urandom_range(200000) - 100000;
+    spread = $urandom_range(12);
+    oui_dpi_scn_delay_spread(spread);
+    env.add_packet(first);
+    oui_log::info($sformatf("packet 0 delay spread %0d ns", spread));
+
+    // start the stronger one in data symbol 2 to 5
+    second = make_pkt(arg_bw40(env), arg_gi_short(env), 1, MOD_QPSK, 2);
+    second.level_x100 = first.level_x100 + 1500;
+    second.cfo_hz = $urandom_range(300000) - 150000;
+    symbol = $urandom_range(5, 2);
+    symbol_len = (first.gi_short ? GI_SHORT : GI_LONG) + FFT_N;
+    second.overlap = first.field_start(oui_pkt_item::FIELD_DATA) + symbol * symbol_len +
+        $urandom_range(symbol_len - 1);
+    env.add_packet(second);
+    oui_log::info($sformatf(
+                  "packet 1 starts in data symbol %0d of packet 0, %0d sets after its STF",
+                  symbol,
+                  second.overlap
+                  ));
+  endfunction
+
+  // log the trims around the new packet's coarse load
+  task watch_trims(oui_env env);
+    bit coarse_done;
+    coarse_done = 0;
+    forever begin
+      @(posedge env.sys.clk);
+      if (restart_set.size() > 0 && env.probe.nco_load && !coarse_done) begin
+        coarse_done = 1;
+        oui_log::info("coarse load of the new packet");
+      end
+      if (env.probe.trim_valid)
+        oui_log::info($sformatf(
+                      "trim of %0d (%0.1f Hz) %0s",
+                      sext24(32'(env.probe.trim_freq)),
+                      real'(sext24(32'(env.probe.trim_freq))) * 40.0e6 / real'(1 << NCO_W),
+                      restart_set.size() == 0 ? "before the restart" :
+                      coarse_done ? "after the new coarse load" : "after the restart"
+                      ));
+    end
+  endtask
+
+  virtual task body(oui_env env);
+    super.body(env);
+    fork
+      watch_trims(env);
+    join_none
+
+    // set the loop under test
+    env.write_field(oui_regs::F_AGC_SETTLE, 1);
+    env.write_field(oui_regs::F_LOOP_GAIN, 'h91);
+    if (env.drv.next >= env.pkts[0].p0 - 3 * LTF_LEN)
+      oui_log::error("AGC_SETTLE and LOOP_GAIN written after the first STF");
+
+    // wait for the new packet's fine event
+    while (restart_set.size() == 0 && !env.drv.done() && !env.wd.fired) env.wait_cycles(1);
+    while (!env.probe.fine_valid && !env.drv.done() && !env.wd.fired) env.wait_cycles(1);
+    if (!env.probe.fine_valid) return;
+    fine_info = 32'(env.probe.info.fine_freq);
+
+    // read the frequencies
+    env.wait_cycles(4);
+    env.read_reg(12'(hdr_sym("COARSE_FREQ_OFFSET")), coarse_reg);
+    env.read_reg(12'(hdr_sym("FINE_FREQ_OFFSET")), fine_reg);
+    fine_seen = 1;
+    oui_log::info($sformatf(
+                  "after the fine event: COARSE_FREQ %0d FINE_FREQ %0d, o_info.fine_freq %0d",
+                  sext24(coarse_reg),
+                  sext24(fine_reg),
+                  sext24(fine_info)
+                  ));
+  endtask
+
+  virtual task check(oui_env env);
+    oui_rec     fine_rec;
+    oui_pkt_item second;
+    int         bound;
+    int         offset;
+    real        total_hz;
+    second = env.pkts[1];
+    bound = env.cfg.arg_int("cfo_bound", 1000);
+
+    // check the outcome
+    expect_ends(env, 1, 1);
+    expect_restart_on(env, second);
+    if (pkt_data_blocks.size() != 2)
+      oui_log::error($sformatf(
+                     "seed %0d: %0d packets on the port, expected 2", env.cfg.seed, pkt_data_blocks.size()
+                     ));
+    else begin
+      if (pkt_data_blocks[0] >= env.pkts[0].len)
+        oui_log::error($sformatf(
+                       "seed %0d: the pre-empted packet gave all %0d data blocks",
+                       env.cfg.seed,
+                       pkt_data_blocks[0]
+                       ));
+      expect_blocks(env, 1, second);
+    end
+
+    // compare the registers with the model's fine record of the new packet
+    fine_rec = env.chk[REC_FINE].last_ref;
+    if (!fine_seen || fine_rec == null || fine_rec.v.size() < 4) begin
+      oui_log::error($sformatf("seed %0d: no fine event of the new packet", env.cfg.seed));
+      check_release(env);
+      return;
+    end
+    offset = (fine_rec.v[0] - second.p0) & 16'hffff;
+    if (offset >= 32768) offset -= 65536;
+    if (offset < -HDR_LEN || offset > HDR_LEN)
+      oui_log::error($sformatf(
+                     "seed %0d: the last model fine record has p0 %0d, the new packet %0d",
+                     env.cfg.seed,
+                     fine_rec.v[0],
+                     second.p0 & 16'hffff
+                     ));
+    if (sext24(fine_reg) != sext24(fine_info))
+      oui_log::error($sformatf(
+                     "seed %0d: FINE_FREQ %0d, o_info.fine_freq %0d at the fine event",
+                     env.cfg.seed,
+                     sext24(fine_reg),
+                     sext24(fine_info)
+                     ));
+    if (sext24(fine_reg) != sext24(fine_rec.v[3]) || sext24(coarse_reg) != sext24(fine_rec.v[2]))
+      oui_log::error($sformatf(
+                     "seed %0d: FINE_FREQ %0d COARSE_FREQ %0d, the model's estimate of the new packet %0d and %0d",
+                     env.cfg.seed,
+                     sext24(fine_reg),
+                     sext24(coarse_reg),
+                     sext24(fine_rec.v[3]),
+                     sext24(fine_rec.v[2])
+                     ));
+
+    // check the increment against the true offset
+    total_hz = real'(sext24(coarse_reg) + sext24(fine_reg)) * 40.0e6 / real'(1 << NCO_W);
+    if (total_hz - second.cfo_hz > bound || second.cfo_hz - total_hz > bound)
+      oui_log::error($sformatf(
+                     "seed %0d: COARSE_FREQ + FINE_FREQ is %0.1f Hz, the new packet has %0d Hz, error %0.1f Hz over the %0d Hz bound",
+                     env.cfg.seed,
+                     total_hz,
+                     second.cfo_hz,
+                     total_hz - second.cfo_hz,
+                     bound
+                     ));
+    else
+      oui_log::info($sformatf(
+                    "COARSE_FREQ + FINE_FREQ is %0.1f Hz, true %0d Hz, error %0.1f Hz within %0d Hz",
+                    total_hz,
+                    second.cfo_hz,
+                    total_hz - second.cfo_hz,
+                    bound
+                    ));
+    check_release(env);
+  endtask
+endclass
+
+// send packets with a weak transmit antenna 0
+class oui_test_weak_col0 extends oui_restart_test;
+  function new();
+    super.new("weak_col0");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    int n_pkt;
+    int nss;
+    n_pkt = env.cfg.arg_int("npkt", 2);
+    nss = env.cfg.arg_int("nss", MAX_STREAMS);
+    env.cfg.expect_complete = n_pkt;
+    oui_dpi_scn_noise(level_of(1.0));
+    for (int i = 0; i < n_pkt; i++) begin
+      oui_pkt_item pkt;
+      pkt = make_pkt(arg_bw40(env), arg_gi_short(env), nss, $urandom_range(3), 2);
+      pkt.chan = oui_pkt_item::CHAN_FLAT_RAYLEIGH;
+      pkt.level_x100 = level_of(300.0);
+      pkt.snr_x100 = level_of(300.0) - level_of(1.0);
+      pkt.tx_gain_x1000[0] = env.cfg.arg_int("tx0_gain", 250);
+      pkt.gap = (i == 0) ? 600 : 1000;
+      env.add_packet(pkt);
+    end
+  endfunction
+
+  virtual task check(oui_env env);
+    expect_ends(env, env.pkts.size(), 0);
+    if (restart_set.size() != 0)
+      oui_log::error($sformatf(
+                     "seed %0d: %0d restarts on the DUT, first at set %0d",
+                     env.cfg.seed,
+                     restart_set.size(),
+                     restart_set[0]
+                     ));
+    if (pkt_data_blocks.size() != env.pkts.size())
+      oui_log::error($sformatf(
+                     "seed %0d: %0d packets on the port, sent %0d",
+                     env.cfg.seed,
+                     pkt_data_blocks.size(),
+                     env.pkts.size()
+                     ));
+    foreach (env.pkts[i]) expect_blocks(env, i, env.pkts[i]);
+    check_release(env);
+  endtask
+endclass
+
+// send a stronger packet around the training guard
+class oui_test_restart_guard extends oui_restart_test;
+  bit in_mtf;
+
+  function new();
+    super.new("restart_guard");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    oui_pkt_item first;
+    oui_pkt_item second;
+    int          at;
+    in_mtf = env.cfg.arg_int("mtf", 0) != 0;
+    env.cfg.expect_complete = 1;
+
+    // send the current packet
+    first = make_pkt(arg_bw40(env), arg_gi_short(env), env.cfg.arg_int("nss", MAX_STREAMS),
+                     MOD_QAM16, env.cfg.arg_int("len", 12));
+    first.chan = env.cfg.arg_int("chan", oui_pkt_item::CHAN_UNITARY);
+    first.level_x100 = env.cfg.arg_int("level", -3000);
+    first.cfo_hz = $urandom_range(200000) - 100000;
+    first.tx_gain_x1000[0] = env.cfg.arg_int("tx0_gain", 1000);
+    env.add_packet(first);
+
+    // Place the stronger STF at a packet sample of the first, in its MTF or after the guard.
+    if (in_mtf) at = MTF_START + env.cfg.arg_int("offset", 100);
+    else at = guard_end(first.nss) + 1 + env.cfg.arg_int("offset", 16);
+    second = make_pkt(arg_bw40(env), arg_gi_short(env), 1, MOD_QPSK, 2);
+    second.level_x100 = first.level_x100 + 1500;
+    second.cfo_hz = $urandom_range(200000) - 100000;
+    second.overlap = 3 * LTF_LEN + at;
+    second.hdr_may_fail = in_mtf;
+    env.add_packet(second);
+    oui_log::info($sformatf(
+                  "packet 1 starts at packet sample %0d of packet 0, whose guard ends at %0d",
+                  at,
+                  guard_end(first.nss)
+                  ));
+  endfunction
+
+  virtual task check(oui_env env);
+    if (in_mtf) begin
+      // keep the current packet
+      expect_ends(env, 1, 0);
+      if (restart_set.size() != 0)
+        oui_log::error($sformatf(
+                       "seed %0d: restart at set %0d, a packet in the MTF must not be taken",
+                       env.cfg.seed,
+                       restart_set[0]
+                       ));
+      if (pkt_data_blocks.size() != 1)
+        oui_log::error($sformatf(
+                       "seed %0d: %0d packets on the port, expected 1",
+                       env.cfg.seed,
+                       pkt_data_blocks.size()
+                       ));
+      expect_blocks(env, 0, env.pkts[0]);
+    end else begin
+      // take the stronger packet
+      expect_ends(env, 1, 1);
+      expect_restart_on(env, env.pkts[1]);
+      if (pkt_data_blocks.size() != 2)
+        oui_log::error($sformatf(
+                       "seed %0d: %0d packets on the port, expected 2",
+                       env.cfg.seed,
+                       pkt_data_blocks.size()
+                       ));
+      else expect_blocks(env, 1, env.pkts[1]);
+    end
+    check_release(env);
+  endtask
+endclass
