@@ -62,7 +62,8 @@ class oui_restart_test extends oui_release_test;
     else oui_log::info($sformatf("packet ends by cause 0 to 5:%0s as planned", text));
   endfunction
 
-  // The restart must fall between the new STF and the latest detection the spec allows.
+  // Expect the restart within 252 samples of the new STF, the latest that still leaves the new
+  // packet its detection.
   function void expect_restart_on(oui_env env, oui_pkt_item pkt);
     longint stf;
     stf = pkt.p0 - 3 * LTF_LEN;
