@@ -19,13 +19,14 @@ PNR_BUILD_oui_ctl   ?= default
 # Blocks of the large units are laid out in full, each with the top parameters of the
 # instance it stands for
 PNR_BLOCKS ?= oui_det_rotate oui_sync_fcfo oui_fft_bf oui_chest_noise oui_sqrd_cmul \
-              oui_cmul oui_sync_acorr oui_sqrd_single oui_fft_twiddle oui_det_row
+              oui_cmul oui_sync_acorr oui_sqrd_single oui_fft_twiddle oui_det_row oui_sync_seq
 # Blocks whose detailed routing does not fit this machine, placed and routed globally only
 PNR_GRT_BLOCKS ?= oui_sqrd_store
 PNR_BUILD_oui_fft_bf       ?= default
 PNR_BUILD_oui_fft_twiddle  ?= default
 PNR_BUILD_oui_sync_fcfo    ?= min
 PNR_BUILD_oui_sync_acorr   ?= min
+PNR_BUILD_oui_sync_seq     ?= min
 PNR_BUILD_oui_chest_noise  ?= min
 PNR_BUILD_oui_cmul         ?= min
 PNR_BUILD_oui_det_rotate   ?= min
