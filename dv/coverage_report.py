@@ -128,7 +128,7 @@ def run_tests_with_coverage(args):
                                args.build, args.timeout): test
                    for test in tests}
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
-            name, ok, seconds, summary = future.result()
+            name, ok, seconds, summary, _ = future.result()
             test = futures[future]
             dat = run_tests.coverage_file(args.build, test)
             verdict = "PASS" if ok else "FAIL"
@@ -424,9 +424,10 @@ def main():
         return 0
     for item in shortfall:
         print(f"SHORTFALL {item}")
-    if "coverage" in known:
-        print(f"KNOWN coverage: {known['coverage']}")
-        return 0
+    for entry in known:
+        if entry["run"] == "coverage" and run_tests.match_errors(entry, shortfall) is None:
+            print(f"KNOWN coverage: signature of {entry['where']} matched: {entry['reason']}")
+            return 0
     print("FAIL coverage")
     return 1
 

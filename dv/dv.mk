@@ -48,6 +48,13 @@ $(BUILD)/tb-%/oui_tb: $(TB_DEPS) $(TB_MODEL_LIB) $(TB_C_OBJS) $(shell cat rtl/*/
 	  || { rm -f $@; tail -40 $(BUILD)/tb-$*/build.log; echo "FAIL tb-$*: build"; exit 1; }
 	@echo "== tb-$*: built $(BUILD)/tb-$*/oui_tb"
 
+# check the known-issue matching of the runner on scripted runs
+.PHONY: test-runner
+test-runner:
+	python3 dv/tests/test_run_tests.py
+
+UNIT_TESTS += test-runner
+
 # Name the top-level list first and hold the unit benches until the model library is built,
 # so that make -j starts the long top-level testbench builds before the unit tests.
 test: test-top $(UNIT_TESTS)

@@ -2,6 +2,7 @@
 
 #include <complex.h>
 #include <math.h>
+#include <regex.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -11,22 +12,43 @@
 #define FS_HZ 40e6
 
 #define KNOWN_MAX 128
+#define KNOWN_PATTERNS 8
 
 static int failures;
 static int known_failures;
 
-/* Known failures, one case name and its reason a line */
+/* Known failures, one case name, its signature and the reason a line */
 static struct {
   char name[64];
   char reason[256];
+  regex_t pattern[KNOWN_PATTERNS];
+  int n_pattern;
   int seen;
 } known[KNOWN_MAX];
 static int n_known;
 
+/* Take one error/RE/ pattern from *p, with \/ standing for a slash, and step past it */
+static int read_pattern(const char **p, char *out, size_t size) {
+  const char *s = *p;
+  size_t n = 0;
+
+  if (strncmp(s, "error/", 6)) return 0;
+  for (s += 6; *s && *s != '/'; s++) {
+    if (n + 2 >= size) return -1;
+    if (*s == '\\' && s[1] == '/') s++;
+    else if (*s == '\\' && s[1]) out[n++] = *s++;
+    out[n++] = *s;
+  }
+  out[n] = 0;
+  if (*s != '/' || (s[1] && s[1] != ' ' && s[1] != '\t')) return -1;
+  *p = s + 1;
+  return 1;
+}
+
 /* Read the known-issues list, counting a missing file or a bad line as a failure */
 static void read_known(const char *path) {
   FILE *f = fopen(path, "r");
-  char line[400];
+  char line[1024];
   int number = 0;
 
   if (!f) {
@@ -35,41 +57,69 @@ static void read_known(const char *path) {
     return;
   }
   while (fgets(line, sizeof(line), f)) {
-    char name[64], reason[256];
-    int len = 0;
+    char name[64], text[512];
+    const char *p;
+    int len = 0, got = 0, bad = 0;
 
     number++;
     line[strcspn(line, "\r\n")] = 0;
     if (line[strspn(line, " \t")] == 0 || line[strspn(line, " \t")] == '#') continue;
-    if (sscanf(line, "%63s %n", name, &len) != 1 || line[len] == 0 || n_known == KNOWN_MAX) {
-      printf("FAIL known issues: %s:%d needs a case name and a reason\n", path, number);
+    if (sscanf(line, "%63s %n", name, &len) != 1 || n_known == KNOWN_MAX) {
+      printf("FAIL known issues: %s:%d needs a case name, a signature and a reason\n", path,
+             number);
       failures++;
       continue;
     }
-    snprintf(reason, sizeof(reason), "%s", line + len);
+
+    /* compile the signature */
+    known[n_known].n_pattern = 0;
+    p = line + len;
+    while ((got = read_pattern(&p, text, sizeof(text))) == 1 &&
+           known[n_known].n_pattern < KNOWN_PATTERNS) {
+      if (regcomp(&known[n_known].pattern[known[n_known].n_pattern], text,
+                  REG_EXTENDED | REG_NOSUB)) {
+        bad = 1;
+        break;
+      }
+      known[n_known].n_pattern++;
+      p += strspn(p, " \t");
+    }
+    if (bad || got < 0 || known[n_known].n_pattern == 0 || *p == 0) {
+      printf("FAIL known issues: %s:%d needs a case name, error/RE/ patterns and a reason\n",
+             path, number);
+      for (int i = 0; i < known[n_known].n_pattern; i++) regfree(&known[n_known].pattern[i]);
+      failures++;
+      continue;
+    }
     snprintf(known[n_known].name, sizeof(known[n_known].name), "%s", name);
-    snprintf(known[n_known].reason, sizeof(known[n_known].reason), "%s", reason);
+    snprintf(known[n_known].reason, sizeof(known[n_known].reason), "%s", p);
     n_known++;
   }
   fclose(f);
 }
 
-/* Report one case, a listed failure as KNOWN with its reason */
+/* Report one case, a listed failure whose detail fits its signature as KNOWN */
 static void result_case(int ok, const char *name, const char *id, const char *detail) {
-  int k = -1;
+  int k = -1, fits = 0;
 
   for (int i = 0; id && i < n_known; i++)
     if (!strcmp(known[i].name, id)) k = i;
-  if (k >= 0) known[k].seen = 1;
+  if (k >= 0) {
+    known[k].seen = 1;
+    for (int i = 0; i < known[k].n_pattern; i++)
+      if (!regexec(&known[k].pattern[i], detail, 0, NULL, 0)) fits = 1;
+  }
 
   if (ok) {
     printf("PASS %s: %s%s\n", name, detail,
            k >= 0 ? "  (listed as a known issue, now passes)" : "");
-  } else if (k >= 0) {
-    printf("KNOWN %s: %s\n        known issue %s: %s\n", name, detail, id, known[k].reason);
+  } else if (fits) {
+    printf("KNOWN %s: %s\n        signature of known issue %s matched: %s\n", name, detail, id,
+           known[k].reason);
     known_failures++;
   } else {
-    printf("FAIL %s: %s\n", name, detail);
+    printf("FAIL %s: %s%s\n", name, detail,
+           k >= 0 ? "\n        listed as a known issue, but its signature does not match" : "");
     failures++;
   }
   fflush(stdout);

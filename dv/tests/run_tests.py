@@ -33,23 +33,129 @@ def read_list(path):
     return tests
 
 
+# one pattern of a signature, a regular expression between slashes after its kind
+PATTERN = re.compile(r"(error|log)/((?:[^/\\]|\\.)*)/(?=\s|$)")
+STAMP = re.compile(r"^\[\d+\] ", re.MULTILINE)
+VERDICT = re.compile(r"^TEST \S+ SEED \d+: (PASS|FAIL \((\d+) errors?\) first: .*)$", re.MULTILINE)
+TB_ERROR = re.compile(r"^\[\d+\] ERROR (.*)$", re.MULTILINE)
+SIM_ERROR = re.compile(r"^.*(%Error|%Fatal|Assertion failed).*$", re.MULTILINE)
+
+# the testbench's own stop after a FAIL verdict
+FAIL_STOP = re.compile(r"^(\[\d+\] %Fatal: \S*oui_tb_top\.sv:\d+: Assertion failed in \S+: test failed"
+                       r"|%Error: \S*oui_tb_top\.sv:\d+: Verilog \$stop)$")
+
+
 def read_known(path):
-    """Return {name or name@build: reason}."""
-    known = {}
+    """Return the known failures, each a dictionary of its run, signature and reason.
+
+    The signature holds one or more error/RE/ patterns and any number of log/RE/ patterns.
+    """
+    known = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            fields = line.split(None, 1)
-            if len(fields) < 2:
+            run, rest = (line.split(None, 1) + [""])[:2]
+            entry = {"run": run, "where": f"{os.path.basename(path)}:{number}", "error": [],
+                     "log": []}
+            match = PATTERN.match(rest)
+            while match:
+                try:
+                    entry[match.group(1)].append(re.compile(match.group(2), re.MULTILINE))
+                except re.error as error:
+                    raise ValueError(f"{path}:{number}: bad pattern {match.group(0)}: {error}")
+                rest = rest[match.end():].lstrip()
+                match = PATTERN.match(rest)
+            if not entry["error"]:
+                raise ValueError(f"{path}:{number}: a known issue needs an error/RE/ pattern")
+            if not rest:
                 raise ValueError(f"{path}:{number}: a known issue needs a reason")
-            known[fields[0]] = fields[1]
+            entry["reason"] = rest
+            known.append(entry)
     return known
 
 
+def read_outcome(log_path, code):
+    """Return the exit code, verdict, error count, errors and time-free text of a run.
+
+    The errors are the testbench's ERROR messages, then every simulator error or assertion
+    line but the testbench's own stop after a FAIL verdict. A time-out has the code None.
+    """
+    try:
+        with open(log_path, encoding="utf-8", errors="replace") as log:
+            text = log.read()
+    except OSError:
+        text = ""
+    outcome = {"code": code, "verdict": None, "count": None, "text": STAMP.sub("", text)}
+    verdicts = VERDICT.findall(text)
+    if len(verdicts) == 1:
+        outcome["verdict"] = verdicts[0][0]
+        outcome["count"] = int(verdicts[0][1] or 0)
+    outcome["tb_errors"] = TB_ERROR.findall(text)
+    outcome["sim_errors"] = [m.group(0) for m in SIM_ERROR.finditer(text)
+                             if not FAIL_STOP.match(m.group(0))]
+    return outcome
+
+
+def match_errors(entry, errors):
+    """Return None when every error matches an error pattern and every pattern an error."""
+    for error in errors:
+        if not any(pattern.search(error) for pattern in entry["error"]):
+            return f"an error outside the signature: {error.strip()[:200]}"
+    for pattern in entry["error"]:
+        if not any(pattern.search(error) for error in errors):
+            return f"no error matches error/{pattern.pattern}/"
+    return None
+
+
+def match_known(entry, outcome):
+    """Return None when a failed run shows the signature of a known issue, else the reason not."""
+    if outcome["code"] is None:
+        return "the run timed out"
+    if outcome["verdict"] is None:
+        return "the run left no single verdict line"
+    if not outcome["verdict"].startswith("FAIL") or outcome["code"] <= 0:
+        return f"exit code {outcome['code']} after the verdict {outcome['verdict'][:40]}"
+    if len(outcome["tb_errors"]) != outcome["count"]:
+        return f"the log prints {len(outcome['tb_errors'])} of its {outcome['count']} errors"
+
+    why = match_errors(entry, outcome["tb_errors"] + outcome["sim_errors"])
+    if why:
+        return why
+
+    # find the log patterns in their order
+    at = 0
+    for pattern in entry["log"]:
+        match = pattern.search(outcome["text"], at)
+        if not match:
+            return f"the log does not show log/{pattern.pattern}/ in order"
+        at = match.end()
+    return None
+
+
+def known_verdict(known, name, outcome):
+    """Return (entry, None) for the first known issue of the run whose signature matches.
+
+    Return (None, why) when an entry names the run but none matches, and (None, None)
+    when no entry names it.
+    """
+    entries = [k for k in known if k["run"] in (name, name.split("@")[0])]
+    why = None
+    if entries and outcome is None:
+        return None, "the run did not start"
+    for entry in entries:
+        why = match_known(entry, outcome)
+        if why is None:
+            return entry, None
+    return None, why
+
+
 def run_one(test, build_dir, timeout, bench_dir=None):
-    """Run one test and return (name, passed, seconds, summary)."""
+    """Run one test and return (name, passed, seconds, summary, outcome).
+
+    The outcome is that of read_outcome, or None when the testbench is missing.
+    """
     name, build, plusargs = test
     bench_dir = bench_dir or os.path.join(build_dir, f"tb-{build}")
     binary = os.path.join(bench_dir, "oui_tb")
@@ -57,7 +163,7 @@ def run_one(test, build_dir, timeout, bench_dir=None):
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, name.split("@")[0] + ".log")
     if not os.access(binary, os.X_OK):
-        return name, False, 0.0, f"missing testbench {binary}"
+        return name, False, 0.0, f"missing testbench {binary}", None
 
     # run with the test seed
     seed = "1"
@@ -79,19 +185,17 @@ def run_one(test, build_dir, timeout, bench_dir=None):
     seconds = time.time() - start
 
     # read the verdict
-    with open(log_path, encoding="utf-8", errors="replace") as log:
-        text = log.read()
-    verdict = re.findall(r"^TEST \S+ SEED \d+: (PASS|FAIL.*)$", text, re.MULTILINE)
+    outcome = read_outcome(log_path, code)
     if code is None:
-        return name, False, seconds, f"time-out after {timeout} s, log {log_path}"
-    if code == 0 and verdict == ["PASS"]:
-        return name, True, seconds, ""
-    if verdict and verdict[-1] != "PASS":
-        summary = verdict[-1]
+        return name, False, seconds, f"time-out after {timeout} s, log {log_path}", outcome
+    if code == 0 and outcome["verdict"] == "PASS":
+        return name, True, seconds, "", outcome
+    if outcome["verdict"] and outcome["verdict"] != "PASS":
+        summary = outcome["verdict"]
     else:
-        errors = [l for l in text.splitlines() if "ERROR" in l or "%Error" in l]
+        errors = outcome["tb_errors"] + outcome["sim_errors"]
         summary = errors[0] if errors else f"exit code {code}, no verdict line"
-    return name, False, seconds, f"{summary.strip()[:300]} (log {log_path})"
+    return name, False, seconds, f"{summary.strip()[:300]} (log {log_path})", outcome
 
 
 def file_digest(path):
@@ -253,24 +357,30 @@ def main():
                 future = pool.submit(run_one, test, args.build, args.timeout)
             futures[future] = test
         for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, summary = future.result()
+            name, ok, seconds, summary, outcome = future.result()
             test = futures[future]
             if test[1] in covered:
                 covered[test[1]].append((test, ok))
             done += 1
-            reason = known.get(name) or known.get(name.split("@")[0])
+            listed = any(k["run"] in (name, name.split("@")[0]) for k in known)
             if ok:
                 passed += 1
-                note = "  (listed as a known issue, now passes)" if reason else ""
+                note = "  (listed as a known issue, now passes)" if listed else ""
                 print(f"[{done}/{len(tests)}] PASS  {name}  {seconds:.1f} s{note}", flush=True)
-            elif reason:
-                failed += 1
+                continue
+            failed += 1
+            entry, why = known_verdict(known, name, outcome)
+            if entry:
                 known_failed += 1
                 print(f"[{done}/{len(tests)}] KNOWN {name}  {seconds:.1f} s  {summary}", flush=True)
-                print(f"        known issue: {reason}", flush=True)
+                print(f"        signature of {entry['where']} matched: "
+                      f"{len(entry['error'])} error and {len(entry['log'])} log patterns",
+                      flush=True)
+                print(f"        known issue: {entry['reason']}", flush=True)
             else:
-                failed += 1
                 print(f"[{done}/{len(tests)}] FAIL  {name}  {seconds:.1f} s  {summary}", flush=True)
+                if why:
+                    print(f"        listed as a known issue, but {why}", flush=True)
 
     # leave the coverage record for make coverage
     for build, results in covered.items():
