@@ -47,6 +47,9 @@ BENCHES = [
 
 LABEL = re.compile(r"^\s*([ac]_\w+)\s*:\s*$")
 
+# random initial state of the benches
+BENCH_SEED = 1
+
 
 def log(msg):
     print(msg, flush=True)
@@ -145,6 +148,7 @@ def run_bench(name, top, files, build, timeout):
     mdir = os.path.join(build, f"vl_{name}")
     shutil.rmtree(mdir, ignore_errors=True)
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wall", "-Wno-fatal",
+           "--x-assign", "unique", "--x-initial", "unique",
            "--top-module", top, "-Mdir", mdir, "-o", top, "rtl/lint_waivers.vlt"] + files
     start = time.time()
     logpath = os.path.join(build, f"vl_{name}.log")
@@ -154,9 +158,10 @@ def run_bench(name, top, files, build, timeout):
         text = build_out.stdout + build_out.stderr
         ok = build_out.returncode == 0
         if ok:
-            sim = subprocess.run([os.path.join(mdir, top)], cwd=ROOT, capture_output=True,
-                                 text=True, timeout=timeout)
-            text += sim.stdout + sim.stderr
+            run = [os.path.join(mdir, top), "+verilator+rand+reset+2",
+                   f"+verilator+seed+{BENCH_SEED}"]
+            sim = subprocess.run(run, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+            text += " ".join(run) + "\n" + sim.stdout + sim.stderr
             ok = sim.returncode == 0 and f"{name}: PASS" in sim.stdout
             ok = ok and "Assertion failed" not in text and "%Error" not in text
     except subprocess.TimeoutExpired:
@@ -215,7 +220,7 @@ def main():
                 benches.append(result)
                 name, elapsed, ok, _, _, _ = result
                 log(f"[{done:2d}/{total}] verilator {name}: {'PASS' if ok else 'FAIL'} "
-                    f"in {elapsed:.0f} s")
+                    f"in {elapsed:.0f} s, random initial state seed {BENCH_SEED}")
 
     failures = 0
     log("")

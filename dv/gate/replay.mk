@@ -28,7 +28,7 @@ $(GATE_RECORD)/info.txt: $(GATE_RECORD_TB)
 gate-replay-rtl: $(GATE_RECORD)/info.txt dv/gate/oui_gate_replay_tb.sv
 	@mkdir -p $(GATE_DIR)/replay-rtl
 	@echo "== gate-replay-rtl $(GATE_BUILD): build"
-	@$(VERILATOR) --binary --timing -O2 -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) \
+	@$(VERILATOR) --binary --timing -O2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) \
 	  --top-module oui_gate_replay_tb -f $(FLIST_$(GATE_BUILD)) dv/gate/oui_gate_replay_tb.sv \
 	  -Mdir $(GATE_DIR)/replay-rtl -o oui_replay > $(GATE_DIR)/replay-rtl/build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/replay-rtl/build.log; echo "FAIL gate-replay-rtl $(GATE_BUILD): build"; exit 1; }

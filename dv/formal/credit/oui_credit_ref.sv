@@ -18,11 +18,12 @@ module oui_credit_ref
   logic              armed_r;
   logic [OWED_W-1:0] owed_r;
 
-  // Hold every check off until the first reset. The register starts low in formal.
-`ifdef FORMAL
+  // Hold every check off until the first reset. The register starts low in formal and in
+  // simulation, whatever the power-up state of the design.
+  // verilator lint_off MULTIDRIVEN
   initial armed_r = 1'b0;
-`endif
   always_ff @(posedge i_clk) armed_r <= armed_r || !i_rst_n;
+  // verilator lint_on MULTIDRIVEN
 
   // count beats claimed by the detector and not yet returned by the buffer
   always_ff @(posedge i_clk) begin

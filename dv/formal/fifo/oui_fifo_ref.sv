@@ -33,11 +33,12 @@ module oui_fifo_ref #(
   logic               track_start;
   logic               track_exit;
 
-  // Hold every check off until the first reset. The register starts low in formal.
-`ifdef FORMAL
+  // Hold every check off until the first reset. The register starts low in formal and in
+  // simulation, whatever the power-up state of the design.
+  // verilator lint_off MULTIDRIVEN
   initial armed_r = 1'b0;
-`endif
   always_ff @(posedge i_clk) armed_r <= armed_r || !i_rst_n;
+  // verilator lint_on MULTIDRIVEN
 
   // count accepted words, ignoring a push into full and a pop from empty
   assign take   = i_rst_n && i_pop && (count_r != '0);

@@ -47,11 +47,12 @@ module oui_tbuf_ref
   logic                   accept;
   logic                   write;
 
-  // Hold every check off until the first reset. The register starts low in formal.
-`ifdef FORMAL
+  // Hold every check off until the first reset. The register starts low in formal and in
+  // simulation, whatever the power-up state of the design.
+  // verilator lint_off MULTIDRIVEN
   initial armed_r = 1'b0;
-`endif
   always_ff @(posedge i_clk) armed_r <= armed_r || !i_rst_n;
+  // verilator lint_on MULTIDRIVEN
 
   // position in the tone stream and the symbol on it
   always_ff @(posedge i_clk) begin

@@ -5,6 +5,7 @@ import math
 import os
 import subprocess
 import sys
+import zlib
 
 import numpy as np
 
@@ -95,7 +96,7 @@ def test_lib(build):
     with open(stim, "w") as f:
         for r in rows:
             f.write("%d %d %d\n" % r)
-    run([os.path.join(build, "tb_lib"), stim, log])
+    run(bench_command(build, "tb_lib", "lib", stim, log))
     in_cycles, angles, trig = [], [], []
     for line in open(log):
         t = line.split()
@@ -178,11 +179,19 @@ def noise(rng, n, rms):
     return i_part, q_part
 
 
+def bench_command(build, binary, name, stim, log):
+    """Return the command of one run, its random initial state drawn from a seed fixed by its name."""
+    seed = zlib.crc32(name.encode()) % 1000000 + 1
+    print("  %s %s: initial state seed %d" % (binary, name, seed), flush=True)
+    return [os.path.join(build, binary), "+verilator+rand+reset+2", "+verilator+seed+%d" % seed, stim, log]
+
+
 def run(cmd):
     result = subprocess.run(cmd, capture_output=True, text=True)
     if result.returncode != 0:
         print(result.stdout[-2000:], result.stderr[-2000:])
-        check(False, "simulation of %s exited with %d" % (os.path.basename(cmd[1]), result.returncode))
+        check(False, "simulation of %s (%s) exited with %d"
+              % (os.path.basename(cmd[-2]), cmd[2], result.returncode))
         return False
     return True
 
@@ -280,7 +289,7 @@ def simulate(build, name, stream):
     log = os.path.join(build, name + "_log.txt")
     with open(stim, "w") as f:
         f.write("\n".join(stream.lines) + "\n")
-    if not run([os.path.join(build, "tb_sync"), stim, log]):
+    if not run(bench_command(build, "tb_sync", name, stim, log)):
         return None
     return parse(log)
 
@@ -695,8 +704,8 @@ def scenario_reset(build):
 
 
 def main():
-    """Usage: run_unit.py BUILD_DIR MODEL_LIB, the folder of the tb_lib and tb_sync binaries and
-    the shared C model library."""
+    """Usage: run_unit.py BUILD_DIR MODEL_LIB [JOBS], the folder of the tb_lib and tb_sync binaries,
+    the shared C model library and the parallel runs of the statistics."""
     # Take expected values from the preamble generator or the models here, not from the RTL,
     # so that a fault in the RTL cannot hide in its own expected values.
     global MODEL_LIB
@@ -724,6 +733,8 @@ def main():
     # run the cases and the statistics
     import cases
     import stats
+    if len(sys.argv) > 3:
+        stats.PARALLEL = int(sys.argv[3])
     cases.run_all(build)
     stats.detection(build, 120, 6)
     stats.residual_cfo(build, 60, 6)

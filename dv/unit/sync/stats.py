@@ -61,9 +61,10 @@ def run_sim(build, name, lines):
     log = os.path.join(work, name + "_log.txt")
     with open(stim, "w") as f:
         f.write("\n".join(lines) + "\n")
-    result = subprocess.run([os.path.join(build, "tb_sync"), stim, log], capture_output=True, text=True)
+    command = ru.bench_command(build, "tb_sync", name, stim, log)
+    result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
-        return name, None, result.stderr[-2000:]
+        return name, None, "(%s) %s" % (command[2], result.stderr[-2000:])
     return name, ru.parse(log), ""
 
 
@@ -228,7 +229,9 @@ def main():
     parser.add_argument("--cfo-packets", type=int, default=400)
     parser.add_argument("--noise-symbols", type=int, default=31500)
     parser.add_argument("--batches", type=int, default=10)
+    parser.add_argument("--jobs", type=int, default=PARALLEL, help="parallel runs")
     args = parser.parse_args()
+    globals()["PARALLEL"] = args.jobs
     if args.packets:
         detection(args.build, args.packets, args.batches)
     if args.cfo_packets:

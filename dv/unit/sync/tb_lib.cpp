@@ -1,20 +1,29 @@
 // CORDIC and sine table testbench driver
 
 #include <cstdio>
+#include <vector>
 
 #include "Vtb_lib_top.h"
 #include "verilated.h"
 
 int main(int argc, char** argv) {
+  // Draw every flop at random before reset to expose a missing reset. +verilator+seed+ picks
+  // the draw.
+  Verilated::randReset(2);
   Verilated::commandArgs(argc, argv);
+  printf("tb_lib: +verilator+rand+reset+%d, seed %d\n", Verilated::randReset(),
+         Verilated::threadContextp()->randSeed());
 
   // open the stimulus and the log
-  if (argc < 3) {
-    fprintf(stderr, "usage: %s stimulus log\n", argv[0]);
+  std::vector<const char*> files;
+  for (int k = 1; k < argc; k++)
+    if (argv[k][0] != '+') files.push_back(argv[k]);
+  if (files.size() < 2) {
+    fprintf(stderr, "usage: %s [+verilator+seed+N] stimulus log\n", argv[0]);
     return 2;
   }
-  FILE* in = fopen(argv[1], "r");
-  FILE* out = fopen(argv[2], "w");
+  FILE* in = fopen(files[0], "r");
+  FILE* out = fopen(files[1], "w");
   if (!in || !out) return 2;
 
   // log the CORDIC and sine table outputs of each cycle
@@ -33,6 +42,13 @@ int main(int argc, char** argv) {
     dut->eval();
     cycle++;
   };
+  // Clock once in reset before logging, because the outputs show power-up values until the
+  // first edge.
+  dut->i_clk = 0;
+  dut->eval();
+  dut->i_clk = 1;
+  dut->eval();
+
   // reset, then drive one input a cycle
   for (int k = 0; k < 4; k++) tick();
   dut->i_rst_n = 1;

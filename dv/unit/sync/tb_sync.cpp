@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <random>
+#include <vector>
 
 #include "Vtb_sync_top.h"
 #include "verilated.h"
@@ -98,15 +99,23 @@ static void strobe(int gap, const int* v) {
 }
 
 int main(int argc, char** argv) {
+  // Draw every flop and RAM word at random before reset to expose a missing reset.
+  // +verilator+seed+ picks the draw.
+  Verilated::randReset(2);
   Verilated::commandArgs(argc, argv);
+  printf("tb_sync: +verilator+rand+reset+%d, seed %d\n", Verilated::randReset(),
+         Verilated::threadContextp()->randSeed());
 
   // open the stimulus and the log
-  if (argc < 3) {
-    fprintf(stderr, "usage: %s stimulus log\n", argv[0]);
+  std::vector<const char*> files;
+  for (int k = 1; k < argc; k++)
+    if (argv[k][0] != '+') files.push_back(argv[k]);
+  if (files.size() < 2) {
+    fprintf(stderr, "usage: %s [+verilator+seed+N] stimulus log\n", argv[0]);
     return 2;
   }
-  FILE* in = fopen(argv[1], "r");
-  out = fopen(argv[2], "w");
+  FILE* in = fopen(files[0], "r");
+  out = fopen(files[1], "w");
   if (!in || !out) {
     fprintf(stderr, "cannot open files\n");
     return 2;
@@ -123,6 +132,13 @@ int main(int argc, char** argv) {
   dut->i_plateau_len = 32;
   dut->i_restart_ratio = 3;
   dut->i_agc_settle = 64;
+
+  // Clock once in reset before logging, because the outputs show power-up values until the
+  // first edge.
+  dut->i_clk = 0;
+  dut->eval();
+  dut->i_clk = 1;
+  dut->eval();
   for (int k = 0; k < 5; k++) tick();
   dut->i_rst_n = 1;
 
