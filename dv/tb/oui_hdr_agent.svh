@@ -91,6 +91,10 @@ class oui_hdr_agent;
   longint                     min_budget              = -1;
   bit                  [31:0] decoded_info[int];
 
+  // planned packets whose return came too late, or whose header symbol 0 was dropped
+  bit                         late_return[int];
+  bit                         hdr_dropped[int];
+
   function new(virtual oui_hdr_if vif, virtual oui_probe_if probe, oui_tb_cfg cfg,
                oui_timeline timeline);
     this.vif = vif;
@@ -226,8 +230,10 @@ class oui_hdr_agent;
     // Skip a header whose symbol 0 the tone buffer dropped, because it cannot be decoded.
     // It gets no return and the packet times out.
     if (symbol == 1 && (key_tag(key) != current_tag || hdr_beats[0] == 0)) begin
-      if (beat.last)
+      if (beat.last) begin
         oui_log::info($sformatf("header agent: %0s without symbol 0, not decoded", key_name(key)));
+        if (packet_of_tag(key_tag(key)) >= 0) hdr_dropped[packet_of_tag(key_tag(key))] = 1;
+      end
       current_tag  = -1;
       current_bits = 0;
       return;
@@ -406,6 +412,9 @@ class oui_hdr_agent;
       end else begin
         n_late++;
         n_discard++;
+        if (!ret.stray && deadline.exists(ret.tag) && next > deadline[ret.tag] &&
+            packet_of_tag(ret.tag) >= 0)
+          late_return[packet_of_tag(ret.tag)] = 1;
       end
       oui_log::info($sformatf(
                     "header return tag %0d at cycle %0d (strobe %0d), deadline %0d: %0s",

@@ -38,6 +38,11 @@ class oui_model;
   int                 n_beats                   = 0;
   int                 n_pkt_end   [         6];
 
+  // first end of each planned packet, by its cause and stream set
+  int                 end_cause   [       int];
+  longint             end_set     [       int];
+  bit                 timed_tag   [       int];
+
   function new(oui_tb_cfg cfg, oui_scoreboard sb, oui_latency_monitor lat, oui_hdr_agent hdr);
     this.cfg = cfg;
     this.sb  = sb;
@@ -133,6 +138,7 @@ class oui_model;
         sb.flush();
         lat.flush();
         hdr.flush();
+        timed_tag.delete();
         foreach (chk[kind]) chk[kind].flush();
         oui_log::debug($sformatf("model: reset at cycle %0d", entry.cycle));
       end
@@ -191,6 +197,18 @@ class oui_model;
     return rec;
   endfunction
 
+  // Take an end only for a tag timed since its last end, because a false alarm reuses a tag
+  // whose planned packet is long gone.
+  function void note_end(oui_rec rec);
+    int pkt;
+    if (!timed_tag.exists(rec.v[0])) return;
+    timed_tag.delete(rec.v[0]);
+    pkt = hdr.packet_of_tag(rec.v[0]);
+    if (pkt < 0 || end_cause.exists(pkt)) return;
+    end_cause[pkt] = rec.v[1];
+    end_set[pkt] = timeline.stream_of(timeline.full_index(rec.smp));
+  endfunction
+
   function void collect();
     bit [35:0] data;
     bit [25:0] user;
@@ -228,6 +246,7 @@ class oui_model;
       end
       hdr.packet_end(rec.v[0]);
       if (rec.v[1] >= 0 && rec.v[1] < 6) n_pkt_end[rec.v[1]]++;
+      note_end(rec);
       oui_log::info($sformatf(
                     "model: packet tag %0d ends at set %0d, cause %0d", rec.v[0], rec.smp, rec.v[1]
                     ));
@@ -246,8 +265,10 @@ class oui_model;
                       rec.v[5]
                       ));
       if (kind == REC_DET && rec.v.size() >= 6) post_det(rec.v[5]);
-      if (kind == REC_DESC && rec.v.size() >= 9)
+      if (kind == REC_DESC && rec.v.size() >= 9) begin
         hdr.add_desc(rec.v[0], rec.v[6], rec.v[7], rec.v[8]);
+        if (rec.v[6] == int'(SYM_LTF) && rec.v[7] == 0) timed_tag[rec.v[0]] = 1;
+      end
       chk[kind].put_ref(rec);
     end
   endfunction

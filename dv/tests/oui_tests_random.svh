@@ -18,6 +18,10 @@ class oui_test_random extends oui_test;
   // the weaker one to keep the drawn margin.
   localparam int STRONG_LEVEL_MAX_X100 = -600;
 
+  // Require a packet at 15 dB or more to decode its header, the level the test keeps packet 0
+  // at so that every run decodes a header.
+  localparam int HDR_SNR_MIN_X100 = 1500;
+
   // run settings
   int n_pkt;
   int max_len;
@@ -28,6 +32,9 @@ class oui_test_random extends oui_test;
   // packet end watch
   bit stop_watch = 0;
   int n_end_checked = 0;
+
+  // return plan of each packet
+  ret_plan_e pkt_plan[$];
 
   function new();
     super.new("random");
@@ -159,7 +166,8 @@ class oui_test_random extends oui_test;
     // check latency when unstalled
     env.cfg.check_latency = (env.cfg.bp == BP_NONE && env.cfg.strobe_extra_max == 0);
 
-    // let the model decide losses
+    // Leave the count of completions off, because check() follows each packet that must
+    // complete and the model decides the others.
     env.cfg.expect_complete = -2;
   endfunction
 
@@ -213,6 +221,7 @@ class oui_test_random extends oui_test;
       pkts.push_back(pkt);
       plans.push_back(plan);
     end
+    pkt_plan = plans;
 
     // Draw the overlaps last, because a run without them must keep its older scenario. Packet 0
     // stays clear, and a packet that overlaps is never overlapped in turn.
@@ -308,6 +317,108 @@ class oui_test_random extends oui_test;
     end
   endtask
 
+  function string chan_name(int chan);
+    case (chan)
+      oui_pkt_item::CHAN_IDENTITY:      return "identity";
+      oui_pkt_item::CHAN_FLAT_RAYLEIGH: return "flat Rayleigh";
+      oui_pkt_item::CHAN_MULTIPATH:     return "multipath";
+      oui_pkt_item::CHAN_SAME_COLS:     return "identical columns";
+      default:                          return "unitary";
+    endcase
+  endfunction
+
+  // name the field of a packet that holds a stream set
+  function string field_at(oui_pkt_item pkt, longint set);
+    longint offset;
+    int n_ltf;
+    n_ltf = (pkt.nss > 2) ? 4 : pkt.nss;
+    offset = set - pkt.p0;
+    if (offset < HDR_START) return "preamble";
+    if (offset < MTF_START) return "header";
+    if (offset < MTF_START + MTF_LEN * n_ltf) return "MIMO training";
+    if (offset < pkt.field_start(oui_pkt_item::FIELD_LAST) - LTF_LEN * 3) return "data";
+    return "tail";
+  endfunction
+
+  // A packet must complete when no other packet overlaps it, the build takes its streams, its
+  // SNR reaches the header limit and its header return is planned before the deadline.
+  function bit must_complete(oui_env env, int i);
+    longint first;
+    longint last;
+    longint other_first;
+    longint other_last;
+    oui_pkt_item pkt;
+    pkt = env.pkts[i];
+    if (pkt.p0 < 0 || pkt.nss > MAX_STREAMS || pkt.snr_x100 < HDR_SNR_MIN_X100) return 0;
+    if (!(pkt_plan[i] inside {RET_EARLY, RET_NEAR, RET_DEADLINE, RET_STROBE})) return 0;
+    env.pkt_span(i, first, last);
+    foreach (env.pkts[j]) begin
+      if (j == i || env.pkts[j].p0 < 0) continue;
+      env.pkt_span(j, other_first, other_last);
+      if (other_first <= last && other_last >= first) return 0;
+    end
+    return 1;
+  endfunction
+
+  // check every packet that must complete
+  function void check_completion(oui_env env);
+    int required;
+    int completed;
+    int excused;
+    required = 0;
+    completed = 0;
+    excused = 0;
+    foreach (env.pkts[i]) begin
+      oui_pkt_item pkt;
+      string what;
+      pkt = env.pkts[i];
+      if (!must_complete(env, i)) continue;
+      required++;
+      if (env.model.end_cause.exists(i) && env.model.end_cause[i] == PKT_OK) begin
+        completed++;
+        continue;
+      end
+
+      // Excuse a packet whose return the stalls pushed past the deadline, because the plan
+      // counts from the last header LLR, and one whose header symbol 0 the tone buffer dropped.
+      if ((env.cfg.bp != BP_NONE && env.hdr.late_return.exists(i)) ||
+          env.hdr.hdr_dropped.exists(i)) begin
+        excused++;
+        oui_log::info($sformatf(
+                      "random run: packet %0d is excused, its header %0s under backpressure",
+                      i,
+                      env.hdr.hdr_dropped.exists(i) ? "lost symbol 0" : "return came late"
+                      ));
+        continue;
+      end
+
+      // report the loss
+      what = "it was never timed";
+      if (env.model.end_cause.exists(i))
+        what = $sformatf(
+            "it ended with cause %0d in its %0s",
+            env.model.end_cause[i],
+            field_at(pkt, env.model.end_set[i])
+        );
+      oui_log::error($sformatf(
+                     "random run: packet %0d (%0s, %0d streams, %0.2f dB, return %0s) did not complete: %0s",
+                     i,
+                     chan_name(pkt.chan),
+                     pkt.nss,
+                     real'(pkt.snr_x100) / 100.0,
+                     plan_name(pkt_plan[i]),
+                     what
+                     ));
+    end
+    oui_log::info($sformatf(
+                  "random run: %0d packets must complete (no overlap, supported streams, %0.0f dB or more, return planned on time), %0d completed, %0d excused",
+                  required,
+                  real'(HDR_SNR_MIN_X100) / 100.0,
+                  completed,
+                  excused
+                  ));
+  endfunction
+
   virtual task check(oui_env env);
     bit [31:0] irq;
     int aborts;
@@ -330,6 +441,7 @@ class oui_test_random extends oui_test;
                   n_end_checked
                   ));
     if (env.hdr.n_decoded == 0) oui_log::error("random run: no header was decoded");
+    check_completion(env);
 
     // check the header count
     oui_log::info($sformatf(
