@@ -280,6 +280,11 @@ class oui_test_hunt_restart extends oui_hunt_test;
     pkt.overlap = env.cfg.arg_int("overlap", 100);
     pkt.hdr_may_fail = 1;
     env.add_packet(pkt);
+    oui_log::info($sformatf(
+                  "packet 1 starts at packet sample %0d of packet 0, whose guard ends at %0d",
+                  pkt.overlap - 3 * LTF_LEN,
+                  env.pkts[0].field_start(oui_pkt_item::FIELD_DATA) - 3 * LTF_LEN + 63
+                  ));
 
     // add a third with +overlap2
     if (overlap2 > 0) begin

@@ -462,30 +462,97 @@ package oui_tests_pkg;
 
   // restart on a stronger packet
   class oui_test_restart extends oui_test;
+    bit in_training;
+    int restarts = 0;
+
     function new();
       super.new("restart");
     endfunction
 
     virtual function void configure(oui_env env);
-      oui_pkt_item pkt;
+      oui_pkt_item first;
+      oui_pkt_item second;
+      int          at;
+      int          data_at;
       env.cfg.expect_complete = 1;
       oui_dpi_scn_agc(1, -1500);
-      pkt = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 6);
-      pkt.level_x100 = -3000;
-      env.add_packet(pkt);
-      pkt = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 3);
-      pkt.level_x100 = -1000;
-      pkt.overlap = env.cfg.arg_int("overlap", 100);
-      env.add_packet(pkt);
+      first = make_pkt(BW_MAX, 1, 1, MOD_QPSK, 6);
+      first.level_x100 = -3000;
+      env.add_packet(first);
+      second = make_pkt(BW_MAX, 1, 1, MOD_QAM16, 3);
+      second.level_x100 = -1000;
+      second.overlap = env.cfg.arg_int("overlap", 100);
+      env.add_packet(second);
+
+      // place the stronger STF in the first packet
+      at = second.overlap - 3 * LTF_LEN;
+      data_at = first.field_start(oui_pkt_item::FIELD_DATA) - 3 * LTF_LEN;
+      in_training = at >= MTF_START && at < data_at;
+      oui_log::info($sformatf(
+                    "packet 1 starts at packet sample %0d of packet 0, whose MTF is %0d to %0d and guard ends at %0d",
+                    at,
+                    MTF_START,
+                    data_at - 1,
+                    data_at + 63
+                    ));
+
+      // Refuse a start near the guard outside the MTF, because the outcome there depends on the
+      // plateau and on how much of the new packet the reference at the guard end holds.
+      if (!in_training && at >= MTF_START - 100 && at <= data_at + 63 + 8)
+        oui_log::error($sformatf(
+                       "packet sample %0d is too near the training guard for a planned outcome", at));
     endfunction
 
+    // count restarts on the DUT
+    task count_restarts(oui_env env);
+      forever begin
+        @(posedge env.sys.clk);
+        if (env.sys.rst_n && env.probe.restart_valid) restarts++;
+      end
+    endtask
+
+    virtual task body(oui_env env);
+      fork
+        count_restarts(env);
+      join_none
+    endtask
+
     virtual task check(oui_env env);
-      if (env.model.n_pkt_end[PKT_PREEMPTED] != 1)
+      if (!in_training) begin
+        if (env.model.n_pkt_end[PKT_PREEMPTED] != 1)
+          oui_log::error($sformatf(
+                         "%0d packets pre-empted, expected 1", env.model.n_pkt_end[PKT_PREEMPTED]));
+        if (env.chk[REC_RESTART].n_match != 1)
+          oui_log::error($sformatf(
+                         "%0d restart events matched, expected 1", env.chk[REC_RESTART].n_match));
+        return;
+      end
+
+      // keep the current packet and lose the new one
+      foreach (env.model.n_pkt_end[c])
+      if (env.model.n_pkt_end[c] != ((c == PKT_OK) ? 1 : 0))
         oui_log::error($sformatf(
-                       "%0d packets pre-empted, expected 1", env.model.n_pkt_end[PKT_PREEMPTED]));
-      if (env.chk[REC_RESTART].n_match != 1)
+                       "%0d packet ends of cause %0d in the model, expected only one completed",
+                       env.model.n_pkt_end[c],
+                       c
+                       ));
+      if (restarts != 0)
+        oui_log::error($sformatf("%0d restarts on the DUT, a packet in the MTF must not be taken",
+                                 restarts));
+      if (env.sb.pkt_count != 1 || env.sb.n_hdr_blocks != 2 ||
+          env.sb.n_blocks != 2 + env.pkts[0].len)
         oui_log::error($sformatf(
-                       "%0d restart events matched, expected 1", env.chk[REC_RESTART].n_match));
+                       "%0d packets and %0d blocks (%0d header) on the port, expected packet 0 alone with %0d",
+                       env.sb.pkt_count,
+                       env.sb.n_blocks,
+                       env.sb.n_hdr_blocks,
+                       2 + env.pkts[0].len
+                       ));
+      else
+        oui_log::info($sformatf(
+                      "packet 0 completed with all %0d blocks, no restart, packet 1 lost",
+                      env.sb.n_blocks
+                      ));
     endtask
   endclass
 
