@@ -553,12 +553,12 @@ The guard costs pre-emption over a span of the current packet. A stronger packet
 when its restart count would be at least ``max(plateau_len, 1)`` on a guard sample, which with
 the recommended settings means arriving from about 90 samples before the MTF on, late in header
 symbol 1. Nor is it taken when it is already in the window at ``z``, because the reference then
-includes it. The current packet goes on to its end with the new packet in its data, and with the
-raised reference a later packet is not taken either. A packet arriving within a few samples
-before ``z`` can still be taken late, on its own long training, and both packets are then lost,
-because the new one is detected too late (see the STF rule at the end of this section). In the
-STF, LTF and header before that span, and in the data from ``z`` on, a stronger packet pre-empts
-the current one.
+includes it. The current packet goes on to its end with the new packet in its data, and a later
+packet is taken only if it exceeds the raised reference by the ratio. A packet arriving within a
+few samples before ``z`` can still be taken late, on its own long training, and both packets are
+then lost, because the new one is detected too late (see the STF rule at the end of this
+section). In the STF, LTF and header before that span, and in the data from ``z`` on, a stronger
+packet pre-empts the current one.
 
 The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
 previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The restart
