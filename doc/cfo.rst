@@ -211,9 +211,8 @@ The unit holds these registers besides the pipelines of ``oui_sincos`` and ``oui
      - 4
      - Antenna of each product
 
-``make synth`` maps the unit to 13,097 cells, 1,048 more than with one phase shared by the
-antennas. The three accumulators beyond the first and the wider slot register take 76 of them
-as flops.
+``make synth`` maps the unit to 12,980 cells. The three accumulators beyond the first and the
+wider slot register take 76 of them as flops.
 
 Reset
 -----

@@ -59,12 +59,15 @@ from the global routing guides.
      - ``oui_sqrd_single`` (``META_W`` 9)
      - Holds the worst path of ``oui_sqrd`` in the minimum build, from the H read port into
        the squares
+   * - ``oui_sync``
+     - ``oui_sync_seq``
+     - The sequencer with the restart reference and the training guard
    * - ``oui_sqrd``
      - ``oui_sqrd_store`` (default build), placed and routed globally only
      - Holds the worst path of ``oui_sqrd`` in the default build, from the tone port into the
        read address of a QR-store macro
 
-``make pnr`` lays out the three whole units and ten of the blocks, and ``make pnr-grt`` runs
+``make pnr`` lays out the three whole units and eleven of the blocks, and ``make pnr-grt`` runs
 the global routing of the five large units and of ``oui_sqrd_store``
 (``PNR_GRT_BLOCKS``), whose detailed routing does not fit this machine. Each run is built in
 ``build/pnr/<unit>`` with the flow variant named after its build (``-grt`` added for global
@@ -165,30 +168,30 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - Peak GB
    * - ``oui_ctl``
      - default
-     - 7,904
+     - 8,630
      - 7
-     - 7,110
-     - 1,267.9
-     - 29.5
-     - 1,648.1
-     - 10.5
+     - 7,115
+     - 1,259.9
+     - 45.7
+     - 1,648.3
+     - 10.9
      - 0
      - 0
-     - 52
-     - 3.9
+     - 40
+     - 4.4
    * - ``oui_cfo``
      - default
-     - 12,370
+     - 12,355
      - 0
      - 3,776
-     - 757.9
-     - 48.2
-     - 1,435.5
-     - 11.2
+     - 670.2
+     - 43.4
+     - 1,359.6
+     - 11.9
      - 0
      - 0
-     - 79
-     - 4.1
+     - 46
+     - 4.4
    * - ``oui_trk``
      - min
      - 39,676
@@ -254,6 +257,19 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 0
      - 35
      - 3.1
+   * - ``oui_sync_seq``
+     - min
+     - 3,531
+     - 0
+     - 1,020
+     - 1,165.7
+     - 20.0
+     - 1,415.8
+     - 10.9
+     - 0
+     - 0
+     - 15
+     - 3.2
    * - ``oui_chest_noise``
      - min
      - 18,133
@@ -435,12 +451,8 @@ The runs shared the machine with testbench builds, proofs, synthesis and gate-le
 simulations, with two to four OpenROAD threads each, so their minutes are long. The first run
 of ``oui_chest_noise`` was stopped by the kernel for lack of memory after 86 minutes in
 detailed routing, and the table gives the second run, which resumed from the global routing.
-The detailed routing of ``oui_cfo`` was stopped once after 41 minutes to free memory for a
-gate-level simulation and run again from the global routing, and its minutes count the second
-run only.
-
-``oui_ctl``, ``oui_cfo``, ``oui_sync_fcfo``, ``oui_cmul`` and ``oui_sqrd_single`` were laid out
-from the present RTL, and so were ``oui_fft_twiddle``, ``oui_sync_acorr`` and ``oui_det_row``,
+``oui_ctl``, ``oui_cfo``, ``oui_sync_seq``, ``oui_sync_fcfo``, ``oui_cmul`` and
+``oui_sqrd_single`` were laid out from the present RTL, and so were ``oui_fft_twiddle``, ``oui_sync_acorr`` and ``oui_det_row``,
 whose RTL has not changed since. ``oui_fft_bf``, ``oui_det_rotate``, ``oui_sqrd_cmul`` and
 ``oui_chest_noise`` were laid out before the whole-word renaming of their modules, which eqy or
 Yosys ``equiv_*`` proved equivalent, and have not changed since. ``oui_trk`` was laid out from
@@ -488,8 +500,8 @@ The table gives the size of each unit after ``make synth`` on the present RTL.
      - 63,233
      - 63,233
    * - ``oui_sync``
-     - 80,784
-     - 80,393
+     - 81,390
+     - 81,443
    * - ``oui_chest``
      - 127,302
      - 96,278
