@@ -179,6 +179,61 @@ def restart_data(build):
         lock_checks(name, ins, got, locks, SETTLE)
 
 
+def restart_wrap(build):
+    print("== restart: packet 15 dB stronger in the data of a 40 MHz packet, 2^16 samples after its "
+          "training guard", flush=True)
+    # Place the stronger packet so that the restart falls where the packet sample, taken modulo
+    # 2^16, is back inside the training guard. The guard is entered once per packet, so the
+    # restart must be taken there.
+    wrap = 1 << 16
+    guard_end = sync_model.GUARD_LAST + sync_model.GUARD_STEP * 4
+    place = wrap + 830
+    rng = np.random.default_rng(78)
+
+    # size the first packet to run past the end of the stronger one
+    start = 250
+    second_length = 384 + 576 + 2 * 144
+    length = start + 384 + place + second_length + 300
+    n_data = (length - start - 384 - 576) // 144 + 1
+    air = Air(length, rng, 10 ** -2.5)
+    first = air.add(1, start, 110e3, 0.0, 1, n_data)
+    second = air.add(1, first["p0"] + place, -160e3, 15.0, 1, 2)
+    check(first["end"] >= length, "restart_wrap: the first packet lasts to the end of the run (%d of %d samples)"
+          % (first["end"], length))
+    i_part, q_part = air.adc(250.0)
+    stream = ru.Stream(rng)
+    stream.cfg(1, 1, 0x1800, PLATEAU, 3, SETTLE)
+    stream.push(i_part, q_part, gap_max=12)
+
+    # run the whole stream against the model, counting samples past the wrap
+    result = ru.simulate(build, "restart_wrap", stream)
+    if result is None:
+        return
+    ins, outs, raw, trims, _ = result
+    ru.check_stream("restart_wrap", stream, ins, outs, trims)
+    expect = ru.model_check("restart_wrap", stream, 1, ins, raw, unwrap=True)
+
+    # check the model's restart lies in the guard span of the packet sample after the wrap
+    tims = [e for e in expect if e[0] == "TIM"]
+    ends = [e[1] for e in expect if e[0] == "RESTART"]
+    p_r = ends[0] - sync_model.RESTART_DELAY - tims[0][2] if tims and ends else None
+    check(p_r is not None and wrap + sync_model.GUARD_FIRST <= p_r <= wrap + guard_end,
+          "restart_wrap: the model restarts at packet sample %s, %s modulo 2^16, within the guard span "
+          "%d to %d" % (p_r, None if p_r is None else p_r % wrap, sync_model.GUARD_FIRST, guard_end))
+    if p_r is not None:
+        restart_leads.append(ends[0] - sync_model.RESTART_DELAY - second["start"])
+
+    # check the restart is taken and both packets are acquired
+    got = ru.rtl_events(ins, raw, unwrap=True)
+    names = [e[0] for e in got]
+    check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"],
+          "restart_wrap: stronger packet at p = %d, events %s" % (place, names))
+    acquired("restart_wrap: first", got, first)
+    acquired("restart_wrap: second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+    counted = [dict(s, idx=k) for k, s in enumerate(ins)]
+    lock_checks("restart_wrap", counted, got, [e for e in raw if e[0] == "LOCK"], SETTLE)
+
+
 def restart_ratio(build):
     print("== restart by the ratio: packet 4 dB stronger in the data after the training guard, restart ratio 3 "
           "and then 1", flush=True)
@@ -557,6 +612,16 @@ def trim_after_clear(build):
     # check the kept trim moves the phase, so that dropping it would show
     kept = cfo_changed(ins, [trims[-1]])
     check(kept > 0, "trim_after_clear: the trim kept with the fine load changes %d derotated sets" % kept)
+
+    # check the trims dropped after the coarse load would show if that load were taken as fine
+    as_fine = [dict(s, fine=s["load"]) for s in ins]
+    for trim, (sent, _, what, _, _) in zip(trims, plan):
+        if not coarse_at <= sent < fine_at:
+            continue
+        moved = cfo_changed(as_fine, [trim])
+        check(moved > 0, "trim_after_clear: the trim %s, dropped, would change %d derotated sets if the "
+              "coarse load were fine" % (what, moved))
+
     names = [e[0] for e in ru.rtl_events(ins, events)]
     check(names == ["DET", "TIM", "FINE", "DET", "TIM", "FINE"], "trim_after_clear: events %s" % names)
 
@@ -638,6 +703,7 @@ def cfo_changed(ins, trims):
 def run_all(build):
     restart_preamble(build)
     restart_data(build)
+    restart_wrap(build)
     restart_ratio(build)
     restart_arm(build)
     restart_boundary(build)

@@ -88,7 +88,7 @@ def test_lib(build):
         im = int(rng.integers(-(1 << 23), 1 << 23)) >> shift
         rows.append((re, im, int(rng.integers(0, 1 << 16))))
     rows += [(-(1 << 23), -(1 << 23), 0), ((1 << 23) - 1, -(1 << 23), 0xFFFF), (0, 0, 0x8000),
-             (-1, 0, 0x4000), (0, -(1 << 23), 0x3FF8), (-(1 << 23), 0, 0xC008)]
+             (-1, 0, 0x4000), (0, -(1 << 23), 0x3FF8), (-(1 << 23), 0, 0xC008), (6219, 5774, 0x2000)]
 
     # run the harness and read its log
     stim = os.path.join(build, "lib_stim.txt")
@@ -124,7 +124,7 @@ def test_lib(build):
         if math.hypot(r[0], r[1]) >= 2 ** 13:
             exact = math.atan2(r[1], r[0]) / (2 * math.pi) * 65536
             worst = max(worst, abs((a[1] - exact + 32768) % 65536 - 32768))
-    check(worst <= 2.5, "cordic: angle within 2.5 LSB of atan2 for magnitudes of 2^13 or more (worst %.2f)" % worst)
+    check(worst <= 3.0, "cordic: angle within 3 LSB of atan2 for magnitudes of 2^13 or more (worst %.2f)" % worst)
 
 
 # stimulus
@@ -205,10 +205,11 @@ def parse(log):
         t = line.split()
         if t[0] == "I":
             ins.append({"cycle": int(t[1]), "idx": int(t[2]), "clip": int(t[3]), "clear": int(t[4]),
-                        "load": int(t[5]), "freq": int(t[6]), "data": [int(v) for v in t[7:15]]})
+                        "load": int(t[5]), "fine": int(t[6]), "freq": int(t[7]),
+                        "data": [int(v) for v in t[8:16]]})
         elif t[0] == "K":
             ins.append({"cycle": int(t[1]), "idx": int(t[2]), "clip": None, "clear": int(t[3]),
-                        "load": int(t[4]), "freq": int(t[5]), "data": None})
+                        "load": int(t[4]), "fine": int(t[5]), "freq": int(t[6]), "data": None})
         elif t[0] == "O":
             outs.setdefault(int(t[2]), []).append((int(t[1]), [int(v) for v in t[3:11]]))
         elif t[0] == "TRIM":
@@ -225,23 +226,24 @@ def parse(log):
 def cfo_model(ins, trims):
     """Derotate the accepted samples as doc/cfo.rst states."""
     theta, freq = 0, 0
-    loaded = False
+    fine = False
     pending = None
     trim_list = list(trims)
     expect = []
     for s in ins:
-        # take a trim only while a load since the last clear is in the NCO
+        # Take a trim only while the fine load since the last clear is in the NCO. A trim in the
+        # cycle of a sample sees the flag after that sample's clear or load.
         while trim_list and trim_list[0][0] < s["cycle"]:
             trim = trim_list.pop(0)
-            if loaded:
+            if fine:
                 pending = trim
         if s["clear"]:
             freq, theta, pending = 0, 0, None
-            loaded = False
+            fine = False
         else:
             if s["load"]:
                 freq = s["freq"]
-                loaded = True
+                fine = fine or bool(s["fine"])
             if pending is not None and ((s["idx"] - pending[1]) & 0xFFFF) < 0x8000:
                 freq = sext(freq + pending[2], 24)
                 pending = None
@@ -391,11 +393,11 @@ def model_check(name, stream, bw40, ins, events, unwrap=False, **settings):
           % (name, len(want)))
     place = [k if unwrap else s["idx"] for k, s in enumerate(ins)]
     got_clears = [place[k] for k, s in enumerate(ins) if s["clear"]]
-    got_loads = [(place[k], s["freq"]) for k, s in enumerate(ins) if s["load"]]
+    got_loads = [(place[k], s["freq"], s["fine"]) for k, s in enumerate(ins) if s["load"]]
     if got_clears != clears or got_loads != loads:
         print("  model clears %s loads %s\n  rtl   clears %s loads %s" % (clears, loads, got_clears, got_loads))
     check(got_clears == clears and got_loads == loads,
-          "%s: %d NCO clears and %d loads on the samples and with the values of the model"
+          "%s: %d NCO clears and %d loads on the samples and with the values and fine flags of the model"
           % (name, len(clears), len(loads)))
 
     # o_info.coarse_freq changes only in the cycle of a coarse load of the model

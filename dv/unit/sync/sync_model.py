@@ -75,9 +75,9 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         n_ltf=4):
     """samples: list of 8 ints per set (I, Q of antennas 0 to 3).
 
-    arms: indices of the samples that arms reach. Returns (events, clears, loads), and the
-    first fine-timing hit of every packet in hits when a list is given. n_ltf sets the end of
-    the training guard, 4 for a header state held low.
+    arms: indices of the samples that arms reach. Returns (events, clears, loads), each load as
+    (sample, increment, fine flag), and the first fine-timing hit of every packet in hits when a
+    list is given. n_ltf sets the end of the training guard, 4 for a header state held low.
     The run must start at reset. The model has no reset or trim, so a run may have those
     only after its last sync event."""
     tables = sign_tables()
@@ -126,11 +126,11 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             restored = state == "restart" and restart_at - RESTART_DELAY - n_d <= RESTORE_RESTART
             if in_packet and n == n_d + COARSE_LOAD and coarse is not None and (not coarse_cancel or restored):
                 freq = coarse
-                loads.append((n, freq))
+                loads.append((n, freq, 0))
                 events.append(("COARSE", n, coarse))
             if in_packet and p0 is not None and fine_total is not None and n == p0 + FINE_LAND:
                 freq = fine_total
-                loads.append((n, freq))
+                loads.append((n, freq, 1))
             theta = (theta + freq) & 0xFFFFFF
         cs, sn = ru.sincos_model(theta, 24)
         for a in range(4):

@@ -25,12 +25,12 @@ static void tick() {
 
   // log the input stage, in full or its NCO events only
   if (dut->o_in_valid && quiet == 1) {
-    fprintf(out, "K %lu %u %d %d %d\n", cycle, dut->o_in_idx, dut->o_nco_clear, dut->o_nco_load,
-            sext(dut->o_nco_freq, 24));
+    fprintf(out, "K %lu %u %d %d %d %d\n", cycle, dut->o_in_idx, dut->o_nco_clear, dut->o_nco_load,
+            dut->o_nco_fine, sext(dut->o_nco_freq, 24));
   }
   if (dut->o_in_valid && (!quiet || (quiet == 2 && (dut->o_nco_clear || dut->o_nco_load)))) {
-    fprintf(out, "I %lu %u %d %d %d", cycle, dut->o_in_idx, dut->o_smp_clip, dut->o_nco_clear,
-            dut->o_nco_load);
+    fprintf(out, "I %lu %u %d %d %d %d", cycle, dut->o_in_idx, dut->o_smp_clip, dut->o_nco_clear,
+            dut->o_nco_load, dut->o_nco_fine);
     fprintf(out, " %d", sext(dut->o_nco_freq, 24));
     for (int a = 0; a < 4; a++) {
       unsigned long long bits = 0;
