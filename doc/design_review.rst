@@ -323,8 +323,8 @@ Rows 30 to 32 concern rules older than the change and are not fixed in this rele
        packet, where a stronger packet would then not be taken.
      - Low
      - The guard is entered once per packet and left for good at ``z``.
-     - Reasoned from the RTL's guard flags, which only a new timing event sets. No run places a
-       stronger packet past 2^16 samples
+     - ``restart_wrap`` of ``test-unit-sync``, a stronger packet 2^16 + 830 samples after the
+       first packet's ``p0``, which must pre-empt it
    * - 29
      - ``AGC_SETTLE`` 0, ``PLATEAU_LEN`` 0 and a stale header return whose tag has wrapped to
        the new packet's tag in the first cycle of its wait. That header is accepted at about

@@ -75,10 +75,18 @@ that its rows use once, unmutated, with Verilator's C++ compiled through ccache
 (`build/mutants/ccache`). Each row then verilates, compiles and links its own mutated copy in
 full, but only the C++ that its fault changes misses the cache.
 
+A run in `dv/tests/known_issues.txt` counts as a known failure only when it ends through the
+testbench's own verdict and every error it reports matches the signature listed for it. A
+time-out, a crash or any other error fails. `make test-runner`, part of `make test`, checks
+that rule on prepared logs. The random test fails a run when a packet that nothing overlaps,
+with a supported stream count, an SNR of 15 dB or more and a header return planned on time,
+does not complete. Every testbench, the unit benches included, starts from random flop
+values on a fixed seed that its log prints.
+
 | Target | What it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the default and minimum builds |
-| `test` | Unit testbenches, the reference-model self-test, and the top-level list on both builds |
+| `test` | Unit testbenches, the reference-model self-test, the runner self-test, and the top-level list on both builds |
 | `elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net, and no array over 4,096 bits outside the RAM wrapper |
 | `accuracy` | Use case 2 on the C model against the NumPy model |
 | `formal` | SymbiYosys proofs and their SVA twins in Verilator |
@@ -93,7 +101,7 @@ full, but only the C++ that its fault changes misses the cache.
 | `gate-record`, `gate-replay` | One top-level test recorded on the RTL and replayed on the whole netlist in Icarus against the model's beats, every flop and register-file word starting at 0 or 1, once per seed (outside CI) |
 | `gate-replay-x` | The same replay with every flop and register-file word starting at X (outside CI) |
 | `gate-replay-rtl`, `gate-replay-selftest` | The replay bench on the RTL in Verilator, and deliberate test faults on copies of the recording, each of which must fail (outside CI) |
-| `pnr` | Place and route with the stock flow, at both corners, of the three units that fit whole and of ten blocks of the larger units (outside CI) |
+| `pnr` | Place and route with the stock flow, at both corners, of the three units that fit whole and of eleven blocks of the larger units (outside CI) |
 | `pnr-grt` | Placement, clock tree and global routing of each larger unit whole and of `oui_sqrd_store`, timed at both corners (outside CI) |
 
 The table gives the run time of each step of `.ci/run`, measured from clean clones with an
@@ -161,8 +169,8 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 851 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
-| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,401,845 cells, 95 register-file macros), 0 failing ends | `make synth` |
-| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (740,672 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
+| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,322 cells, 95 register-file macros), 0 failing ends | `make synth` |
+| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,601 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 726,392 of its 740,703 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist (740,672 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 98 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 33 minutes (2,008 s) and 8,222 s of CPU time from a clean clone with an empty HOME, with two gate-level replays beside it, and the time of each step under Build and test | `bash .ci/run` |
@@ -185,18 +193,18 @@ print. Both builds were synthesized from the present RTL.
 | `oui_det` | min | 107,098 | 13,850.7 | 0 | 721.3 | 721.3 |
 | `oui_chest` | default | 127,302 | 20,417.9 | 12 | 940.2 | 1,044.7 |
 | `oui_chest` | min | 96,278 | 14,701.8 | 8 | 1,037.8 | 1,037.8 |
-| `oui_sync` | default | 80,784 | 11,628.4 | 4 | 913.0 | 913.0 |
-| `oui_sync` | min | 80,393 | 11,584.1 | 4 | 913.0 | 913.0 |
+| `oui_sync` | default | 81,390 | 11,700.1 | 4 | 913.0 | 913.0 |
+| `oui_sync` | min | 81,443 | 11,697.7 | 4 | 913.0 | 913.0 |
 | `oui_fft` | default | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
 | `oui_fft` | min | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
 | `oui_trk` | default | 58,785 | 7,983.1 | 0 | 1,072.1 | 1,072.1 |
 | `oui_trk` | min | 43,621 | 5,893.4 | 0 | 890.7 | 882.9 |
-| `oui_cfo` | default | 13,097 | 1,570.7 | 0 | 917.1 | 917.1 |
-| `oui_cfo` | min | 13,097 | 1,570.7 | 0 | 917.1 | 917.1 |
-| `oui_ctl` | default | 6,833 | 2,887.7 | 7 | 1,096.9 | 1,346.5 |
-| `oui_ctl` | min | 5,900 | 1,376.3 | 2 | 1,115.5 | 1,288.9 |
-| `oui_rx` | default | 1,401,845 | 194,263.5 | 95 | 671.6 |  |
-| `oui_rx` | min | 740,672 | 102,149.6 | 31 | 721.3 |  |
+| `oui_cfo` | default | 12,980 | 1,557.1 | 0 | 917.1 | 917.1 |
+| `oui_cfo` | min | 12,980 | 1,557.1 | 0 | 917.1 | 917.1 |
+| `oui_ctl` | default | 6,821 | 2,886.4 | 7 | 1,086.3 | 1,338.6 |
+| `oui_ctl` | min | 5,896 | 1,376.1 | 2 | 1,191.2 | 1,345.6 |
+| `oui_rx` | default | 1,402,322 | 194,320.3 | 95 | 671.6 |  |
+| `oui_rx` | min | 741,601 | 102,249.4 | 31 | 721.3 |  |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
 inside `oui_rx` covers its internal and unit-to-unit paths. Before the size reductions below,
@@ -208,7 +216,7 @@ each part of `oui_sqrd` before and after.
 
 ### Layout per unit
 
-`make pnr` lays out `oui_ctl`, `oui_cfo` and `oui_trk` whole and ten blocks of the larger
+`make pnr` lays out `oui_ctl`, `oui_cfo` and `oui_trk` whole and eleven blocks of the larger
 units in full, from one `syn/pnr/config.mk` and `syn/constraint.sdc`, and `make pnr-report`
 prints one line per run. The larger units are far past 40,000 cells, and detailed routing of
 39,676 cells already took 11.8 GB, so `make pnr-grt` places each of them whole, builds its
@@ -218,11 +226,12 @@ does not fit this machine. Slack is in ps at 2,500 ps.
 
 | Run | Stands for | Build | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `oui_ctl` | whole unit | default | 7,904 | 1,267.9 | 29.5 | 1,648.1 | 10.5 | 0 | 0 | 52, 3.9 | `make pnr-oui_ctl` |
-| `oui_cfo` | whole unit | default | 12,370 | 757.9 | 48.2 | 1,435.5 | 11.2 | 0 | 0 | 79, 4.1 | `make pnr-oui_cfo` |
+| `oui_ctl` | whole unit | default | 8,630 | 1,259.9 | 45.7 | 1,648.3 | 10.9 | 0 | 0 | 40, 4.4 | `make pnr-oui_ctl` |
+| `oui_cfo` | whole unit | default | 12,355 | 670.2 | 43.4 | 1,359.6 | 11.9 | 0 | 0 | 46, 4.4 | `make pnr-oui_cfo` |
 | `oui_trk` | whole unit | min | 39,676 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
 | `oui_fft_bf` (`STAGE` 2) | `oui_fft` | default | 12,809 | 1,218.6 | 47.1 | 1,602.9 | 33.4 | 0 | 0 | 121, 5.0 | `make pnr-oui_fft_bf` |
 | `oui_sync_fcfo` | `oui_sync` | min | 7,729 | 628.8 | 38.7 | 1,556.7 | 21.6 | 0 | 0 | 35, 3.1 | `make pnr-oui_sync_fcfo` |
+| `oui_sync_seq` | `oui_sync` (restart reference and training guard) | min | 3,531 | 1,165.7 | 20.0 | 1,415.8 | 10.9 | 0 | 0 | 15, 3.2 | `make pnr-oui_sync_seq` |
 | `oui_chest_noise` | `oui_chest` | min | 18,133 | 524.4 | 35.6 | 1,256.7 | 14.8 | 0 | 0 | 62, 5.9 | `make pnr-oui_chest_noise` |
 | `oui_det_rotate` | `oui_det` | min | 9,249 | 564.6 | 42.8 | 1,302.3 | 8.1 | 0 | 0 | 95, 6.1 | `make pnr-oui_det_rotate` |
 | `oui_sqrd_cmul` (23x18) | `oui_sqrd` | min | 11,608 | 546.1 | 65.4 | 1,297.5 | 13.4 | 0 | 0 | 43, 4.1 | `make pnr-oui_sqrd_cmul` |
@@ -244,8 +253,8 @@ against the 70 ps of the virtual clock left one output port 4.1 ps short of hold
 nets are not known, and their slack uses wires estimated from the routing guides. On
 `oui_trk` that estimate gave +794.2 ps WC setup against +781.1 ps after detailed routing.
 
-`oui_ctl`, `oui_cfo`, `oui_sync_fcfo` and the worst-path blocks were laid out from the present
-RTL. The first blocks of `oui_fft`, `oui_chest`, `oui_det` and `oui_sqrd` were laid out before
+`oui_ctl`, `oui_cfo`, `oui_sync_seq`, `oui_sync_fcfo` and the worst-path blocks were laid out
+from the present RTL. The first blocks of `oui_fft`, `oui_chest`, `oui_det` and `oui_sqrd` were laid out before
 the whole-word renaming of their modules, which eqy or Yosys `equiv_*` proved equivalent, and
 have not changed since. `oui_trk` and the whole-unit runs predate the reset audit, which adds
 reset flops and changes nothing else, and the `oui_det` run also predates its smaller
@@ -288,15 +297,6 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   because the placement and global routing of `oui_det`, a third of its size, took 157 minutes.
 - The layouts of `oui_trk` and the whole-unit runs predate the reset audit and other changes
   (`doc/layout.rst`).
-- On a flat channel, 5 of 400 runs of `qr_deadline` in the default build and 1 of 400 in the
-  minimum build lose their first packet, which is pre-empted in its own MIMO training (seeds
-  7001 to 7400, `make qr-margin QR_MARGIN_FIRST=7001 QR_MARGIN_SEEDS=400
-  QR_MARGIN_ONLY='^qr_flat$'`). The training goes out on all four transmit antennas and the
-  STF on antenna 0 only, so with a weak column 0 the training can exceed the power at detection
-  by more than the default restart ratio of 2^3 (reasoned from the documents, not measured).
-  The RTL and the model agree, and the packet ends with cause 2 (pre-empted). No run with 50 or
-  100 ns of delay spread did this. `qr_flat_restart` (seed 7343) stays in the top-level list as
-  a known failure on both builds.
 - The antenna-slot decode of `oui_cfo` has no mutant row, because the table's rows were drawn
   before it. Its `TRIG_LATENCY` repeats the latency of `oui_sincos`, which only the assertion
   `a_trig_slot` checks. `oui_fft_bf` has no assertions.
@@ -315,7 +315,24 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   rank-deficient channels the weak layers' q and r are mostly rounding, although the LLRs stay
   finite (`doc/sqrd.rst`, Accuracy).
 - A restart loses the new packet if the AGC settle time plus the plateau length exceeds about
-  170 samples (`doc/sync.rst`).
+  170 samples (`doc/sync.rst`). A model of the documents, not run on the RTL, puts the limit
+  nearer `AGC_SETTLE + 2 PLATEAU_LEN <= 200`, because the restart count also needs
+  `PLATEAU_LEN` samples (design review row 30).
+- A stronger packet is not taken while the current packet's own power steps up in its MTF.
+  The restart check skips the training guard, packet samples 576 to `639 + 160 N_LTF`, and the
+  reference is then the first data window's power. At 40 MHz with the recommended settings a
+  packet 15 dB stronger arriving at samples 510 to 575 or in the MTF is not taken, and one
+  arriving up to about 8 samples before the guard's end raises the reference. The current
+  packet then runs to its end with the new packet in its data, and the new packet is lost. One
+  arriving a few samples before the guard's end can be taken late on its own long training, and
+  both are lost (`doc/sync.rst`, design review row 27, `restart_in_mtf`).
+- A packet 8 to 13 dB stronger arriving in the data can be taken only on its own long training,
+  3 dB above its STF, too late to be acquired, so both packets are lost. `RESTART_RATIO` 0 or 1
+  lets a packet's own long training pre-empt it, so 2 is the lowest usable ratio. Both were
+  found with a model of the documents and not run on the RTL (design review rows 31 and 32).
+- With `AGC_SETTLE` and `PLATEAU_LEN` at 0, a stale header return whose tag has wrapped to the
+  next packet's tag can be accepted about 6 samples before the pre-empted packet's last slip
+  request, which would then be held for the new packet (reasoned, design review row 29).
 - A slip request reaches `oui_ctl` about 36 cycles before the descriptor that must carry it,
   at one sample every ten cycles (worked out from the latencies, not measured). Added latency
   in `oui_cfo` or `oui_fft` would break it, and only the simulation assertion
