@@ -171,7 +171,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,322 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,601 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
-| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 726,392 of its 740,703 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
+| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,270 of its 741,632 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist (740,672 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 98 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 33 minutes (2,004 s) and 8,447 s of CPU time from a clean clone with an empty HOME, with two gate-level replays and a regression beside it, and the time of each step under Build and test | `bash .ci/run` |
 | `.ci/run` on two cores | under the 120-minute limit of CI | 66 minutes (3,959 s) and 7,059 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared, on the tree before the restart change | `taskset -c 6,7 bash .ci/run` |
@@ -274,8 +274,8 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   pessimism of the cell models on datapath state without reset, so the netlist test (`make
   gate-replay`) starts every flop and word at 0 or 1 instead (`doc/synthesis.rst`).
 - The netlist test ran on the minimum build only, and the default-build netlist was not
-  replayed. Icarus needs about 7.6 GB to build the 740,672 cells of the minimum build, so the
-  1,401,845 cells of the default build would need about 15 GB, above the 13 GB limit of the
+  replayed. Icarus needs about 7.6 GB to build the 741,601 cells of the minimum build, so the
+  1,402,322 cells of the default build would need about 15 GB, above the 13 GB limit of the
   target on this 23 GB machine, and the minimum build's replay already took about 98 minutes
   per seed (`make gate-replay SYNTH_BUILD=min`).
 - `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` are not routed in detail whole.
