@@ -8,7 +8,8 @@ streams of BPSK to 64-QAM, on an AXI4-Stream port. The waveform keeps 802.11n nu
 
 This tree is release 1.0. Every feature of the requirements is built, the minimum-build
 netlist passes its top-level test and the reset check, and no data corruption or hang is
-known. The known issues list the misses and limits.
+known. The known issues list the misses and limits, among them packets lost when a second
+packet arrives during a packet's MIMO training or less than 16 us after its end.
 
 ```
  i_smp ─► oui_cfo ─► oui_fft ─► tone stream ─► oui_chest ─► H store ─► oui_sqrd ─► QR store (2 banks)
@@ -254,11 +255,11 @@ nets are not known, and their slack uses wires estimated from the routing guides
 `oui_trk` that estimate gave +794.2 ps WC setup against +781.1 ps after detailed routing.
 
 `oui_ctl`, `oui_cfo`, `oui_sync_seq`, `oui_sync_fcfo` and the worst-path blocks were laid out
-from the present RTL. The first blocks of `oui_fft`, `oui_chest`, `oui_det` and `oui_sqrd` were laid out before
-the whole-word renaming of their modules, which eqy or Yosys `equiv_*` proved equivalent, and
-have not changed since. `oui_trk` and the whole-unit runs predate the reset audit, which adds
-reset flops and changes nothing else, and the `oui_det` run also predates its smaller
-cancellation stages (`doc/layout.rst`).
+from the present RTL. The first blocks of `oui_fft`, `oui_chest`, `oui_det` and `oui_sqrd` were
+laid out before the whole-word renaming of their modules, which eqy or Yosys `equiv_*` proved
+equivalent, and have not changed since. `oui_trk` and the whole-unit runs predate the reset
+audit, which adds reset flops and changes nothing else, and the `oui_det` run also predates its
+smaller cancellation stages (`doc/layout.rst`).
 
 ## Known issues
 
