@@ -9,7 +9,8 @@ streams of BPSK to 64-QAM, on an AXI4-Stream port. The waveform keeps 802.11n nu
 This tree is release 1.0. Every feature of the requirements is built, the minimum-build
 netlist passes its top-level test and the reset check, and no data corruption or hang is
 known. The known issues list the misses and limits, among them packets lost when a second
-packet arrives during a packet's MIMO training or less than 16 us after its end.
+packet arrives during a packet's MIMO training, and one packet lost 3.5 us after the end of
+another in the random regression.
 
 ```
  i_smp ─► oui_cfo ─► oui_fft ─► tone stream ─► oui_chest ─► H store ─► oui_sqrd ─► QR store (2 banks)
