@@ -156,7 +156,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Last LLR of a symbol after its last sample, TREADY high | 1,200 cycles at most | 995 (4 streams, 64-QAM, 40 MHz, 0.4 us GI), 657 in the minimum build, the same on every seed and case of `make qr-margin` | `make test` (`latency`), `make qr-margin QR_MARGIN_SEEDS=100` |
-| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare at worst (4 streams, 40 MHz, 0.4 us GI, smoothing on), 620 in the minimum build, over seeds 7001 to 7100 of each case (stream counts, bandwidths, guard intervals, smoothing, CFO and SFO, delay spread, a header on its deadline), each packet's data-pass QR paired with its own first data tone by tag, measured before the restart change, which does not touch the QR path. The flat-channel runs that lost their first packet to a restart in its training now pass (`qr_flat_restart`) | `make qr-margin QR_MARGIN_SEEDS=100`, one seed in `make test` (`qr_deadline`) |
+| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare at worst (4 streams, 40 MHz, 0.4 us GI, smoothing on), 620 in the minimum build, over seeds 7001 to 7100 of each case (stream counts, bandwidths, guard intervals, smoothing, CFO and SFO, delay spread, a header on its deadline), each packet's data-pass QR paired with its own first data tone by tag, measured before the restart change, which does not touch the QR path. On the present RTL all 800 flat-channel runs of seeds 7001 to 7400 pass with the same worst margins, where 6 had lost their first packet to a restart in its own training | `make qr-margin QR_MARGIN_SEEDS=100`, `make qr-margin QR_MARGIN_FIRST=7001 QR_MARGIN_SEEDS=400 QR_MARGIN_ONLY='^qr_flat$'`, one seed in `make test` (`qr_deadline`) |
 | No stall and no loss under backpressure within the buffer | no loss | 0 beats lost and every beat bit-exact, 6,912 beats compared, with TREADY low in 33,802 cycles (2,080 beats and 20,062 cycles in the minimum build) | `make test` (`bp_buffer`) |
 | Decoder budget, last header LLR to the header deadline | about 1,000 cycles | 1,092 cycles, 1,156 in the minimum build | `make test` (`latency`) |
 | Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | 0.06 dB worst mean gap over 1 to 4 streams (error energy read over APB, rule in `doc/interface.rst`), every LLR and `ERR_ENERGY` read checked against the model | `make accuracy-rtl` |
