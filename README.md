@@ -174,7 +174,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,322 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,601 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,270 of its 741,632 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
-| Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist (740,672 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 98 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
+| Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,601 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 97 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 33 minutes (2,004 s) and 8,447 s of CPU time from a clean clone with an empty HOME, with two gate-level replays and a regression beside it, and the time of each step under Build and test | `bash .ci/run` |
 | `.ci/run` on two cores | under the 120-minute limit of CI | 66 minutes (3,959 s) and 7,059 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared, on the tree before the restart change | `taskset -c 6,7 bash .ci/run` |
 
