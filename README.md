@@ -111,7 +111,7 @@ empty HOME on this machine. The 8-core run (`JOBS` 8) had two gate-level replays
 regression beside it, and its clone was taken before the last document changes, which `.ci/run`
 does not read. The 2-core run was pinned to two cores with `taskset -c 6,7`, so `nproc` and
 `JOBS` were 2, while other work also ran on those cores. It was made on the tree before the
-restart change, which added 27 top-level runs of a few seconds each, the runner self-test and
+restart change, which added 25 top-level runs of a few seconds each, the runner self-test and
 three sync unit cases. `.ci/run` calls `make -j3 lint test elab`, and
 `make formal` runs four proofs at a time whatever the core count. Wall time is bash's `time`
 of each step, and CPU time is its user and system time.
@@ -166,7 +166,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | 339 of 339 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 27 runs of the restart reference and training guard (`restart_*`, `weak_col0_*`), and no known failure is listed | `make test` |
+| Top-level list, both builds | every run passes | 339 of 339 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 25 runs of the restart reference and training guard (`restart_trim_*`, `weak_col0_*`, `restart_after_guard*`, `restart_in_mtf*`), and no known failure is listed | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 42 minutes for the runs with two jobs beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 879 s at 8 jobs | `make mutants` |
