@@ -110,20 +110,19 @@ The table gives the run time of each step of `.ci/run`, measured from clean clon
 empty HOME on this machine. The 8-core run (`JOBS` 8) had two gate-level replays and a
 regression beside it, and its clone was taken before the last document changes, which `.ci/run`
 does not read. The 2-core run was pinned to two cores with `taskset -c 6,7`, so `nproc` and
-`JOBS` were 2, while other work also ran on those cores. It was made on the tree before the
-restart change, which added 25 top-level runs of a few seconds each, the runner self-test and
-three sync unit cases. `.ci/run` calls `make -j3 lint test elab`, and
+`JOBS` were 2, while other work also ran on those cores. Both clones were taken from the same
+commit. `.ci/run` calls `make -j3 lint test elab`, and
 `make formal` runs four proofs at a time whatever the core count. Wall time is bash's `time`
 of each step, and CPU time is its user and system time.
 
 | Step | 8 cores, wall (s) | 8 cores, CPU (s) | 2 cores, wall (s) | 2 cores, CPU (s) |
 |---|---|---|---|---|
-| `make -j3 lint test elab` | 884 | 4,878 | 1,845 | 3,436 |
-| `make accuracy` | 143 | 142 | 106 | 106 |
-| `make formal` | 76 | 205 | 142 | 239 |
-| `make coverage` | 11 | 11 | 13 | 12 |
-| `make mutants` | 878 | 3,198 | 1,844 | 3,256 |
-| `.ci/run` (`/usr/bin/time`) | 2,004 | 8,447 | 3,959 | 7,059 |
+| `make -j3 lint test elab` | 884 | 4,878 | 2,275 | 4,491 |
+| `make accuracy` | 143 | 142 | 135 | 135 |
+| `make formal` | 76 | 205 | 152 | 261 |
+| `make coverage` | 11 | 11 | 11 | 11 |
+| `make mutants` | 878 | 3,198 | 1,635 | 3,229 |
+| `.ci/run` (`/usr/bin/time`) | 2,004 | 8,447 | 4,214 | 8,135 |
 
 ## Build parameters
 
@@ -176,7 +175,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,270 of its 741,632 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,601 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 97 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 33 minutes (2,004 s) and 8,447 s of CPU time from a clean clone with an empty HOME, with two gate-level replays and a regression beside it, and the time of each step under Build and test | `bash .ci/run` |
-| `.ci/run` on two cores | under the 120-minute limit of CI | 66 minutes (3,959 s) and 7,059 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared, on the tree before the restart change | `taskset -c 6,7 bash .ci/run` |
+| `.ci/run` on two cores | under the 120-minute limit of CI | 70 minutes (4,214 s) and 8,135 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared | `taskset -c 6,7 bash .ci/run` |
 
 ### Synthesis per unit
 
