@@ -1,30 +1,15 @@
 // CORDIC and sine table testbench driver
 
 #include <cstdio>
-#include <vector>
 
 #include "Vtb_lib_top.h"
+#include "tb_run.h"
 #include "verilated.h"
 
 int main(int argc, char** argv) {
-  // Draw every flop at random before reset to expose a missing reset. +verilator+seed+ picks
-  // the draw.
-  Verilated::randReset(2);
-  Verilated::commandArgs(argc, argv);
-  printf("tb_lib: +verilator+rand+reset+%d, seed %d\n", Verilated::randReset(),
-         Verilated::threadContextp()->randSeed());
-
-  // open the stimulus and the log
-  std::vector<const char*> files;
-  for (int k = 1; k < argc; k++)
-    if (argv[k][0] != '+') files.push_back(argv[k]);
-  if (files.size() < 2) {
-    fprintf(stderr, "usage: %s [+verilator+seed+N] stimulus log\n", argv[0]);
-    return 2;
-  }
-  FILE* in = fopen(files[0], "r");
-  FILE* out = fopen(files[1], "w");
-  if (!in || !out) return 2;
+  FILE* in = nullptr;
+  FILE* out = nullptr;
+  if (!tb_start(argc, argv, "tb_lib", &in, &out)) return 2;
 
   // log the CORDIC and sine table outputs of each cycle
   Vtb_lib_top* dut = new Vtb_lib_top;

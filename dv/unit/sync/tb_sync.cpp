@@ -3,9 +3,9 @@
 #include <cmath>
 #include <cstdio>
 #include <random>
-#include <vector>
 
 #include "Vtb_sync_top.h"
+#include "tb_run.h"
 #include "verilated.h"
 
 static Vtb_sync_top* dut;
@@ -99,27 +99,8 @@ static void strobe(int gap, const int* v) {
 }
 
 int main(int argc, char** argv) {
-  // Draw every flop and RAM word at random before reset to expose a missing reset.
-  // +verilator+seed+ picks the draw.
-  Verilated::randReset(2);
-  Verilated::commandArgs(argc, argv);
-  printf("tb_sync: +verilator+rand+reset+%d, seed %d\n", Verilated::randReset(),
-         Verilated::threadContextp()->randSeed());
-
-  // open the stimulus and the log
-  std::vector<const char*> files;
-  for (int k = 1; k < argc; k++)
-    if (argv[k][0] != '+') files.push_back(argv[k]);
-  if (files.size() < 2) {
-    fprintf(stderr, "usage: %s [+verilator+seed+N] stimulus log\n", argv[0]);
-    return 2;
-  }
-  FILE* in = fopen(files[0], "r");
-  out = fopen(files[1], "w");
-  if (!in || !out) {
-    fprintf(stderr, "cannot open files\n");
-    return 2;
-  }
+  FILE* in = nullptr;
+  if (!tb_start(argc, argv, "tb_sync", &in, &out)) return 2;
   // reset with the default configuration
   dut = new Vtb_sync_top;
   dut->i_rst_n = 0;
