@@ -134,13 +134,18 @@ def match_known(entry, outcome):
     return None
 
 
+def known_entries(known, name):
+    """Return the known issues that name the run, by name@build or by name alone."""
+    return [k for k in known if k["run"] in (name, name.split("@")[0])]
+
+
 def known_verdict(known, name, outcome):
     """Return (entry, None) for the first known issue of the run whose signature matches.
 
     Return (None, why) when an entry names the run but none matches, and (None, None)
     when no entry names it.
     """
-    entries = [k for k in known if k["run"] in (name, name.split("@")[0])]
+    entries = known_entries(known, name)
     why = None
     if entries and outcome is None:
         return None, "the run did not start"
@@ -362,7 +367,7 @@ def main():
             if test[1] in covered:
                 covered[test[1]].append((test, ok))
             done += 1
-            listed = any(k["run"] in (name, name.split("@")[0]) for k in known)
+            listed = bool(known_entries(known, name))
             if ok:
                 passed += 1
                 note = "  (listed as a known issue, now passes)" if listed else ""
