@@ -395,9 +395,8 @@ Errors and collisions
    * - A packet stronger than the current one by more than ``2^RESTART_RATIO`` in power
      - The current packet is aborted as pre-empted. The gain lock is held low for
        ``AGC_SETTLE`` samples with the search off, so the AGC can set the gain for the new
-       packet, and the search then resumes on the rest of its STF (``doc/sync.rst``). A packet
-       arriving in the MTF of the current packet, or shortly before or after it, is not taken,
-       because it cannot be told from the current packet's own step in power there
+       packet, and the search then resumes on the rest of its STF (``doc/sync.rst``). From the
+       current packet's MTF on, the new packet must also dominate the detector window
        (``doc/sync.rst``, Restart on a stronger packet).
    * - A symbol reaches the tone buffer while the previous one is still being read
      - The new symbol is dropped whole and the overflow flag is set. Its LLR block is missing,
@@ -526,9 +525,8 @@ clear) and WO (write only, reads zero).
      - 3
      - Restart ratio, live. A packet is pre-empted when the detector window power exceeds the
        packet's restart reference by more than a factor 2^RESTART_RATIO, and 15 turns the
-       restart off. The reference is the power at detection and, from data symbol 0, the
-       packet's own data power. Use 2 or more, because at 0 and 1 a packet's own long
-       training can pre-empt it. See ``doc/sync.rst``
+       restart off. The reference is the power at detection. Use 2 or more, because at 0 and
+       1 a packet's own long training can pre-empt it. See ``doc/sync.rst``
    * - 0x020
      - ``AGC_SETTLE``
      - 15:0

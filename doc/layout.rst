@@ -61,7 +61,7 @@ from the global routing guides.
        the squares
    * - ``oui_sync``
      - ``oui_sync_seq``
-     - The sequencer with the restart reference and the training guard
+     - The sequencer with the restart check and the MTF latch
    * - ``oui_sqrd``
      - ``oui_sqrd_store`` (default build), placed and routed globally only
      - Holds the worst path of ``oui_sqrd`` in the default build, from the tone port into the

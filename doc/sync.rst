@@ -513,52 +513,49 @@ can set the gain for the new packet, and the search then starts again on the res
 ``oui_ctl`` does not need to arm after a restart.
 
 The detector keeps running during a packet. Every sample ``n`` after ``n_d`` is checked until
-the packet ends, except the samples of the training guard below, with ``ok[n]`` and ``P[n]`` of
-the auto-correlation detector and the restart reference ``R``:
+the packet ends, with ``ok[n]``, ``A``, ``Pn``, ``Pdn`` and ``P[n]`` of the auto-correlation
+detector and the restart reference ``R = P[n_d]`` (``o_info.power``), which holds for the whole
+packet:
 
 .. code-block:: text
 
-   strong[n] = ok[n] and ((P[n] >> restart_ratio) > R)
+   d[n]      = A > ((Pn * Pdn) >> 16) * 2^15              (32-bit unsigned)
+   strong[n] = ok[n] and (d[n] or not mtf[n]) and ((P[n] >> restart_ratio) > R)
 
 ``restart_ratio`` is the value of ``i_cfg.restart_ratio`` in the cycle of ``o_in_valid`` of
-sample ``n``. The test holds exactly when ``P[n] >= (R + 1) * 2^restart_ratio``, so the window
-power must exceed the reference by more than a factor of ``2^restart_ratio``, 3 dB per step.
-``P`` never exceeds 2^21 and ``R`` is at least 64, so ``restart_ratio = 15`` turns the restart
-off. The check does not depend on ``i_cfg.enable``.
+sample ``n``. The power test holds exactly when ``P[n] >= (R + 1) * 2^restart_ratio``, so the
+window power must exceed the power at detection by more than a factor of ``2^restart_ratio``,
+3 dB per step. ``P`` never exceeds 2^21 and ``R`` is at least 64, so ``restart_ratio = 15``
+turns the restart off. The check does not depend on ``i_cfg.enable``.
 
-``R`` is the power at detection ``P[n_d]`` (``o_info.power``) until the packet's own fields
-change their power. The STF, LTF and header are sent from transmit antenna 0, but the MTF and
-the data from every transmit antenna, so the packet's own window power from the MTF on can
-exceed ``P[n_d]`` by any factor, for example when the channel of transmit antenna 0 is weak.
-The reference therefore follows the packet's own fields through a training guard. With ``p``
-the packet sample of ``n`` (``n - p0`` with ``p0`` of the packet's fine timing):
+``d[n]`` is the detector compare with a fixed threshold of ``0x8000`` and without the power
+floor, so it holds when ``|C|^2 / (P Pd) > 1/2``. It is applied from the packet's MTF on. The
+STF, LTF and header are sent from transmit antenna 0, so there the packet's own window power
+stays near ``2 P[n_d]`` and the power test keeps its own fields out. The MTF and the data are
+sent from every transmit antenna, and the packet's own power can exceed ``P[n_d]`` by any
+factor, for example when the channel of transmit antenna 0 is weak. Its own symbols correlate
+at lag 32 only where a guard interval repeats the end of the symbol before it, which covers
+at most half of the window, while the STF of a new packet is periodic over the whole window.
+The dominance test therefore tells a new packet from the packet's own step in power. It is not
+applied before the MTF, because on a new STF it holds later than ``ok[n]`` and so shortens the
+STF left for the new packet's detection.
 
-- The guard starts once per packet, at the first sample after ``o_tim_valid`` with
-  ``p = 576``, the first sample of the MTF.
-- It ends at sample ``z = 639 + 160 N_LTF``, which completes the first 64-sample window that
-  lies wholly in data symbol 0. ``N_LTF`` is 1, 2 or 4 for ``i_hdr_streams`` 0, 1 or 2 and 3
-  while ``i_hdr_accepted`` is high, and 4 while it is low, both read in the cycle of
-  ``o_in_valid`` of the sample. The header of a running packet is accepted by packet sample
-  751 at the latest (``doc/ctl.rst``, Header return), so ``z`` is 799, 959 or 1279 by the
-  packet's own stream count.
-- Samples ``p = 576`` to ``z`` are not checked and their restart count is 0.
-- At ``z`` the reference becomes ``R = max(P[z], 64)``, from the window power of the packet's
-  first data samples, and it keeps that value until the packet ends.
+``mtf[n]`` is 1 from the first MTF sample of the packet on. With ``p`` the packet sample of
+``n`` (``n - p0``, 16 bits, with ``p0`` of the packet's fine timing), it rises on the first
+checked sample after ``o_tim_valid`` with ``p = 576`` and stays 1 until the packet ends. It is
+0 before ``o_tim_valid``. It rises once per packet, so the 16-bit wrap of ``p`` in a long
+packet does not change it.
 
-The MTF symbols differ in power from each other and from the data because of the training
-cover, which is why no sample of the MTF is checked. The guard is entered once per packet and
-left for good at ``z``, so the 16-bit wrap of ``p`` in a long packet does not start it again.
-
-The guard costs pre-emption over a span of the current packet. A stronger packet is not taken
-when its restart count would be at least ``max(plateau_len, 1)`` on a guard sample, which with
-the recommended settings means arriving from about 90 samples before the MTF on, late in header
-symbol 1. Nor is it taken when it is already in the window at ``z``, because the reference then
-includes it. The current packet goes on to its end with the new packet in its data, and a later
-packet is taken only if it exceeds the raised reference by the ratio. A packet arriving within a
-few samples before ``z`` can still be taken late, on its own long training, and both packets are
-then lost, because the new one is detected too late (see the STF rule at the end of this
-section). In the STF, LTF and header before that span, and in the data from ``z`` on, a stronger
-packet pre-empts the current one.
+In the MTF and the data a new packet is taken when its STF carries most of the window power
+and the window power passes the power test. With the new STF ``s`` times as strong as the
+current packet's own MTF or data in the window, ``|C|^2 / (P Pd)`` is about
+``(s / (s + 1))^2``, which exceeds 1/2 for ``s`` above 2.4 (3.8 dB). For a current packet of one stream, whose
+MTF and data carry about twice the power of its STF, the power test is the tighter of the two
+for every ``restart_ratio`` from 3 up. A multi-stream packet whose MTF or data carries much more
+power than its STF can keep a stronger packet out there, because the new packet then does not
+dominate the window. ``make test-model`` (``restart`` cases) checks that packets of two to four
+streams with transmit antenna 0 6 to 26 dB weak never pre-empt themselves, and that packets
+15 dB stronger in the MTF and 10.5 dB stronger in the data of another are taken.
 
 The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
 previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The restart
