@@ -189,10 +189,6 @@ Ports
      - out
      - 1
      - High with ``o_in_valid`` when the set is clipped
-   * - ``i_hdr_accepted``, ``i_hdr_streams``
-     - in
-     - 1, 2
-     - The header of the running packet is accepted, and its ``Nss - 1``, from ``oui_ctl``
    * - ``o_nco_clear``, ``o_nco_load``, ``o_nco_fine``, ``o_nco_freq``
      - out
      - 1, 1, 1, 24
@@ -695,24 +691,24 @@ bit-exact with the model.
      - 81
      - Antenna sums restarted at the first slot. An X kept at a restart would enter the
        running window sums and stay there
-   * - ``enough_r``, ``enough_square_r``, ``enough_compare_r``, ``ok_r``
+   * - ``enough_r``, ``enough_square_r``, ``enough_compare_r``, ``ok_r``, ``dominant_r``
      - ``oui_sync_acorr``
-     - 4
-     - Power check and threshold result read by the detection
-   * - ``check_ok_r``, ``check_power_r``, ``check_plateau_r``, ``check_index_r``,
-       ``check_guard_r``
+     - 5
+     - Power check, threshold result and dominance test read by the detection and the restart
+   * - ``check_ok_r``, ``check_dominant_r``, ``check_mtf_r``, ``check_power_r``,
+       ``check_plateau_r``, ``check_index_r``
      - ``oui_sync_seq``
-     - 48
+     - 49
      - Restart check, read one cycle after the detector result
    * - ``reference_r``
      - ``oui_sync_seq``
      - 22
      - Restart reference, compared with the window power of every checked sample
-   * - ``guard_wait_r``, ``guard_active_r``, ``guard_first_r``, ``guard_last_r``
+   * - ``mtf_wait_r``, ``mtf_r``, ``mtf_mark_r``
      - ``oui_sync_seq``
-     - 6
-     - Training guard state and the guard marks of the last two samples, which decide the
-       checked samples and the reference
+     - 4
+     - MTF latch and the MTF marks of the last two samples, which decide the samples that
+       need the dominance test
    * - ``det_index_r``, ``open_index_r``, ``p0_r``, ``rearm_index_r``, ``restart_index_r``,
        ``settle_index_r``
      - ``oui_sync_seq``

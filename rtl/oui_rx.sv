@@ -149,8 +149,6 @@ module oui_rx
       .i_smp_data     (i_smp_data),
       .i_cfg          (cfg),
       .i_arm          (arm),
-      .i_hdr_accepted (hdr_accepted),
-      .i_hdr_streams  (hdr_streams),
       .i_rot_valid    (rot_valid),
       .i_rot_data     (rot_data),
       .i_rot_idx      (rot_idx),

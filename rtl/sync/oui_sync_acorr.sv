@@ -12,6 +12,7 @@ module oui_sync_acorr
     output logic                        o_valid,
     output det_meta_t                   o_meta,
     output logic                        o_ok,
+    output logic                        o_dominant,
     output logic signed [DET_SUM_W-1:0] o_c_re,
     output logic signed [DET_SUM_W-1:0] o_c_im,
     output logic        [DET_SUM_W-1:0] o_p
@@ -32,6 +33,8 @@ module oui_sync_acorr
   localparam int SET_PTR_W = $clog2(DET_LAG);
   localparam int WINDOW_PTR_W = $clog2(DET_WIN);
   localparam int FILL_W = $clog2(DET_WIN + 1);
+  // a fixed threshold of one half, in the units of det_thr
+  localparam int HALF_SHIFT = DET_THR_W - 1;
 
   typedef struct packed {
     logic signed [DET_C_W-1:0] re;
@@ -115,7 +118,9 @@ module oui_sync_acorr
   logic         [   DET_NORM_W-1:0] square_p_r;
   logic         [     SQUARE_W-1:0] left_side_r;
   logic         [     SQUARE_W-1:0] right_side_r;
+  logic         [     SQUARE_W-1:0] half_side_r;
   logic                             ok_r;
+  logic                             dominant_r;
   logic                             valid_r;
 
   // round a product sum to the per-sample width
@@ -405,12 +410,19 @@ module oui_sync_acorr
     if (stage_r[6]) begin
       left_side_r  <= square_re_r + square_im_r;
       right_side_r <= SQUARE_W'(meta_r[5].thr) * SQUARE_W'(square_p_r);
+      half_side_r  <= SQUARE_W'(square_p_r) << HALF_SHIFT;
     end
   end
 
+  // compare with the threshold, and with one half for the dominance test
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ok_r <= 1'b0;
-    else if (stage_r[7]) ok_r <= enough_compare_r && (left_side_r > right_side_r);
+    if (!i_rst_n) begin
+      ok_r       <= 1'b0;
+      dominant_r <= 1'b0;
+    end else if (stage_r[7]) begin
+      ok_r       <= enough_compare_r && (left_side_r > right_side_r);
+      dominant_r <= left_side_r > half_side_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -418,12 +430,13 @@ module oui_sync_acorr
     else valid_r <= stage_r[STAGES-1];
   end
 
-  assign o_valid = valid_r;
-  assign o_meta  = meta_r[STAGES-1];
-  assign o_ok    = ok_r;
-  assign o_c_re  = sum_re_r;
-  assign o_c_im  = sum_im_r;
-  assign o_p     = sum_p_r;
+  assign o_valid    = valid_r;
+  assign o_meta     = meta_r[STAGES-1];
+  assign o_ok       = ok_r;
+  assign o_dominant = dominant_r;
+  assign o_c_re     = sum_re_r;
+  assign o_c_im     = sum_im_r;
+  assign o_p        = sum_p_r;
 
 `ifndef SYNTHESIS
   // one sample in the product slots at a time

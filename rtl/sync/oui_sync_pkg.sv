@@ -60,11 +60,6 @@ package oui_sync_pkg;
   localparam int RATIO_W = 4;
   localparam int SETTLE_W = 16;
 
-  // training guard of the restart check, in packet samples, ending at GUARD_LAST + 160 N_LTF
-  localparam int GUARD_FIRST = 576;
-  localparam int GUARD_LAST = 639;
-  localparam int GUARD_STEP = 160;
-
   // shared CORDIC
   localparam int CORDIC_IN_W = 24;
 

@@ -11,9 +11,6 @@ module oui_sync_seq
     input  cfg_t                          i_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                          i_arm,
-    // header state of the running packet
-    input  logic                          i_hdr_accepted,
-    input  logic        [      NSS_W-1:0] i_hdr_streams,
     // input stage
     input  logic                          i_accept,
     input  logic        [  SMP_IDX_W-1:0] i_accept_index,
@@ -27,6 +24,7 @@ module oui_sync_seq
     input  det_meta_t                     i_det_meta,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                          i_det_ok,
+    input  logic                          i_det_dominant,
     input  logic signed [  DET_SUM_W-1:0] i_det_c_re,
     input  logic signed [  DET_SUM_W-1:0] i_det_c_im,
     input  logic        [  DET_SUM_W-1:0] i_det_p,
@@ -72,11 +70,6 @@ module oui_sync_seq
   // a restart reaches the NCO commands three samples after its own at the minimum spacing
   localparam int RESTART_REACH = 3;
 
-  localparam logic [SMP_IDX_W-1:0] GUARD_START = SMP_IDX_W'(GUARD_FIRST);
-  localparam logic [SMP_IDX_W-1:0] GUARD_END_1 = SMP_IDX_W'(GUARD_LAST + GUARD_STEP);
-  localparam logic [SMP_IDX_W-1:0] GUARD_END_2 = SMP_IDX_W'(GUARD_LAST + 2 * GUARD_STEP);
-  localparam logic [SMP_IDX_W-1:0] GUARD_END_4 = SMP_IDX_W'(GUARD_LAST + 4 * GUARD_STEP);
-
   typedef enum logic [2:0] {
     ST_SEARCH  = 3'd0,
     ST_PACKET  = 3'd1,
@@ -103,18 +96,18 @@ module oui_sync_seq
   logic        [  DET_SUM_W-1:0] check_power_r;
   logic        [  PLATEAU_W-1:0] check_plateau_r;
   logic        [  SMP_IDX_W-1:0] check_index_r;
-  logic                          check_guard_r;
+  logic                          check_dominant_r;
+  logic                          check_mtf_r;
   logic        [  DET_SUM_W-1:0] reference_r;
   logic        [  PLATEAU_W-1:0] strong_run_r;
   logic        [  SMP_IDX_W-1:0] restart_index_r;
   logic                          settle_load_r;
   logic        [  SMP_IDX_W-1:0] settle_index_r;
 
-  // training guard, with the marks of the last two samples by index parity
-  logic                          guard_wait_r;
-  logic                          guard_active_r;
-  logic        [            1:0] guard_first_r;
-  logic        [            1:0] guard_last_r;
+  // MTF latch, with the marks of the last two samples by index parity
+  logic                          mtf_wait_r;
+  logic                          mtf_r;
+  logic        [            1:0] mtf_mark_r;
 
   // CFO progress
   logic                          coarse_wait_r;
@@ -174,12 +167,9 @@ module oui_sync_seq
   logic                          settle_end;
   logic        [   SETTLE_W-1:0] settle_length;
   logic        [  SMP_IDX_W-1:0] packet_sample;
-  logic                          first_mark;
-  logic                          last_mark;
-  logic                          guard_start;
-  logic                          guard_sample;
-  logic                          guard_end;
-  logic        [  DET_SUM_W-1:0] floor_power;
+  logic                          mtf_mark;
+  logic                          mtf_start;
+  logic                          mtf_sample;
 
   // mark each sample with the search state
   assign search_ok = i_cfg.enable && (BW40_EN || !i_cfg.bw40);
@@ -213,82 +203,62 @@ module oui_sync_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_ok_r      <= 1'b0;
-      check_power_r   <= '0;
-      check_plateau_r <= '0;
-      check_index_r   <= '0;
+      check_ok_r       <= 1'b0;
+      check_dominant_r <= 1'b0;
+      check_mtf_r      <= 1'b0;
+      check_power_r    <= '0;
+      check_plateau_r  <= '0;
+      check_index_r    <= '0;
     end else if (i_det_valid) begin
-      check_ok_r      <= i_det_ok;
-      check_power_r   <= i_det_p >> i_det_meta.ratio;
-      check_plateau_r <= plateau_min;
-      check_index_r   <= i_det_meta.idx;
+      check_ok_r       <= i_det_ok;
+      check_dominant_r <= i_det_dominant;
+      check_mtf_r      <= mtf_sample;
+      check_power_r    <= i_det_p >> i_det_meta.ratio;
+      check_plateau_r  <= plateau_min;
+      check_index_r    <= i_det_meta.idx;
     end
   end
 
-  // mark the first and last guard samples as they arrive, with the header state of their cycle
+  // mark the first MTF sample as it arrives
   assign packet_sample = i_in_idx - p0_r;
-
-  assign first_mark = guard_wait_r && (packet_sample == GUARD_START);
-
-  always_comb begin
-    last_mark = (packet_sample >= GUARD_END_4);
-    if (i_hdr_accepted) begin
-      if (i_hdr_streams == NSS_W'(0)) last_mark = (packet_sample >= GUARD_END_1);
-      else if (i_hdr_streams == NSS_W'(1)) last_mark = (packet_sample >= GUARD_END_2);
-    end
-  end
+  assign mtf_mark = mtf_wait_r && (packet_sample == SMP_IDX_W'(MTF_START));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      guard_first_r <= '0;
-      guard_last_r  <= '0;
-    end else if (i_in_valid) begin
-      guard_first_r[i_in_idx[0]] <= first_mark;
-      guard_last_r[i_in_idx[0]]  <= last_mark;
-    end
+    if (!i_rst_n) mtf_mark_r <= '0;
+    else if (i_in_valid) mtf_mark_r[i_in_idx[0]] <= mtf_mark;
   end
 
-  // The marks of a sample are read with its detector result, 19 cycles on. By then the next
+  // The mark of a sample is read with its detector result, 19 cycles on. By then the next
   // sample may have arrived, but not the one after it, which reuses the slot.
-  assign guard_start  = guard_wait_r && guard_first_r[i_det_meta.idx[0]];
-  assign guard_sample = guard_start || guard_active_r;
-  assign guard_end    = guard_active_r && guard_last_r[i_det_meta.idx[0]];
+  assign mtf_start  = mtf_wait_r && mtf_mark_r[i_det_meta.idx[0]];
+  assign mtf_sample = mtf_start || mtf_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) check_guard_r <= 1'b0;
-    else if (i_det_valid) check_guard_r <= guard_sample;
-  end
-
-  // run the training guard once per packet
+  // latch the MTF once per packet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      guard_wait_r   <= 1'b0;
-      guard_active_r <= 1'b0;
+      mtf_wait_r <= 1'b0;
+      mtf_r      <= 1'b0;
     end else if (arm_effective || fail || restart_apply) begin
-      guard_wait_r   <= 1'b0;
-      guard_active_r <= 1'b0;
+      mtf_wait_r <= 1'b0;
+      mtf_r      <= 1'b0;
     end else if (tim_pass) begin
-      guard_wait_r <= 1'b1;
-    end else if (i_det_valid && guard_start) begin
-      guard_wait_r   <= 1'b0;
-      guard_active_r <= 1'b1;
-    end else if (i_det_valid && guard_end) begin
-      guard_active_r <= 1'b0;
+      mtf_wait_r <= 1'b1;
+    end else if (i_det_valid && mtf_start) begin
+      mtf_wait_r <= 1'b0;
+      mtf_r      <= 1'b1;
     end
   end
 
   // Follow the window power while searching, so that the reference holds P[n_d] from the
-  // detection on without a load on the detection path. The guard end moves it to the data.
-  assign floor_power = (i_det_p < DET_SUM_W'(DET_P_MIN)) ? DET_SUM_W'(DET_P_MIN) : i_det_p;
-
+  // detection on without a load on the detection path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) reference_r <= '0;
     else if (i_det_valid && (state_r == ST_SEARCH)) reference_r <= i_det_p;
-    else if (i_det_valid && guard_end) reference_r <= floor_power;
   end
 
   // count a plateau of a stronger packet and decide the restart
-  assign stronger = check_ok_r && !check_guard_r && (check_power_r > reference_r);
+  assign stronger = check_ok_r && (check_dominant_r || !check_mtf_r) &&
+                    (check_power_r > reference_r);
   assign strong_run_nxt = !((state_r == ST_PACKET) && stronger) ? '0 :
                           (&strong_run_r) ? strong_run_r : strong_run_r + 1'b1;
   assign restart_take = check_valid_r && (state_r == ST_PACKET) && stronger &&
@@ -584,41 +554,42 @@ module oui_sync_seq
   a_gain_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gain_lock == in_packet);
 
-  // the guard marks of a sample are still in their slot when its detector result arrives
-  logic [SMP_IDX_W-1:0] guard_slot_index[2];
+  // the MTF mark of a sample is still in its slot when its detector result arrives
+  logic [SMP_IDX_W-1:0] mtf_slot_index[2];
 
   always_ff @(posedge i_clk) begin
-    if (i_in_valid) guard_slot_index[i_in_idx[0]] <= i_in_idx;
+    if (i_in_valid) mtf_slot_index[i_in_idx[0]] <= i_in_idx;
   end
 
-  a_guard_slot :
+  a_mtf_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_det_valid |-> (guard_slot_index[i_det_meta.idx[0]] == i_det_meta.idx));
+      i_det_valid |-> (mtf_slot_index[i_det_meta.idx[0]] == i_det_meta.idx));
 
-  // guard samples lie within the training guard of a timed packet
-  a_guard_span :
+  // the latch starts at the first MTF sample of a timed packet
+  a_mtf_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_det_valid && guard_sample |-> in_packet &&
-      ((i_det_meta.idx - p0_r) inside {[GUARD_START : GUARD_END_4]}));
+      i_det_valid && mtf_start |-> in_packet && ((i_det_meta.idx - p0_r) == SMP_IDX_W'(MTF_START)));
 
-  // no restart is decided on a guard sample
-  a_guard_no_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_take |-> !check_guard_r);
+  // the latch runs once per packet and ends with it
+  a_mtf_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mtf_wait_r && mtf_r));
 
-  // the guard runs once, after the timing event and before its end
-  a_guard_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(guard_wait_r && guard_active_r));
+  a_mtf_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mtf_wait_r || mtf_r) |-> in_packet);
 
-  // the reference of a running packet is never below the detector power floor
+  // a restart decided from the MTF on needs the dominance test
+  a_mtf_dominant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_take && check_mtf_r |-> check_dominant_r);
+
+  // the reference of a running packet is its power at detection, above the detector floor
   a_reference_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_PACKET) |-> (reference_r >= DET_SUM_W'(DET_P_MIN)));
 
-  // the reference is the power at detection while the guard waits or runs
   a_reference_detection :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_PACKET) && (guard_wait_r || guard_active_r) |->
-      (reference_r == info_r.power[DET_SUM_W-1:0]));
+      in_packet |-> (reference_r == info_r.power[DET_SUM_W-1:0]));
 
   // the fine mark comes only with a load
   a_nco_fine_load :
