@@ -73,10 +73,6 @@ module oui_rx
   logic                                restart_valid;
   sync_info_t                          sync_info;
 
-  // header state of the running packet
-  logic                                hdr_accepted;
-  logic        [      NSS_W-1:0]       hdr_streams;
-
   // descriptors
   logic                                desc_valid;
   logic                                desc_ready;
@@ -327,8 +323,6 @@ module oui_rx
       .i_fail_valid   (fail_valid),
       .i_restart_valid(restart_valid),
       .i_sync_info    (sync_info),
-      .o_hdr_accepted (hdr_accepted),
-      .o_hdr_streams  (hdr_streams),
       .o_desc_valid   (desc_valid),
       .i_desc_ready   (desc_ready),
       .o_desc         (desc),
