@@ -568,7 +568,8 @@ module oui_sync_seq
   // the latch starts at the first MTF sample of a timed packet
   a_mtf_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_det_valid && mtf_start |-> in_packet && ((i_det_meta.idx - p0_r) == SMP_IDX_W'(MTF_START)));
+      i_det_valid && mtf_start |->
+      in_packet && ((i_det_meta.idx - p0_r) == SMP_IDX_W'(MTF_START)));
 
   // the latch runs once per packet and ends with it
   a_mtf_once :
