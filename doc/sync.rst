@@ -236,9 +236,8 @@ is dropped and ``o_smp_err`` pulses for one cycle in the next cycle, and ``oui_c
 sticky flag. ``o_smp_clip`` is high with ``o_in_valid`` when any of the eight components of
 the set is -2048 or +2047. Strobes are ignored during reset.
 
-Every later rule is stated per sample. The only cycle-level inputs are ``i_arm``, the header
-state from ``oui_ctl`` and the live configuration, and the rule for each says which sample it
-reaches.
+Every later rule is stated per sample. The only cycle-level inputs are ``i_arm`` and the live
+configuration, and the rule for each says which sample it reaches.
 
 Auto-correlation detector
 -------------------------
@@ -529,12 +528,16 @@ floor, so it holds when ``|C|^2 / (P Pd) > 1/2``. It is applied from the packet'
 STF, LTF and header are sent from transmit antenna 0, so there the packet's own window power
 stays near ``2 P[n_d]`` and the power test keeps its own fields out. The MTF and the data are
 sent from every transmit antenna, and the packet's own power can exceed ``P[n_d]`` by any
-factor, for example when the channel of transmit antenna 0 is weak. Its own symbols correlate
-at lag 32 only where a guard interval repeats the end of the symbol before it, which covers
-at most half of the window, while the STF of a new packet is periodic over the whole window.
-The dominance test therefore tells a new packet from the packet's own step in power. It is not
-applied before the MTF, because on a new STF it holds later than ``ok[n]`` and so shortens the
-STF left for the new packet's detection.
+factor, for example when the channel of transmit antenna 0 is weak. Its own MTF and data
+correlate at lag 32 over only part of the window, so ``|C|^2 / (P Pd)`` stays near or below 1/2
+there and passes the dominance test only in short runs, while the STF of a new packet is
+periodic over the whole window. The dominance test therefore tells a new packet from the
+packet's own step in power, provided ``plateau_len`` is 16 or more. The longest run of the
+packet's own samples that passed every part of ``strong[n]`` was 10 samples in a review model
+of 20 MHz packets of three and four streams with a weak transmit antenna 0, and ``plateau_len``
+below that lets such a packet pre-empt itself. The test is not applied before the MTF, because
+on a new STF it holds later than ``ok[n]`` and so shortens the STF left for the new packet's
+detection.
 
 ``mtf[n]`` is 1 from the first MTF sample of the packet on. With ``p`` the packet sample of
 ``n`` (``n - p0``, 16 bits, with ``p0`` of the packet's fine timing), it rises on the first
@@ -549,9 +552,18 @@ current packet's own MTF or data in the window, ``|C|^2 / (P Pd)`` is about
 MTF and data carry about twice the power of its STF, the power test is the tighter of the two
 for every ``restart_ratio`` from 3 up. A multi-stream packet whose MTF or data carries much more
 power than its STF can keep a stronger packet out there, because the new packet then does not
-dominate the window. ``make test-model`` (``restart`` cases) checks that packets of two to four
-streams with transmit antenna 0 6 to 26 dB weak never pre-empt themselves, and that packets
-15 dB stronger in the MTF and 10.5 dB stronger in the data of another are taken.
+dominate the window. For the same reason a new packet only a little above the current
+packet's MTF power can pass the dominance test on some samples and not on others, so its
+restart count reaches ``plateau_len`` late in its STF or not at all. ``make test-model``
+(``restart`` cases) checks that packets of two to four streams with transmit antenna 0 6 to
+26 dB weak never pre-empt themselves, and that packets 15 dB stronger in the MTF and 10.5 dB
+stronger in the data of another are taken.
+
+The window power includes the current packet's own power, so the lowest step that pre-empts is
+somewhat below ``2^restart_ratio`` and differs a little by field. In the STF the two STFs add
+with a phase set by the two CFOs, and in the LTF, header and data the current packet adds about
+``2 R``. At ``restart_ratio`` 3 a new packet from about 7 dB up passes the power test in every
+field, and from the MTF on the dominance test can also hold it back (see above).
 
 The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
 previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The restart
