@@ -260,15 +260,15 @@ first wording of the change, built as read, gives a wrong word.
        pivot is known in cycle 37 and row 0 leaves in 38.
      - ``qr_deadline`` and ``latency`` on both builds, with unchanged margins
 
-Review of the restart reference
--------------------------------
+Review of the restart check
+---------------------------
 
-Two faults of the restart on a stronger packet changed the architecture of ``oui_sync`` and
-the trim and slip rules of ``oui_cfo`` and ``oui_ctl``. The changed rules were read against
-the requirements and the documents alone, with an independent model of the detector written
-from ``doc/sync.rst`` and run on flat and three-tap Rayleigh channels at 30 dB. Rows 24 to 26
-are the faults that led to the change, and rows 27 to 32 are the findings of that reading.
-Rows 30 to 32 concern rules older than the change and are not fixed in this release.
+Faults of the restart on a stronger packet changed the architecture of ``oui_sync`` twice, and
+with it the trim and slip rules of ``oui_cfo`` and ``oui_ctl``. Each change was read against
+the requirements and the documents alone, with an independent model of the detector and the
+transmit format written from the documents. Rows 24 to 26 and 33 are the faults that led to the
+changes, and the other rows are findings of those readings. Rows 29, 30, 32 and 35 to 38 are
+not fixed in this release and are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -285,11 +285,10 @@ Rows 30 to 32 concern rules older than the change and are not fixed in this rele
        antenna and the STF from antenna 0 only, so the packet's own MTF passed the restart test
        against the detection power, and 3 of 4 such packets pre-empted themselves.
      - High
-     - The restart reference follows the packet's own fields. No sample of the training guard
-       (packet samples 576 to ``639 + 160 N_LTF``) is checked, and from its last sample the
-       reference is the window power of the first data samples (``doc/sync.rst``).
-     - ``weak_col0_*`` and ``qr_flat_restart`` on both builds, ``restart_guard`` of
-       ``test-unit-sync``, the restart cases of ``test-model``
+     - From the MTF on, a restart also needs the dominance test ``|C|^2 / (P Pd) > 1/2``, which
+       the packet's own MTF and data pass only in short runs (``doc/sync.rst``).
+     - ``weak_col0_*`` and ``qr_flat_restart`` on both builds, the restart cases of
+       ``test-model`` and ``test-unit-sync``
    * - 25
      - ``AGC_SETTLE`` 1 and ``LOOP_GAIN`` 0x91, a one-stream packet pre-empted in its data by
        one 15 dB stronger. The new packet's coarse load set the load flag of ``oui_cfo`` before
@@ -308,23 +307,21 @@ Rows 30 to 32 concern rules older than the change and are not fixed in this rele
      - ``oui_ctl`` takes a slip request only while a packet runs and its header is accepted.
      - The assertion ``a_slip_accepted``, ``sfo_slip`` and the ``restart_*`` runs on both builds
    * - 27
-     - The guard blocks pre-emption over more than the MTF. At 40 MHz a packet 15 dB stronger
-       arriving at samples 510 to 575 (header symbol 1) is decided inside the guard, and one
-       arriving at 1216 to 1271 (``z = 1279``) is in the window at ``z`` and raises the
-       reference. Arriving at 1270 to 1276 it can be taken late, on its own long training,
-       and then both packets are lost.
-     - Medium
-     - No rule can tell a packet arriving there from the packet's own step in power, so the
-       span and its outcome are stated (``doc/sync.rst``, ``doc/interface.rst``) and listed in
-       the known issues.
-     - ``restart_in_mtf`` and ``restart_in_mtf_late`` on both builds, ``restart_training``
+     - The first fix of row 24 skipped a training guard, packet samples 576 to
+       ``639 + 160 N_LTF``, and then took the first data window's power as the reference. A
+       packet 15 dB stronger arriving late in header symbol 1 or in the MTF was never taken, the
+       current packet ran on with it in its data, and both were lost.
+     - High
+     - The guard is gone. Every sample is checked against the power at detection, with the
+       dominance test from the MTF on.
+     - ``restart_mtf_*``, ``restart_in_mtf``, ``restart_in_mtf_late`` and ``restart_training``
+       on both builds
    * - 28
-     - Read literally, the guard samples ``p = 576`` to ``z`` recur every 2^16 samples in a long
-       packet, where a stronger packet would then not be taken.
+     - Read literally, a rule tied to packet sample ``p`` recurs every 2^16 samples in a long
+       packet.
      - Low
-     - The guard is entered once per packet and left for good at ``z``.
-     - ``restart_wrap`` of ``test-unit-sync``, a stronger packet 2^16 + 830 samples after the
-       first packet's ``p0``, which must pre-empt it
+     - The MTF latch rises once per packet and holds until the packet ends.
+     - The wrap case of ``test-unit-sync``
    * - 29
      - ``AGC_SETTLE`` 0, ``PLATEAU_LEN`` 0 and a stale header return whose tag has wrapped to
        the new packet's tag in the first cycle of its wait. That header is accepted at about
@@ -340,20 +337,74 @@ Rows 30 to 32 concern rules older than the change and are not fixed in this rele
        samples after it arrived, past the 252 allowed, and ended as a false alarm.
      - Medium
      - None in this release. The review's model gives about
-       ``agc_settle + 2 plateau_len <= 200``, which has not been run on the RTL.
+       ``agc_settle + 2 plateau_len <= 177`` for a new packet in the MTF or data, where the
+       dominance test delays the restart, which has not been run on the RTL.
      - Reasoned with a model of the documents, listed in the known issues
    * - 31
-     - A packet 8 to 13 dB stronger arriving in the data is taken on its own long training,
-       which is 3 dB above its STF, 169 to 368 samples after it arrives. The current packet is
-       dropped and the new one is detected too late, so both are lost.
+     - A packet 8 to 13 dB stronger arriving in the data was held to the data-power reference
+       of row 27, 3 dB above an STF, and was taken only on its own long training, too late to
+       be acquired, so both packets were lost.
      - Medium
-     - None in this release. A restart could be refused when the new packet can no longer be
-       acquired.
-     - Reasoned with a model of the documents, listed in the known issues
+     - The reference is the power at detection for the whole packet.
+     - ``restart_data_*`` on both builds
    * - 32
-     - ``RESTART_RATIO`` 0 or 1. Before the guard the reference is the STF power, and the
+     - ``RESTART_RATIO`` 0 or 1. Before the MTF the reference is the STF power, and the
        packet's own long training, 3 dB above it, passes the test (runs of up to 42 samples at
        ratio 1 and 20 MHz against a plateau of 32).
      - Low
      - None. Ratios from 2 up are the usable range (``doc/interface.rst``, ``RESTART_RATIO``).
+     - Reasoned with a model of the documents, listed in the known issues
+   * - 33
+     - The rule of row 27 in the model of the documents: a packet of four streams with transmit
+       antenna 0 12 dB weak and a new packet 15 dB above its STF power, arriving at packet
+       samples 510 to 1800. In 56 of 76 arrivals no restart came, because the new STF does not
+       dominate the current packet's own MTF and data. At 18 dB weak it failed in 158 of 160.
+     - High
+     - None. No rule found keeps both requirements on such a channel, because the new packet
+       is weaker than the current packet's own MTF and data there. The outcome is stated in
+       ``doc/interface.rst`` and ``doc/sync.rst``.
+     - Reasoned with a model of the documents, listed in the known issues
+   * - 34
+     - A new packet a little above the current packet's MTF power passes the dominance test
+       only on some samples, so the restart count reaches 32 late. At 40 MHz, four streams on a
+       flat channel and a new packet 12 dB above the STF power at ``p = 900``, ``n_r`` came 229
+       samples after the new STF and the detection 328 samples after it, past 252, so both
+       packets were lost. About 4% of arrivals at ``p = 500`` to 1800 on balanced two- and
+       four-stream packets lost both, and about 25% with transmit antenna 0 6 dB weak.
+     - High
+     - None in this release. A restart could be refused when the new packet can no longer be
+       acquired, which keeps the current packet but not the new one.
+     - Reasoned with a model of the documents, listed in the known issues
+   * - 35
+     - The power test counts the current packet's own power in the window, so the lowest step
+       that pre-empts is 7.0 to 8.5 dB at ``RESTART_RATIO`` 3 in the STF, LTF and header
+       against the 9.0 dB of the factor, and at ratio 2 it is 2.0 to 4.0 dB there and 5.5 to
+       7.5 dB in the data, where the dominance test binds.
+     - Medium
+     - None in this release. The per-field behaviour is stated (``doc/sync.rst``). Testing the
+       periodic part ``|C|`` against the reference instead would even it out.
+     - Reasoned with a model of the documents, listed in the known issues
+   * - 36
+     - The packet's own MTF repeats the long training under the cover, and at 20 MHz its lag-32
+       metric reached 0.536 where the cover sign flips. Over 1,152 packets the longest run of the
+       packet's own strong samples was 8 to 10, so ``PLATEAU_LEN`` below that lets a packet with
+       a weak transmit antenna 0 pre-empt itself.
+     - Low
+     - ``PLATEAU_LEN`` of 16 or more is stated as the usable range (``doc/interface.rst``).
+     - Reasoned with a model of the documents, listed in the known issues
+   * - 37
+     - After a header outcome that ends the packet (invalid, unsupported or time-out) at about
+       ``p = 600`` to 751, the search runs on the packet's own MTF. At 20 MHz with 2 or 4
+       streams a detection came at ``p = 632`` to 1137 in 15 of 16 packets, so gain lock rises
+       on a dead packet and a real packet must then exceed the MTF power.
+     - Medium
+     - None in this release. The search could be held off until the end of the longest MTF.
+     - Reasoned with a model of the documents, listed in the known issues (``release_len_3_min``
+       shows it on the RTL)
+   * - 38
+     - With the restart in the MTF or data about 99 to 110 samples after the new STF, the
+       settle rule of row 30 allows ``AGC_SETTLE`` 138 with ``PLATEAU_LEN`` 32, and the new
+       packet was then detected 272 to 283 samples after its STF, so both were lost.
+     - Medium
+     - As row 30.
      - Reasoned with a model of the documents, listed in the known issues

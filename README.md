@@ -8,9 +8,9 @@ streams of BPSK to 64-QAM, on an AXI4-Stream port. The waveform keeps 802.11n nu
 
 This tree is release 1.0. Every feature of the requirements is built, the minimum-build
 netlist passes its top-level test and the reset check, and no data corruption or hang is
-known. The known issues list the misses and limits, among them packets lost when a second
-packet arrives during a packet's MIMO training, and one packet lost 3.5 us after the end of
-another in the random regression.
+known. The known issues list the misses and limits, among them the packets that a restart on
+a stronger packet cannot take, and one packet lost 3.5 us after the end of another in the
+random regression.
 
 ```
  i_smp ─► oui_cfo ─► oui_fft ─► tone stream ─► oui_chest ─► H store ─► oui_sqrd ─► QR store (2 banks)
@@ -316,27 +316,33 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   rank-deficient channels the weak layers' q and r are mostly rounding, although the LLRs stay
   finite (`doc/sqrd.rst`, Accuracy).
 - A restart loses the new packet if the AGC settle time plus the plateau length exceeds about
-  170 samples (`doc/sync.rst`). A model of the documents, not run on the RTL, puts the limit
-  nearer `AGC_SETTLE + 2 PLATEAU_LEN <= 200`, because the restart count also needs
-  `PLATEAU_LEN` samples (design review row 30).
+  170 samples for a new packet before the current packet's MTF (`doc/sync.rst`). A model of the
+  documents, not run on the RTL, puts the limit at about `AGC_SETTLE + 2 PLATEAU_LEN <= 177`
+  for a new packet in the MTF or data, because the restart count also needs `PLATEAU_LEN`
+  samples and the dominance test delays it there (design review rows 30 and 38).
 - `make regress` loses one packet in 400 runs (`regress_5170@default`, a listed known failure).
   The detector finds a packet 38 samples after the end of a four-stream packet and about 100
   samples before the STF of the next one, which follows 138 samples (3.5 us) later. That
   detection's fine timing falls in the next packet's STF, its header fails, and the next packet
   is never timed. The RTL and the model agree, and the RTL before the restart change fails the
   same way. The requirements' back-to-back case, 16 us apart, is not affected.
-- A stronger packet is not taken while the current packet's own power steps up in its MTF.
-  The restart check skips the training guard, packet samples 576 to `639 + 160 N_LTF`, and the
-  reference is then the first data window's power. At 40 MHz with the recommended settings a
-  packet 15 dB stronger arriving at samples 510 to 575 or in the MTF is not taken, and one
-  arriving up to about 8 samples before the guard's end raises the reference. The current
-  packet then runs to its end with the new packet in its data, and the new packet is lost. One
-  arriving a few samples before the guard's end can be taken late on its own long training, and
-  both are lost (`doc/sync.rst`, design review row 27, `restart_in_mtf`).
-- A packet 8 to 13 dB stronger arriving in the data can be taken only on its own long training,
-  3 dB above its STF, too late to be acquired, so both packets are lost. `RESTART_RATIO` 0 or 1
-  lets a packet's own long training pre-empt it, so 2 is the lowest usable ratio. Both were
-  found with a model of the documents and not run on the RTL (design review rows 31 and 32).
+- From the current packet's MTF on, a stronger packet must also dominate the detector window
+  (`|C|^2 / (P Pd) > 1/2`). A multi-stream packet whose MTF and data carry much more power than
+  its STF, for example with a weak transmit antenna 0, keeps out a new packet that is stronger
+  than its STF but not than its MTF, and a new packet only a little above the MTF power can be
+  taken too late to be acquired, so both packets are lost. A model of the documents, not run on
+  the RTL, lost both packets in about 4% of arrivals of a packet 9.5 to 12 dB stronger in the
+  MTF or data of balanced two- and four-stream packets, and found no restart in 56 of 76
+  arrivals of a packet 15 dB stronger with antenna 0 12 dB weak (design review rows 33 and 34).
+- The restart's power test counts the current packet's own power in the window, so at
+  `RESTART_RATIO` 3 a packet from about 7 dB stronger pre-empts in the STF, LTF and header,
+  rather than from 9 dB (design review row 35, model of the documents). `RESTART_RATIO` 0 or 1
+  lets a packet's own long training pre-empt it, so 2 is the lowest usable ratio (row 32), and
+  `PLATEAU_LEN` below about 10 lets a packet with a weak transmit antenna 0 pre-empt itself on
+  its own MTF, so 16 is the lowest usable plateau (row 36).
+- After a header outcome that ends a multi-stream packet at about its MTF, the search runs on
+  that packet's own MTF and can detect it again, so gain lock rises on a dead packet
+  (`release_len_3_min` shows two such false alarms in the minimum build, design review row 37).
 - With `AGC_SETTLE` and `PLATEAU_LEN` at 0, a stale header return whose tag has wrapped to the
   next packet's tag can be accepted about 6 samples before the pre-empted packet's last slip
   request, which would then be held for the new packet (reasoned, design review row 29).
