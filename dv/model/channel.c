@@ -161,6 +161,16 @@ static int draw_taps(const oui_pkt_cfg_t *pkt, double complex h[4][4][MAX_TAPS])
 static int draw_channel(const oui_pkt_cfg_t *pkt, double complex h[4][4][MAX_TAPS]) {
   int taps = draw_taps(pkt, h);
 
+  /* normalize column 0, which sends the long training, to unit power per receive antenna */
+  if (pkt->rx_norm) {
+    double power = 0.0;
+    for (int r = 0; r < 4; r++)
+      for (int l = 0; l < taps; l++) power += creal(h[r][0][l] * conj(h[r][0][l])) / 4.0;
+    for (int r = 0; r < 4; r++)
+      for (int t = 0; t < 4; t++)
+        for (int l = 0; l < taps; l++) h[r][t][l] /= sqrt(power);
+  }
+
   /* scale the transmit columns */
   for (int t = 0; t < 4; t++) {
     if (pkt->tx_gain_db[t] == 0.0) continue;

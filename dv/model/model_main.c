@@ -968,7 +968,7 @@ static void test_restart_steps(void) {
     const char *where;
   } cases[6] = {{1, 200, 20.0, 1, "STF"},   {1, 1200, 20.0, 1, "data"},
                 {1, 1200, 3.0, 0, "data"},  {2, 150, 15.0, 1, "STF"},
-                {2, 500, 15.0, 1, "LTF"},   {2, 1444, 15.0, 1, "data after the guard"}};
+                {2, 500, 15.0, 1, "LTF"},   {2, 1444, 15.0, 1, "data"}};
   for (int c = 0; c < 6; c++) {
     oui_scn_t scn;
     oui_scn_default(&scn);
@@ -1011,6 +1011,154 @@ static void test_restart_steps(void) {
     result(ok, "restart", text);
     oui_run_free(&run);
   }
+}
+
+/* Run a pair whose stronger second packet starts at packet sample arrive_p of the first */
+static int preempt_pair(const oui_pkt_cfg_t pkt[2], long arrive_p, uint32_t seed, long *lead,
+                        char *text, size_t len) {
+  char why[160];
+  oui_scn_t scn;
+  oui_scn_default(&scn);
+  scn.seed = seed;
+  scn.agc_en = 0;
+  scn.noise_dbfs = -60.0;
+  scn.n_pkts = 2;
+  scn.pkt[0] = pkt[0];
+  scn.pkt[1] = pkt[1];
+  scn.pkt[1].overlap = 384 + arrive_p;
+  oui_run_t run;
+  if (oui_run(&scn, &run) != 0) {
+    snprintf(text, len, "%s", oui_model_error());
+    return 0;
+  }
+
+  /* the first packet is pre-empted and the second decodes */
+  long restarts, preempted, completed, blocks = 0;
+  count_restarts(run.rx, &restarts, &preempted, &completed);
+  long errors = check_bits(&run, 1, &scn.pkt[1], &blocks, why, sizeof(why));
+  int ok = restarts == 1 && preempted == 1 && errors == 0 && blocks == scn.pkt[1].len &&
+           check_header(&run, 1, &scn.pkt[1]);
+
+  /* measure n_r from the second packet's first STF sample */
+  oui_rec_t rec;
+  oui_truth_t truth;
+  *lead = -1;
+  if (restarts >= 1 && oui_rx_rec(run.rx, OUI_REC_RESTART, 0, &rec) == 0 &&
+      oui_stream_truth(run.stream, 1, &truth) == 0)
+    *lead = (long)rec.smp - 4 - truth.stf_smp;
+  snprintf(text, len, "seed %u, bw%d, GI %d, %d stream%s, %ld sets after p = 0: %ld restarts, "
+           "%ld pre-empted, n_r %ld after the STF, second packet %ld blocks, %ld bit errors%s%s",
+           seed, pkt[0].bw40 ? 40 : 20, pkt[0].gi_short ? OUI_GI_SHORT : OUI_GI_LONG, pkt[0].nss,
+           pkt[0].nss > 1 ? "s" : "", arrive_p, restarts, preempted, *lead, blocks, errors,
+           why[0] ? ", " : "", why);
+  oui_run_free(&run);
+  return ok;
+}
+
+/* Sweep pairs whose first packet is weaker by step_db, drawing the arrival in each */
+static void preempt_sweep(const char *name, int mtf, double step_db, uint32_t seed0) {
+  char text[400], summary[200];
+  const int pairs = 40;
+  int passed = 0;
+  long lead_min = 100000, lead_max = -100000;
+
+  for (int i = 0; i < pairs; i++) {
+    uint32_t seed = seed0 + (uint32_t)i;
+    oui_pkt_cfg_t pkt[2];
+    oui_rng_t rng;
+    oui_rng_seed(&rng, seed);
+
+    /* vary the first packet and draw where the second starts */
+    for (int k = 0; k < 2; k++) {
+      oui_pkt_cfg_t *p = &pkt[k];
+      oui_pkt_default(p);
+      p->bw40 = i % 2;
+      p->gi_short = (i / 2) % 2;
+      p->nss = k || !mtf ? 1 : 1 + (i / 4) % 4;
+      p->mod = OUI_QPSK;
+      p->len = k ? 6 : 8;
+      p->level_dbfs = -30.0 + k * step_db;
+      p->snr_db = 30.0 + k * step_db;
+      p->profile = mtf ? OUI_CHAN_RAYLEIGH : OUI_CHAN_IDENTITY;
+      p->delay_spread_ns = 6.25 * (i % 3);
+      p->rx_norm = mtf;
+      p->chan_seed = 2 * seed + (uint32_t)k;
+      p->data_seed = 2 * seed + 1000u + (uint32_t)k;
+    }
+    long arrive_p = mtf ? OUI_MTF_START + (long)(oui_rng_next(&rng) %
+                                                 (uint64_t)(OUI_MTF_LEN * oui_n_ltf(pkt[0].nss)))
+                        : 899 + (long)(oui_rng_next(&rng) % 301);
+
+    long lead;
+    int ok = preempt_pair(pkt, arrive_p, seed, &lead, text, sizeof(text));
+    if (ok) {
+      passed++;
+      if (lead < lead_min) lead_min = lead;
+      if (lead > lead_max) lead_max = lead;
+    } else {
+      result(0, name, text);
+    }
+  }
+  int at = snprintf(summary, sizeof(summary), "+%.1f dB, seeds %u to %u: %d of %d pairs pre-empt "
+                    "and decode", step_db, seed0, seed0 + (uint32_t)pairs - 1, passed, pairs);
+  if (passed > 0)
+    snprintf(summary + at, sizeof(summary) - (size_t)at, ", n_r %ld to %ld sets after the STF",
+             lead_min, lead_max);
+  result(passed == pairs, name, summary);
+}
+
+/* Packets of two to four streams with a weak transmit antenna 0 never pre-empt themselves */
+static void test_restart_own_fields(void) {
+  char text[300];
+  static const double column0_db[5] = {-6.0, -11.0, -16.0, -21.0, -26.0};
+  long packets = 0, restarts = 0, detected = 0, acquired = 0, completed = 0;
+
+  for (int run_index = 0; run_index < 8; run_index++) {
+    oui_scn_t scn;
+    oui_scn_default(&scn);
+    scn.seed = 700u + (uint32_t)run_index;
+    scn.noise_dbfs = -61.0;
+    scn.n_pkts = 15;
+
+    /* fill one run per bandwidth, GI and profile with every stream count and column gain */
+    for (int k = 0; k < scn.n_pkts; k++) {
+      oui_pkt_cfg_t *p = &scn.pkt[k];
+      oui_pkt_default(p);
+      p->bw40 = run_index % 2;
+      p->gi_short = (run_index / 2) % 2;
+      p->nss = 2 + k % 3;
+      p->mod = OUI_QPSK;
+      p->len = 4;
+      p->level_dbfs = -21.0;
+      p->snr_db = 40.0;
+      p->delay_spread_ns = run_index >= 4 ? 50.0 : 0.0;
+      p->tx_gain_db[0] = column0_db[k / 3];
+      p->chan_seed = 800u + 16u * (uint32_t)run_index + (uint32_t)k;
+      p->data_seed = 900u + 16u * (uint32_t)run_index + (uint32_t)k;
+    }
+    oui_run_t run;
+    if (oui_run(&scn, &run) != 0) {
+      result(0, "restart own fields", oui_model_error());
+      continue;
+    }
+
+    /* count the runs' packets and their ends */
+    long r, pre, done;
+    count_restarts(run.rx, &r, &pre, &done);
+    packets += scn.n_pkts;
+    restarts += r;
+    completed += done;
+    detected += oui_rx_num_recs(run.rx, OUI_REC_DET);
+    acquired += oui_rx_num_recs(run.rx, OUI_REC_TIM);
+    printf("  bw%d, GI %d, %s: %d packets, %ld restarts\n", run_index % 2 ? 40 : 20,
+           (run_index / 2) % 2 ? OUI_GI_SHORT : OUI_GI_LONG,
+           run_index >= 4 ? "50 ns Rayleigh" : "flat Rayleigh", scn.n_pkts, r);
+    oui_run_free(&run);
+  }
+  snprintf(text, sizeof(text), "2 to 4 streams, transmit antenna 0 -6 to -26 dB: %ld packets, "
+           "%ld detected, %ld acquired, %ld completed, %ld restarts", packets, detected, acquired,
+           completed, restarts);
+  result(restarts == 0 && detected == packets && acquired == packets, "restart own fields", text);
 }
 
 /* Push a word stream and answer each header from its own LLRs, as the external decoder does */
@@ -1162,12 +1310,13 @@ static void test_restart_weak_column(void) {
   for (int bw40 = 0; bw40 < 2; bw40++)
     for (int nss = 2; nss <= OUI_MAX_STREAMS; nss++) weak_column_case(bw40, nss, 0, 0.0, 0, 0);
 
-  /* Step the second packet's long training 6 and 15 dB above the data, so its STF adds 3 and
-     12 dB. Only the second step takes the window power past 2^3 times the data power. */
+  /* Step the second packet's long training 0 and 15 dB above the first packet's data. Both
+     steps pass the power test against the weak preamble, but only the second makes |C|^2 / (P Pd)
+     dominant, at about 0.88 against 0.11 for the first. */
   for (int bw40 = 0; bw40 < 2; bw40++) {
     int nss = bw40 ? 4 : 2;
     long arrive = bw40 ? 1400 : 1040;
-    weak_column_case(bw40, nss, 1, 6.0, arrive, 0);
+    weak_column_case(bw40, nss, 1, 0.0, arrive, 0);
     weak_column_case(bw40, nss, 1, 15.0, arrive, 1);
   }
 }
@@ -1256,7 +1405,7 @@ static void test_restart_trim(void) {
 
   /* Start the stronger packet so that the restart comes soon after a data window starts. That
      symbol still completes and sends its trim after the next packet's coarse load. */
-  scn.pkt[1].overlap = 1500;
+  scn.pkt[1].overlap = 1469;
   oui_run_t run;
   if (oui_run(&scn, &run) != 0) {
     result(0, "restart trim", oui_model_error());
@@ -1304,6 +1453,9 @@ static void test_restart_trim(void) {
 static void test_restart(void) {
   printf("== restart on a stronger packet\n");
   test_restart_steps();
+  preempt_sweep("restart in the MTF", 1, 15.0, 1100);
+  preempt_sweep("restart in the data", 0, 10.5, 1200);
+  test_restart_own_fields();
   test_restart_weak_column();
   test_restart_trim();
 }

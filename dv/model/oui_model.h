@@ -100,6 +100,7 @@ typedef struct {
   long overlap;            /* if > 0, the STF starts this many sets after the previous STF */
   int hdr_outcome;         /* enum oui_hdr_outcome, what the decoder will do */
   double tx_gain_db[OUI_NUM_ANT]; /* gain of each transmit antenna's channel column, 0 keeps it */
+  int rx_norm;             /* 1 scales this channel draw so that the long training arrives at level_dbfs */
 } oui_pkt_cfg_t;
 
 /* A scenario: the whole sample stream from reset */
@@ -437,7 +438,6 @@ void oui_ctl_restart(oui_rx_t *rx);
 void oui_ctl_flush(oui_rx_t *rx, const oui_desc_t *desc);
 void oui_ctl_drop(oui_rx_t *rx, const oui_desc_t *desc);
 void oui_ctl_slip(oui_rx_t *rx, int slip);
-int oui_ctl_hdr_accepted(const oui_rx_t *rx, int *streams); /* o_hdr_accepted, o_hdr_streams */
 int oui_ctl_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len);
 void oui_ctl_hdr_timeout(oui_rx_t *rx);
 int oui_ctl_ctx_open(const oui_rx_t *rx, uint32_t *det_smp); /* context awaits o_det_valid */

@@ -26,8 +26,7 @@ struct oui_sync_state {
 
   /* restart on a stronger packet */
   int strong_count, restart;
-  int guard, guard_done;
-  int64_t restart_ref;
+  int mtf;
   uint32_t n_r, n_e, settle_end;
   int64_t best_m;
   int32_t coarse, fine, fine_angle;
@@ -163,14 +162,6 @@ static int32_t wrap24(int64_t v) {
 
 static uint32_t idx16(uint32_t n) { return n & 0xffffu; }
 
-/* Last guard sample z, with N_LTF from the header state of this set and 4 before acceptance */
-static uint32_t guard_end(const oui_rx_t *rx) {
-  int streams, n_ltf = 4;
-
-  if (oui_ctl_hdr_accepted(rx, &streams)) n_ltf = oui_n_ltf(streams + 1);
-  return OUI_MTF_START + OUI_MTF_LEN * (uint32_t)n_ltf + 63;
-}
-
 /* Record one sync event with the o_info it leaves */
 static void sync_rec(oui_rx_t *rx, int kind, int32_t extra) {
   struct oui_sync_state *s = rx->sync;
@@ -253,6 +244,7 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
   uint64_t lhs = (uint64_t)(cr_n * cr_n + ci_n * ci_n);
   uint64_t rhs = (uint64_t)(rx->cfg.det_thr & 0xffff) * (uint64_t)((pn * pdn) >> 16);
   int ok = lhs > rhs && s->power >= 64 && power_d >= 64;
+  int dominant = lhs > ((uint64_t)((pn * pdn) >> 16) << 15);
   s->p_hist[n % 32] = s->power;
   s->ok = ok;
 
@@ -292,9 +284,8 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
     s->window_open = s->have_x = s->tim_done = s->fine_done = 0;
     s->coarse_cancel = 0;
     s->strong_count = s->restart = 0;
-    s->guard = s->guard_done = 0;
+    s->mtf = 0;
     s->info_power = (uint32_t)s->power;
-    s->restart_ref = s->power;
     if (rx->auto_stream) rx->pkt = oui_stream_pkt_at(rx->auto_stream, (long)n);
     set_gain_lock(rx, 1);
     sync_rec(rx, OUI_REC_DET, (int32_t)idx16(n));
@@ -321,24 +312,13 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
 
   /* look for a stronger packet on every set after detection */
   if ((s->state == ST_ACQ || s->state == ST_PACKET) && !s->restart && n != s->n_d) {
-    int guarded = 0;
-
-    /* skip the training guard, then take the data power as the reference */
-    if (s->state == ST_PACKET && !s->guard_done) {
-      uint32_t p = n - s->p0;
-      if (p == OUI_MTF_START) s->guard = 1;
-      if (s->guard) {
-        guarded = 1;
-        if (p >= guard_end(rx)) {
-          s->guard = 0;
-          s->guard_done = 1;
-          s->restart_ref = s->power > 64 ? s->power : 64;
-        }
-      }
-    }
+    /* Require the dominance test from the packet's first MTF sample on. Every transmit antenna
+       sends there, so the packet's own power can exceed P[n_d] by any factor, but only a new
+       STF correlates at lag 32 over the whole window. */
+    if (s->state == ST_PACKET && n - s->p0 == OUI_MTF_START) s->mtf = 1;
 
     int ratio = rx->cfg.restart_ratio & 0xf;
-    int strong = !guarded && ok && ((s->power >> ratio) > s->restart_ref);
+    int strong = ok && (dominant || !s->mtf) && ((s->power >> ratio) > (int64_t)s->info_power);
     s->strong_count = strong ? (s->strong_count < 255 ? s->strong_count + 1 : 255) : 0;
     if (s->strong_count >= plateau) {
       s->restart = 1;
