@@ -12,8 +12,23 @@ NCO_TURN = ru.NCO_TURN
 SETTLE = 64
 PLATEAU = 32
 
-# restart samples after the start of the stronger packet, kept for the documentation
-restart_leads = []
+COVER = ((1, -1, 1, 1), (1, 1, -1, 1), (1, 1, 1, -1), (-1, 1, 1, 1))
+
+# restart and detection samples after the start of the stronger packet, by the part of the
+# current packet it arrived in, kept for the documentation
+restart_leads = {"preamble": [], "MTF and data": []}
+detect_leads = {"preamble": [], "MTF and data": []}
+
+
+def note_leads(where, events, second):
+    """Keep the restart and the next detection of events, relative to the stronger packet's start."""
+    restarts = [e[1] for e in events if e[0] == "RESTART"]
+    if not restarts:
+        return
+    restart_leads[where].append(restarts[0] - sync_model.RESTART_DELAY - second["start"])
+    dets = [e[1] for e in events if e[0] == "DET" and e[1] > restarts[0]]
+    if dets:
+        detect_leads[where].append(dets[0] - second["start"])
 
 
 class Air:
@@ -43,6 +58,45 @@ class Air:
         if gain_step_at is not None:
             rx[gain_step_at:] *= 10 ** (step_db / 20)
         return preamble.quantize(rx, rms)
+
+    def add_mimo(self, bw40, start, cfo, gain_db, streams, n_data, column0_db, taps=1, fading=True):
+        """Add a packet of several streams whose transmit antenna 0 is column0_db weaker."""
+        tx = mimo_packet(bw40, self.rng, streams, n_data)
+        tx[0] *= 10 ** (column0_db / 20)
+        end = min(len(self.rx), start + tx.shape[1])
+        for t in range(streams):
+            rx = preamble.propagate(tx[t], cfo, self.rng, taps=taps, start=start, fading=fading)
+            self.rx[start:end] += rx[: end - start] * 10 ** (gain_db / 20)
+        self.truth.append({"bw40": bw40, "start": start, "p0": start + 384, "cfo": cfo,
+                           "end": start + tx.shape[1], "taps": taps})
+        return self.truth[-1]
+
+
+def mimo_packet(bw40, rng, streams, n_data):
+    """Return one row per transmit antenna: the preamble and header from antenna 0, then the MIMO
+    training under the cover and the data from every antenna, which share the power of one."""
+    head = preamble.packet(bw40, rng)
+    unit = np.sqrt(np.mean(np.abs(head[384:]) ** 2))
+    long_symbol = preamble.long_symbol(bw40)
+    n_ltf = 1 if streams == 1 else 2 if streams == 2 else 4
+    tx = np.zeros((streams, len(head) + 160 * n_ltf + 144 * n_data), dtype=complex)
+    tx[0, :len(head)] = head
+    for t in range(streams):
+        training = [COVER[t][k] * np.concatenate([long_symbol[-32:], long_symbol]) for k in range(n_ltf)]
+        tx[t, len(head):] = np.concatenate(training + [preamble.data_symbols(bw40, rng, n_data)]) / np.sqrt(streams)
+    return tx / unit
+
+
+def power_run(stream, first, p_lo, p_hi, reference):
+    """Longest run of samples of the first packet, from packet sample p_lo to p_hi, that pass ok
+    and the power test of the model, which is the restart check without the dominance test."""
+    x = np.array(stream.samples, dtype=np.int64)
+    ok, _, sums = sync_model.detector(x, stream.settings["det_thr"])
+    longest = count = 0
+    for n in range(first + p_lo, min(first + p_hi, len(x))):
+        count = count + 1 if ok[n] and (sums[n][2] >> stream.settings["ratio"]) > reference else 0
+        longest = max(longest, count)
+    return longest
 
 
 def fill(stream, i_part, q_part, arms=(), strobe_arms=()):
@@ -143,7 +197,7 @@ def restart_preamble(build):
     check(names == ["DET", "TIM", "RESTART", "DET", "TIM", "FINE"],
           "restart_preamble: timing of the first packet, no fine CFO for it, restart (%s)" % names)
     n_r = ends[0] - sync_model.RESTART_DELAY
-    restart_leads.append(n_r - second["start"])
+    note_leads("preamble", got, second)
     check(got[0][1] < second["start"] < n_r, "restart_preamble: first detection at %d, restart decided at %d "
           "(%d samples after the stronger packet began)" % (got[0][1], n_r, n_r - second["start"]))
     lock_checks("restart_preamble", ins, got, locks, SETTLE)
@@ -151,96 +205,140 @@ def restart_preamble(build):
 
 
 def restart_data(build):
-    print("== restart: packet 15 dB stronger in the data of a 20 MHz packet, clipped throughout, in the "
-          "training guard and after it", flush=True)
-
-    # The header state is held low, so the guard runs from p = 576 to 1279.
-    for name, place, restart in (("restart_guard", 976, False), ("restart_data", 1400, True)):
+    print("== restart: packet 15 dB stronger in the MTF of a 2-stream 40 MHz packet and in the data of a "
+          "20 MHz packet, clipped throughout", flush=True)
+    for name, bw40, streams, place in (("restart_mtf", 1, 2, 700), ("restart_data", 0, 1, 1400)):
         rng = np.random.default_rng(72)
         air = Air(4200, rng, 10 ** -2.5)
-        first = air.add(0, 250, -200e3, 0.0, 3, 12)
-        second = air.add(0, first["p0"] + place, 150e3, 15.0, 1, 2)
+        if streams > 1:
+            first = air.add_mimo(bw40, 250, -200e3, 0.0, streams, 12, 0.0, taps=3)
+        else:
+            first = air.add(bw40, 250, -200e3, 0.0, 3, 12)
+        second = air.add(bw40, first["p0"] + place, 150e3, 15.0, 1, 2)
         i_part, q_part = air.adc(250.0)
-        stream = make_stream(rng, 0, i_part, q_part)
-        result = run_case(build, name, stream, 0)
+        stream = make_stream(rng, bw40, i_part, q_part)
+
+        # check the model decides the restart where the dominance test applies
+        expect = model_events(stream, bw40)
+        tims = [e[2] for e in expect if e[0] == "TIM"]
+        ends = [e[1] for e in expect if e[0] == "RESTART"]
+        p_r = ends[0] - sync_model.RESTART_DELAY - tims[0] if tims and ends else None
+        check(p_r is not None and p_r >= sync_model.MTF_FIRST,
+              "%s: the model restarts at packet sample %s, in the MTF or data" % (name, p_r))
+
+        result = run_case(build, name, stream, bw40)
         if result is None:
             continue
         ins, got, locks = result
         names = [e[0] for e in got if e[0] != "COARSE"]
-        want = ["DET", "TIM", "FINE"] + (["RESTART", "DET", "TIM", "FINE"] if restart else [])
+        want = ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"]
         check(names == want, "%s: stronger packet at p = %d, events %s" % (name, place, names))
         acquired(name + ": first", got, first)
-        if not restart:
-            continue
-        restarts = [e[1] for e in got if e[0] == "RESTART"]
-        if restarts:
-            restart_leads.append(restarts[0] - sync_model.RESTART_DELAY - second["start"])
+        note_leads("MTF and data", got, second)
         acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
         lock_checks(name, ins, got, locks, SETTLE)
 
 
-def restart_wrap(build):
-    print("== restart: packet 15 dB stronger in the data of a 40 MHz packet, 2^16 samples after its "
-          "training guard", flush=True)
-    # Place the stronger packet so that the restart falls where the packet sample, taken modulo
-    # 2^16, is back inside the training guard. The guard is entered once per packet, so the
-    # restart must be taken there.
-    wrap = 1 << 16
-    guard_end = sync_model.GUARD_LAST + sync_model.GUARD_STEP * 4
-    place = wrap + 830
-    rng = np.random.default_rng(78)
+def restart_own_mtf(build):
+    print("== no restart on a packet's own MTF and data: 4 streams at 20 MHz, transmit antenna 0 14 dB "
+          "weak", flush=True)
+    rng = np.random.default_rng(81)
+    air = Air(3800, rng, 10 ** -3)
+    first = air.add_mimo(0, 250, 120e3, 0.0, 4, 12, -14.0, taps=2)
+    i_part, q_part = air.adc(800.0)
+    stream = make_stream(rng, 0, i_part, q_part)
 
-    # size the first packet to run past the end of the stronger one
+    # check that only the dominance test keeps the packet's own power step out
+    expect = model_events(stream, 0)
+    dets = [e for e in expect if e[0] == "DET"]
+    tims = [e[2] for e in expect if e[0] == "TIM"]
+    longest = power_run(stream, tims[0], sync_model.MTF_FIRST, first["end"] - first["p0"], dets[0][2]) \
+        if dets and tims else 0
+    check(longest >= PLATEAU, "restart_own_mtf: ok and the power test hold on %d consecutive samples of the "
+          "packet's own MTF and data in the model, plateau_len %d" % (longest, PLATEAU))
+
+    result = run_case(build, "restart_own_mtf", stream, 0)
+    if result is None:
+        return
+    ins, got, locks = result
+    names = [e[0] for e in got if e[0] != "COARSE"]
+    check(names == ["DET", "TIM", "FINE"], "restart_own_mtf: the packet is not pre-empted (%s)" % names)
+    acquired("restart_own_mtf", got, first)
+
+
+def restart_wrap(build):
+    print("== restart judged with the dominance test 2^16 samples after the MTF of a 4-stream 40 MHz "
+          "packet", flush=True)
+    # The stronger packet starts 100 samples past the wrap of the packet sample, where p modulo
+    # 2^16 is before the MTF again. The MTF latch is entered once per packet, so a step whose STF
+    # matches the data power must still fail the dominance test, and a 15 dB step must pass it.
+    wrap = 1 << 16
+    place = wrap + 100
     start = 250
     second_length = 384 + 576 + 2 * 144
     length = start + 384 + place + second_length + 300
-    n_data = (length - start - 384 - 576) // 144 + 1
-    air = Air(length, rng, 10 ** -2.5)
-    first = air.add(1, start, 110e3, 0.0, 1, n_data)
-    second = air.add(1, first["p0"] + place, -160e3, 15.0, 1, 2)
-    check(first["end"] >= length, "restart_wrap: the first packet lasts to the end of the run (%d of %d samples)"
-          % (first["end"], length))
-    i_part, q_part = air.adc(250.0)
-    stream = ru.Stream(rng)
-    stream.cfg(1, 1, 0x1800, PLATEAU, 3, SETTLE)
-    stream.push(i_part, q_part, gap_max=12)
+    n_data = (length - start - 384 - 576 - 4 * 160) // 144 + 1
+    for name, step_db, restart in (("restart_wrap_weak", 0.0, False), ("restart_wrap_strong", 15.0, True)):
+        rng = np.random.default_rng(78)
+        air = Air(length, rng, 10 ** -3)
+        first = air.add_mimo(1, start, 110e3, 0.0, 4, n_data, -14.0, fading=False)
+        check(first["end"] >= length, "%s: the first packet lasts to the end of the run (%d of %d samples)"
+              % (name, first["end"], length))
 
-    # run the whole stream against the model, counting samples past the wrap
-    result = ru.simulate(build, "restart_wrap", stream)
-    if result is None:
-        return
-    ins, outs, raw, trims, _ = result
-    ru.check_stream("restart_wrap", stream, ins, outs, trims)
-    expect = ru.model_check("restart_wrap", stream, 1, ins, raw, unwrap=True)
+        # set the stronger packet's STF step_db above the first packet's data
+        data = np.mean(np.abs(air.rx[first["p0"] + 1300:first["p0"] + 2600]) ** 2)
+        stf_power = np.mean(np.abs(preamble.transmit(1, np.random.default_rng(0), 2)[:320]) ** 2)
+        gain_db = 10 * np.log10(data / stf_power) + step_db
+        second = air.add(1, first["p0"] + place, -160e3, gain_db, 1, 2, fading=False)
+        i_part, q_part = air.adc(800.0)
+        stream = ru.Stream(rng)
+        stream.cfg(1, 1, 0x1800, PLATEAU, 3, SETTLE)
+        stream.push(i_part, q_part, gap_max=12)
 
-    # check the model's restart lies in the guard span of the packet sample after the wrap
-    tims = [e for e in expect if e[0] == "TIM"]
-    ends = [e[1] for e in expect if e[0] == "RESTART"]
-    p_r = ends[0] - sync_model.RESTART_DELAY - tims[0][2] if tims and ends else None
-    check(p_r is not None and wrap + sync_model.GUARD_FIRST <= p_r <= wrap + guard_end,
-          "restart_wrap: the model restarts at packet sample %s, %s modulo 2^16, within the guard span "
-          "%d to %d" % (p_r, None if p_r is None else p_r % wrap, sync_model.GUARD_FIRST, guard_end))
-    if p_r is not None:
-        restart_leads.append(ends[0] - sync_model.RESTART_DELAY - second["start"])
+        # check the model's outcome, and that a latch cleared by the wrap would restart
+        expect = model_events(stream, 1)
+        dets = [e for e in expect if e[0] == "DET"]
+        tims = [e[2] for e in expect if e[0] == "TIM"]
+        ends = [e[1] for e in expect if e[0] == "RESTART"]
+        p_r = ends[0] - sync_model.RESTART_DELAY - tims[0] if tims and ends else None
+        if restart:
+            check(p_r is not None and wrap <= p_r < wrap + sync_model.MTF_FIRST,
+                  "%s: the model restarts at packet sample %s, %s modulo 2^16"
+                  % (name, p_r, None if p_r is None else p_r % wrap))
+        else:
+            longest = power_run(stream, tims[0], wrap, wrap + sync_model.MTF_FIRST, dets[0][2]) \
+                if dets and tims else 0
+            check(p_r is None and longest >= PLATEAU,
+                  "%s: the model does not restart, while ok and the power test hold on %d consecutive "
+                  "samples before p = 576 modulo 2^16" % (name, longest))
 
-    # check the restart is taken and both packets are acquired
-    got = ru.rtl_events(ins, raw, unwrap=True)
-    names = [e[0] for e in got]
-    check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"],
-          "restart_wrap: stronger packet at p = %d, events %s" % (place, names))
-    acquired("restart_wrap: first", got, first)
-    acquired("restart_wrap: second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
-    counted = [dict(s, idx=k) for k, s in enumerate(ins)]
-    lock_checks("restart_wrap", counted, got, [e for e in raw if e[0] == "LOCK"], SETTLE)
+        # run the whole stream against the model, counting samples past the wrap
+        result = ru.simulate(build, name, stream)
+        if result is None:
+            continue
+        ins, outs, raw, trims, _ = result
+        ru.check_stream(name, stream, ins, outs, trims)
+        ru.model_check(name, stream, 1, ins, raw, unwrap=True)
+        got = ru.rtl_events(ins, raw, unwrap=True)
+        names = [e[0] for e in got]
+        want = ["DET", "TIM", "FINE"] + (["RESTART", "DET", "TIM", "FINE"] if restart else [])
+        check(names == want, "%s: packet %+.1f dB over the data at p = %d, events %s"
+              % (name, step_db, place, names))
+        acquired(name + ": first", got, first)
+        if not restart:
+            continue
+        note_leads("MTF and data", got, second)
+        acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+        counted = [dict(s, idx=k) for k, s in enumerate(ins)]
+        lock_checks(name, counted, got, [e for e in raw if e[0] == "LOCK"], SETTLE)
 
 
 def restart_ratio(build):
-    print("== restart by the ratio: packet 4 dB stronger in the data after the training guard, restart ratio 3 "
-          "and then 1", flush=True)
+    print("== restart by the ratio: packet 4 dB stronger in the header, restart ratio 3 and then 1", flush=True)
     rng = np.random.default_rng(73)
     air = Air(3600, rng, 0.01)
     first = air.add(1, 200, 40e3, 0.0, 1, 10, fading=False)
-    second = air.add(1, first["p0"] + 1400, -60e3, 4.0, 1, 2, fading=False)
+    second = air.add(1, first["p0"] + 300, -60e3, 4.0, 1, 2, fading=False)
     i_part, q_part = air.adc(300.0)
     for ratio, settle, want in ((3, SETTLE, ["DET", "TIM", "FINE"]),
                                 (1, 0, ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"])):
@@ -255,7 +353,7 @@ def restart_ratio(build):
               % (name, "pre-empts" if "RESTART" in want else "does not pre-empt", names))
         acquired(name + ": first", got, first)
         if "RESTART" in want:
-            # check the second packet is acquired over the data of the first, 4 dB below it
+            # check the second packet is acquired over the header of the first, 4 dB below it
             acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
             lock_checks(name, ins, got, locks, settle)
 
@@ -270,14 +368,15 @@ def restart_arm(build):
     second = air.add(1, first["start"] + 200, 250e3, 15.0, 1, 2)
     i_part, q_part = air.adc(200.0)
     probe = make_stream(rng, 1, i_part, q_part)
-    ends = [e[1] for e in model_events(probe, 1) if e[0] == "RESTART"]
+    expect = model_events(probe, 1)
+    ends = [e[1] for e in expect if e[0] == "RESTART"]
     check(len(ends) == 1, "restart_arm: the model restarts once in the STF of the stronger packet (%s)" % ends)
     if not ends:
         return
 
     # arm around the end sample and check each outcome
     n_e = ends[0]
-    restart_leads.append(n_e - sync_model.RESTART_DELAY - second["start"])
+    note_leads("preamble", expect, second)
     cases = (("arm_with_end_strobe", (), (n_e,), False), ("arm_before_end", (n_e,), (), False),
              ("arm_before_decision", (n_e - 3,), (), False), ("arm_in_settle", (n_e + 1,), (), True))
     for name, arms, strobe_arms, restart in cases:
@@ -703,6 +802,7 @@ def cfo_changed(ins, trims):
 def run_all(build):
     restart_preamble(build)
     restart_data(build)
+    restart_own_mtf(build)
     restart_wrap(build)
     restart_ratio(build)
     restart_arm(build)
@@ -713,6 +813,11 @@ def run_all(build):
     back_to_back(build)
     trim_after_clear(build)
     fine_cfo_wrap(build)
-    if restart_leads:
-        print("INFO restart decided %d to %d samples after the stronger packet began (%d runs)"
-              % (min(restart_leads), max(restart_leads), len(restart_leads)))
+    for where, leads in restart_leads.items():
+        if leads:
+            print("INFO restart decided %d to %d samples after the stronger packet began, in the %s of "
+                  "the current one (%d runs)" % (min(leads), max(leads), where, len(leads)))
+        if detect_leads[where]:
+            print("INFO stronger packet detected %d to %d samples after it began, in the %s of the current "
+                  "one (%d runs)" % (min(detect_leads[where]), max(detect_leads[where]), where,
+                                     len(detect_leads[where])))

@@ -14,10 +14,8 @@ RESTART_DELAY = 4
 FINE_LAND = 264
 CANCEL_HIT = 60
 RESTORE_RESTART = 65
-GUARD_FIRST = 576
-GUARD_LAST = 639
-GUARD_STEP = 160
-POWER_FLOOR = 64
+MTF_FIRST = 576
+DOMINANT_THR = 0x8000
 
 
 def sign_tables():
@@ -41,12 +39,12 @@ def shift(value, s):
 
 
 def detector(x, det_thr):
-    """Return ok[n] and (C.re, C.im, P) for every sample."""
+    """Return ok[n], the dominance bit d[n] and (C.re, C.im, P) for every sample."""
     xr, xi = x[:, 0::2], x[:, 1::2]
     n_total = len(x)
     c_hist = []
     big_c_re = big_c_im = big_p = 0
-    ok, sums = [], []
+    ok, dominant, sums = [], [], []
     for n in range(n_total):
         if n >= 32:
             dr, di = xr[n - 32], xi[n - 32]
@@ -67,24 +65,24 @@ def detector(x, det_thr):
         pdn = shift(big_pd, s)
         cr = clamp(shift(big_c_re, s), 16)
         ci = clamp(shift(big_c_im, s), 16)
-        ok.append((cr * cr + ci * ci > det_thr * ((pn * pdn) >> 16)) and big_p >= 64 and big_pd >= 64)
-    return ok, sums
+        square = cr * cr + ci * ci
+        ok.append((square > det_thr * ((pn * pdn) >> 16)) and big_p >= 64 and big_pd >= 64)
+        dominant.append(square > DOMINANT_THR * ((pn * pdn) >> 16))
+    return ok, dominant, sums
 
 
-def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=(), hits=None,
-        n_ltf=4):
+def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=(), hits=None):
     """samples: list of 8 ints per set (I, Q of antennas 0 to 3).
 
     arms: indices of the samples that arms reach. Returns (events, clears, loads), each load as
     (sample, increment, fine flag), and the first fine-timing hit of every packet in hits when a
-    list is given. n_ltf sets the end of the training guard, 4 for a header state held low.
-    The run must start at reset. The model has no reset or trim, so a run may have those
-    only after its last sync event."""
+    list is given. The run must start at reset. The model has no reset or trim, so a run may have
+    those only after its last sync event."""
     tables = sign_tables()
     x = np.array(samples, dtype=np.int64)
     xr, xi = x[:, 0::2], x[:, 1::2]
     n_total = len(samples)
-    ok, sums = detector(x, det_thr)
+    ok, dominant, sums = detector(x, det_thr)
     arm_at = set(arms)
     events, clears, loads = [], [], []
 
@@ -95,7 +93,8 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
     run_count = strong_count = 0
     rearm_at = restart_at = settle_end = None
     n_d = n_o = p0 = None
-    reference = guard = None
+    reference = None
+    mtf = False
     coarse = fine_total = None
     coarse_cancel = False
     peak = None
@@ -147,7 +146,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             coarse = fine_total = None
             coarse_cancel = False
             strong_count = 0
-            reference, guard = sums[n][2], None
+            reference, mtf = sums[n][2], False
             f_sum = [0, 0]
             events.append(("DET", n, sums[n][2]))
             continue
@@ -164,17 +163,12 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         if n_o is None and n > n_d and not ok[n]:
             n_o = n
 
-        # skip the training guard and take the reference from the data at its end
-        guarded = False
-        if guard == "wait" and n - p0 == GUARD_FIRST:
-            guard = "on"
-        if guard == "on":
-            guarded = True
-            if n - p0 >= GUARD_LAST + GUARD_STEP * n_ltf:
-                reference, guard = max(sums[n][2], POWER_FLOOR), "done"
+        # require the dominance test from the packet's first MTF sample on
+        if p0 is not None and n - p0 == MTF_FIRST:
+            mtf = True
 
         # check for a restart
-        strong = not guarded and ok[n] and (sums[n][2] >> ratio) > reference
+        strong = ok[n] and (dominant[n] or not mtf) and (sums[n][2] >> ratio) > reference
         strong_count = min(strong_count + 1, 255) if strong else 0
         if strong_count >= max(plateau, 1):
             state, restart_at = "restart", n + RESTART_DELAY
@@ -212,7 +206,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
                         events.append(("FAIL", n, 0))
                         state, rearm_at = "rearm", n + REARM_DELAY
                         continue
-                    p0, guard = est, "wait"
+                    p0 = est
                     events.append(("TIM", n, p0))
 
         # estimate the fine CFO

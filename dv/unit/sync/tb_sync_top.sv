@@ -58,7 +58,6 @@ module tb_sync_top
     cfg.agc_settle    = i_agc_settle;
   end
 
-  // hold the header state low, which ends the training guard at p = 1279
   oui_sync u_sync (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -66,8 +65,6 @@ module tb_sync_top
       .i_smp_data     (i_smp_data),
       .i_cfg          (cfg),
       .i_arm          (i_arm),
-      .i_hdr_accepted (1'b0),
-      .i_hdr_streams  ('0),
       .i_rot_valid    (o_rot_valid),
       .i_rot_data     (rot_data),
       .i_rot_idx      (o_rot_idx),
