@@ -332,8 +332,8 @@ not fixed in this release and are listed in the known issues.
        listed limit. A packet tag on the slip request would remove it.
      - Reasoned, listed in the known issues
    * - 30
-     - The settle rule ``agc_settle + plateau_len <= 170`` leaves out that the restart count
-       needs ``plateau_len`` samples too. With 64 and 106 the new packet was detected 274 to 279
+     - The settle rule ``agc_settle + plateau_len <= 170`` of the first restart rule leaves out
+       that the restart count needs ``plateau_len`` samples too. With 64 and 106 the new packet was detected 274 to 279
        samples after it arrived, past the 252 allowed, and ended as a false alarm.
      - Medium
      - None in this release. The review's model gives about

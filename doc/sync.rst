@@ -606,10 +606,14 @@ the NCO clear, and ``o_restart_valid`` does not pulse. An ``i_arm`` during the s
 The new packet must still have enough STF after the settle. Its detection takes at least
 ``plateau_len`` searching samples and has to come at least 132 samples before its ``p = 0``
 (see "Fine timing"), so with its first STF sample at ``s``,
-``n_r + S + plateau_len + 3 <= s + 252`` must hold. In simulation of this rule, packets 15 dB
-stronger than the current one, arriving in its STF, LTF or data at both bandwidths, gave
-``n_r`` 59 to 73 samples after ``s``, so keep ``agc_settle + plateau_len`` at or below 170.
-With the recommended values the new packet was detected 158 to 172 samples after ``s``.
+``n_r + S + plateau_len + 3 <= s + 252`` must hold. Packets 15 dB stronger than the current
+one gave ``n_r`` 67 to 72 samples after ``s`` in its STF and LTF and 99 to 103 in its MTF and
+data (``make test-unit-sync``), and 95 to 117 in the MTF and data sweeps of ``make test-model``.
+The restart comes later from the MTF on because the dominance test holds later than ``ok[n]``
+on the new STF. Keep ``agc_settle + plateau_len`` at or below 130 so that a new packet in the
+MTF or data is still acquired. With the recommended values the new packet was detected 166 to
+171 samples after ``s`` in the preamble and 198 to 202 in the MTF and data
+(``make test-unit-sync``).
 
 Events and o_info
 -----------------

@@ -316,10 +316,10 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   rank-deficient channels the weak layers' q and r are mostly rounding, although the LLRs stay
   finite (`doc/sqrd.rst`, Accuracy).
 - A restart loses the new packet if the AGC settle time plus the plateau length exceeds about
-  170 samples for a new packet before the current packet's MTF (`doc/sync.rst`). A model of the
-  documents, not run on the RTL, puts the limit at about `AGC_SETTLE + 2 PLATEAU_LEN <= 177`
-  for a new packet in the MTF or data, because the restart count also needs `PLATEAU_LEN`
-  samples and the dominance test delays it there (design review rows 30 and 38).
+  130 samples for a new packet in the current packet's MTF or data (`doc/sync.rst`), where the
+  dominance test delays the restart. The restart count also needs `PLATEAU_LEN` samples, so a
+  longer plateau counts twice. A model of the documents, not run on the RTL, puts the limit at
+  about `AGC_SETTLE + 2 PLATEAU_LEN <= 177` there (design review rows 30 and 38).
 - `make regress` loses one packet in 400 runs (`regress_5170@default`, a listed known failure).
   The detector finds a packet 38 samples after the end of a four-stream packet and about 100
   samples before the STF of the next one, which follows 138 samples (3.5 us) later. That
