@@ -462,8 +462,7 @@ package oui_tests_pkg;
 
   // restart on a stronger packet
   class oui_test_restart extends oui_test;
-    bit in_training;
-    int restarts = 0;
+    bit before_data;
 
     function new();
       super.new("restart");
@@ -487,72 +486,34 @@ package oui_tests_pkg;
       // place the stronger STF in the first packet
       at = second.overlap - 3 * LTF_LEN;
       data_at = first.field_start(oui_pkt_item::FIELD_DATA) - 3 * LTF_LEN;
-      in_training = at >= MTF_START && at < data_at;
+      before_data = at < data_at;
       oui_log::info($sformatf(
-                    "packet 1 starts at packet sample %0d of packet 0, whose MTF is %0d to %0d and guard ends at %0d",
+                    "packet 1 starts at packet sample %0d of packet 0, whose MTF is %0d to %0d",
                     at,
                     MTF_START,
-                    data_at - 1,
-                    data_at + 63
+                    data_at - 1
                     ));
-
-      // Refuse a start near the guard outside the MTF, because the outcome there depends on the
-      // plateau and on how much of the new packet the reference at the guard end holds.
-      if (!in_training && at >= MTF_START - 100 && at <= data_at + 63 + 8)
-        oui_log::error($sformatf(
-                       "packet sample %0d is too near the training guard for a planned outcome", at));
     endfunction
 
-    // count restarts on the DUT
-    task count_restarts(oui_env env);
-      forever begin
-        @(posedge env.sys.clk);
-        if (env.sys.rst_n && env.probe.restart_valid) restarts++;
-      end
-    endtask
-
-    virtual task body(oui_env env);
-      fork
-        count_restarts(env);
-      join_none
-    endtask
-
     virtual task check(oui_env env);
-      if (!in_training) begin
-        if (env.model.n_pkt_end[PKT_PREEMPTED] != 1)
-          oui_log::error($sformatf(
-                         "%0d packets pre-empted, expected 1", env.model.n_pkt_end[PKT_PREEMPTED]));
-        if (env.chk[REC_RESTART].n_match != 1)
-          oui_log::error($sformatf(
-                         "%0d restart events matched, expected 1", env.chk[REC_RESTART].n_match));
-        return;
-      end
+      int data_blocks;
+      if (env.model.n_pkt_end[PKT_PREEMPTED] != 1)
+        oui_log::error($sformatf(
+                       "%0d packets pre-empted, expected 1", env.model.n_pkt_end[PKT_PREEMPTED]));
+      if (env.chk[REC_RESTART].n_match != 1)
+        oui_log::error($sformatf(
+                       "%0d restart events matched, expected 1", env.chk[REC_RESTART].n_match));
+      if (!before_data) return;
 
-      // keep the current packet and lose the new one
-      foreach (env.model.n_pkt_end[c])
-      if (env.model.n_pkt_end[c] != ((c == PKT_OK) ? 1 : 0))
+      // Expect only the stronger packet's data, because the first one ends before its data.
+      data_blocks = env.sb.n_blocks - env.sb.n_hdr_blocks;
+      if (data_blocks != env.pkts[1].len)
         oui_log::error($sformatf(
-                       "%0d packet ends of cause %0d in the model, expected only one completed",
-                       env.model.n_pkt_end[c],
-                       c
+                       "%0d data blocks on the port, expected the %0d of packet 1",
+                       data_blocks,
+                       env.pkts[1].len
                        ));
-      if (restarts != 0)
-        oui_log::error($sformatf("%0d restarts on the DUT, a packet in the MTF must not be taken",
-                                 restarts));
-      if (env.sb.pkt_count != 1 || env.sb.n_hdr_blocks != 2 ||
-          env.sb.n_blocks != 2 + env.pkts[0].len)
-        oui_log::error($sformatf(
-                       "%0d packets and %0d blocks (%0d header) on the port, expected packet 0 alone with %0d",
-                       env.sb.pkt_count,
-                       env.sb.n_blocks,
-                       env.sb.n_hdr_blocks,
-                       2 + env.pkts[0].len
-                       ));
-      else
-        oui_log::info($sformatf(
-                      "packet 0 completed with all %0d blocks, no restart, packet 1 lost",
-                      env.sb.n_blocks
-                      ));
+      else oui_log::info($sformatf("packet 1 gave all %0d data blocks", data_blocks));
     endtask
   endclass
 
@@ -1378,7 +1339,9 @@ package oui_tests_pkg;
     oui_test_release_drop_clear release_drop_clear;
     oui_test_restart_trim restart_trim;
     oui_test_weak_col0 weak_col0;
-    oui_test_restart_guard restart_guard;
+    oui_test_restart_mtf_data0 restart_mtf_data0;
+    oui_test_restart_pair_mtf restart_pair_mtf;
+    oui_test_restart_pair_data restart_pair_data;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1604,9 +1567,17 @@ package oui_tests_pkg;
         weak_col0 = new;
         return weak_col0;
       end
-      "restart_guard": begin
-        restart_guard = new;
-        return restart_guard;
+      "restart_mtf_data0": begin
+        restart_mtf_data0 = new;
+        return restart_mtf_data0;
+      end
+      "restart_pair_mtf": begin
+        restart_pair_mtf = new;
+        return restart_pair_mtf;
+      end
+      "restart_pair_data": begin
+        restart_pair_data = new;
+        return restart_pair_data;
       end
       default: return null;
     endcase

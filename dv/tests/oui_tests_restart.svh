@@ -9,9 +9,9 @@ function automatic int sext24(bit [31:0] value);
   return int'($signed(value[23:0]));
 endfunction
 
-// packet sample that ends the training guard
-function automatic int guard_end(int nss);
-  return 639 + MTF_LEN * ((nss <= 1) ? 1 : (nss == 2) ? 2 : 4);
+// first packet sample after the first 64 samples of data symbol 0
+function automatic int data0_late(int nss);
+  return 640 + MTF_LEN * ((nss <= 1) ? 1 : (nss == 2) ? 2 : 4);
 endfunction
 
 // shared restart checks
@@ -81,6 +81,39 @@ class oui_restart_test extends oui_release_test;
     else
       oui_log::info($sformatf(
                     "restart %0d sets after the stronger STF", restart_set[0] - stf));
+  endfunction
+
+  // Expect one restart from set first to set last, within 252 samples of the stronger STF.
+  function void expect_restart_in(oui_env env, oui_pkt_item pkt, longint first, longint last);
+    longint stf;
+    longint at;
+    int     n;
+    stf = pkt.p0 - 3 * LTF_LEN;
+    n = 0;
+    foreach (restart_set[i])
+    if (restart_set[i] >= first && restart_set[i] <= last) begin
+      n++;
+      at = restart_set[i];
+    end
+    if (n != 1)
+      oui_log::error($sformatf(
+                     "seed %0d: %0d restarts on the DUT from set %0d to %0d, expected 1",
+                     env.cfg.seed,
+                     n,
+                     first,
+                     last
+                     ));
+    else if (at < stf || at > stf + 252)
+      oui_log::error($sformatf(
+                     "seed %0d: restart at set %0d, the stronger STF of packet %0d starts at set %0d",
+                     env.cfg.seed,
+                     at,
+                     pkt.index,
+                     stf
+                     ));
+    else
+      oui_log::info($sformatf(
+                    "packet %0d: restart %0d sets after its STF", pkt.index, at - stf));
   endfunction
 
   // check one packet's data blocks on the port
@@ -330,12 +363,13 @@ class oui_test_weak_col0 extends oui_restart_test;
   endtask
 endclass
 
-// send a stronger packet around the training guard
-class oui_test_restart_guard extends oui_restart_test;
+
+// send a stronger packet in the MTF or late in data symbol 0
+class oui_test_restart_mtf_data0 extends oui_restart_test;
   bit in_mtf;
 
   function new();
-    super.new("restart_guard");
+    super.new("restart_mtf_data0");
   endfunction
 
   virtual function void configure(oui_env env);
@@ -354,51 +388,181 @@ class oui_test_restart_guard extends oui_restart_test;
     first.tx_gain_x1000[0] = env.cfg.arg_int("tx0_gain", 1000);
     env.add_packet(first);
 
-    // Place the stronger STF at a packet sample of the first, in its MTF or after the guard.
+    // place the stronger STF
     if (in_mtf) at = MTF_START + env.cfg.arg_int("offset", 100);
-    else at = guard_end(first.nss) + 1 + env.cfg.arg_int("offset", 16);
+    else at = data0_late(first.nss) + env.cfg.arg_int("offset", 16);
     second = make_pkt(arg_bw40(env), arg_gi_short(env), 1, MOD_QPSK, 2);
     second.level_x100 = first.level_x100 + 1500;
     second.cfo_hz = $urandom_range(200000) - 100000;
     second.overlap = 3 * LTF_LEN + at;
-    second.hdr_may_fail = in_mtf;
     env.add_packet(second);
     oui_log::info($sformatf(
-                  "packet 1 starts at packet sample %0d of packet 0, whose guard ends at %0d",
+                  "packet 1 starts at packet sample %0d of packet 0, in its %0s",
                   at,
-                  guard_end(first.nss)
+                  in_mtf ? "MTF" : "data symbol 0"
                   ));
   endfunction
 
   virtual task check(oui_env env);
-    if (in_mtf) begin
-      // keep the current packet
-      expect_ends(env, 1, 0);
-      if (restart_set.size() != 0)
-        oui_log::error($sformatf(
-                       "seed %0d: restart at set %0d, a packet in the MTF must not be taken",
-                       env.cfg.seed,
-                       restart_set[0]
-                       ));
-      if (pkt_data_blocks.size() != 1)
-        oui_log::error($sformatf(
-                       "seed %0d: %0d packets on the port, expected 1",
-                       env.cfg.seed,
-                       pkt_data_blocks.size()
-                       ));
-      expect_blocks(env, 0, env.pkts[0]);
-    end else begin
-      // take the stronger packet
-      expect_ends(env, 1, 1);
-      expect_restart_on(env, env.pkts[1]);
-      if (pkt_data_blocks.size() != 2)
-        oui_log::error($sformatf(
-                       "seed %0d: %0d packets on the port, expected 2",
-                       env.cfg.seed,
-                       pkt_data_blocks.size()
-                       ));
-      else expect_blocks(env, 1, env.pkts[1]);
-    end
+    expect_ends(env, 1, 1);
+    expect_restart_on(env, env.pkts[1]);
+    if (pkt_data_blocks.size() != 2)
+      oui_log::error($sformatf(
+                     "seed %0d: %0d packets on the port, expected 2",
+                     env.cfg.seed,
+                     pkt_data_blocks.size()
+                     ));
+    else expect_blocks(env, 1, env.pkts[1]);
     check_release(env);
   endtask
+endclass
+
+// send pairs of a packet and a stronger one that pre-empts it
+virtual class oui_restart_pair_test extends oui_restart_test;
+  oui_pkt_item firsts[$];
+  oui_pkt_item seconds[$];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  pure virtual function oui_pkt_item make_first(oui_env env);
+
+  // packet sample of the first packet at which the stronger STF starts
+  pure virtual function int place_second(oui_pkt_item first);
+
+  // power step of the stronger packet in dB x 100
+  pure virtual function int step_x100();
+
+  virtual function void configure(oui_env env);
+    int n_pairs;
+    n_pairs = env.cfg.arg_int("pairs", 6);
+    env.cfg.expect_complete = n_pairs;
+    oui_dpi_scn_noise(level_of(2.0));
+    for (int k = 0; k < n_pairs; k++) begin
+      oui_pkt_item first;
+      oui_pkt_item second;
+      int          at;
+
+      // send the current packet from search
+      first = make_first(env);
+      first.level_x100 = level_of(60.0);
+      first.snr_x100 = first.level_x100 - level_of(2.0);
+      first.cfo_hz = $urandom_range(200000) - 100000;
+      first.gap = (k == 0) ? 600 : 1000;
+      env.add_packet(first);
+      firsts.push_back(first);
+
+      // start the stronger one inside it
+      at = place_second(first);
+      second = make_pkt(first.bw40, first.gi_short, 1, MOD_QPSK, 2);
+      second.chan = first.chan == oui_pkt_item::CHAN_IDENTITY ? oui_pkt_item::CHAN_IDENTITY :
+          oui_pkt_item::CHAN_UNITARY;
+      second.level_x100 = first.level_x100 + step_x100();
+      second.snr_x100 = second.level_x100 - level_of(2.0);
+      second.cfo_hz = $urandom_range(200000) - 100000;
+      second.overlap = 3 * LTF_LEN + at;
+      env.add_packet(second);
+      seconds.push_back(second);
+      oui_log::info($sformatf(
+                    "pair %0d: packet %0d starts at packet sample %0d of packet %0d (%0d streams)",
+                    k,
+                    second.index,
+                    at,
+                    first.index,
+                    first.nss
+                    ));
+    end
+  endfunction
+
+  virtual task check(oui_env env);
+    expect_ends(env, seconds.size(), firsts.size());
+
+    // one restart per pair on the stronger STF
+    foreach (seconds[k]) begin
+      longint last;
+      last = (k + 1 < firsts.size()) ? firsts[k+1].p0 - 3 * LTF_LEN - 1 : longint'(1) << 40;
+      expect_restart_in(env, seconds[k], firsts[k].p0 - 3 * LTF_LEN, last);
+    end
+
+    // cut short the first packet of each pair and deliver the second whole
+    if (pkt_data_blocks.size() != 2 * seconds.size())
+      oui_log::error($sformatf(
+                     "seed %0d: %0d packets on the port, expected %0d",
+                     env.cfg.seed,
+                     pkt_data_blocks.size(),
+                     2 * seconds.size()
+                     ));
+    else
+      foreach (seconds[k]) begin
+        if (pkt_data_blocks[2*k] >= firsts[k].len)
+          oui_log::error($sformatf(
+                         "seed %0d: the pre-empted packet %0d gave all %0d data blocks",
+                         env.cfg.seed,
+                         firsts[k].index,
+                         pkt_data_blocks[2*k]
+                         ));
+        expect_blocks(env, 2 * k + 1, seconds[k]);
+        oui_log::info($sformatf(
+                      "pair %0d: %0d data blocks of packet %0d, %0d of packet %0d",
+                      k,
+                      pkt_data_blocks[2*k],
+                      firsts[k].index,
+                      pkt_data_blocks[2*k+1],
+                      seconds[k].index
+                      ));
+      end
+    check_release(env);
+  endtask
+endclass
+
+// pre-empt a MIMO packet in its MTF
+class oui_test_restart_pair_mtf extends oui_restart_pair_test;
+  function new();
+    super.new("restart_pair_mtf");
+  endfunction
+
+  virtual function oui_pkt_item make_first(oui_env env);
+    oui_pkt_item pkt;
+    int          spread;
+    pkt = make_pkt(arg_bw40(env), arg_gi_short(env), $urandom_range(MAX_STREAMS, 1),
+                   $urandom_range(3), 3);
+    pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+    spread = $urandom_range(12);
+    oui_dpi_scn_delay_spread(spread);
+    oui_log::info($sformatf("packet %0d delay spread %0d ns", env.pkts.size(), spread));
+    return pkt;
+  endfunction
+
+  virtual function int place_second(oui_pkt_item first);
+    int n_ltf;
+    n_ltf = (first.nss <= 1) ? 1 : (first.nss == 2) ? 2 : 4;
+    return MTF_START + $urandom_range(MTF_LEN * n_ltf - 1);
+  endfunction
+
+  virtual function int step_x100();
+    return 1500;
+  endfunction
+endclass
+
+// pre-empt a one-stream packet in its data
+class oui_test_restart_pair_data extends oui_restart_pair_test;
+  function new();
+    super.new("restart_pair_data");
+  endfunction
+
+  virtual function oui_pkt_item make_first(oui_env env);
+    oui_pkt_item pkt;
+    pkt = make_pkt(arg_bw40(env), arg_gi_short(env), 1, $urandom_range(3), 6);
+    pkt.chan = oui_pkt_item::CHAN_IDENTITY;
+    return pkt;
+  endfunction
+
+  virtual function int place_second(oui_pkt_item first);
+    return 799 + $urandom_range(400, 100);
+  endfunction
+
+  virtual function int step_x100();
+    return 1050;
+  endfunction
 endclass
