@@ -191,6 +191,15 @@ matter. N_LTF is 1, 2 and 4 for 1, 2, and 3 or 4 streams. ``o_train`` carries th
 ``n_ltf_log2`` (0, 1, 2), ``nss_m1`` and the data-pass bank. The event is sent at most once per
 packet and never after the packet has ended.
 
+The event leaves in the second cycle after the later of the flush start and the accepted header
+transfer. An end of the packet decided before that cycle wins, because the event must not follow
+the end, so a pre-emption stops the event unless ``i_restart_valid`` comes in the cycle of
+``o_train_valid`` or later. The flush of an MTF window starts 21 cycles after the strobe of its
+last sample ``m`` (1 cycle in ``oui_sync``, 12 in ``oui_cfo`` and 8 in ``oui_fft``, whose input
+FIFO is empty by then), and ``i_restart_valid`` comes 1 cycle after the strobe of ``n_e``. The
+event is therefore sent only if the strobe of ``n_e`` is at least 22 cycles after that of ``m``,
+which at ten cycles a set first holds for ``n_e = m + 3``.
+
 Packet end and re-arm
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -1450,6 +1450,93 @@ static void test_restart_trim(void) {
   oui_run_free(&run);
 }
 
+/* Look for the MTF flush, training-complete event and data pass of one tag */
+static int train_of_tag(const oui_rx_t *rx, int tag, uint32_t *last_mtf, int *trained,
+                        int *passed) {
+  oui_rec_t rec;
+  int found = 0;
+
+  *trained = *passed = 0;
+  for (long i = 0; oui_rx_rec(rx, OUI_REC_FLUSH, i, &rec) == 0; i++)
+    if (rec.v[0] == tag && rec.v[6] == OUI_SYM_MTF) {
+      *last_mtf = rec.smp;
+      found = 1;
+    }
+  for (long i = 0; oui_rx_rec(rx, OUI_REC_TRAIN, i, &rec) == 0; i++) *trained += rec.v[0] == tag;
+  for (long i = 0; oui_rx_rec(rx, OUI_REC_H_PASS, i, &rec) == 0; i++)
+    *passed += rec.v[0] == tag && rec.v[4] == 1;
+  return found;
+}
+
+/* A restart whose n_e is one, two or three sets after the last MTF sample, at ten cycles a set */
+static void test_restart_train(void) {
+  char text[400];
+  static const struct {
+    uint32_t seed;
+    long arrive_p;
+    long after;
+  } cases[3] = {{44, 625, 1}, {43, 630, 2}, {43, 627, 3}};
+
+  for (int c = 0; c < 3; c++) {
+    oui_scn_t scn;
+    oui_scn_default(&scn);
+    scn.seed = cases[c].seed;
+    scn.agc_en = 0;
+    scn.noise_dbfs = -60.0;
+    scn.n_pkts = 2;
+    for (int k = 0; k < 2; k++) {
+      oui_pkt_cfg_t *p = &scn.pkt[k];
+      oui_pkt_default(p);
+      p->bw40 = 0;
+      p->nss = 1;
+      p->mod = OUI_QPSK;
+      p->len = k ? 6 : 8;
+      p->level_dbfs = -30.0 + k * 15.0;
+      p->snr_db = 30.0 + k * 15.0;
+      p->profile = OUI_CHAN_IDENTITY;
+      p->chan_seed = 60u + (uint32_t)k;
+      p->data_seed = 70u + (uint32_t)k;
+    }
+    scn.pkt[1].overlap = 384 + cases[c].arrive_p;
+    oui_run_t run;
+    if (oui_run(&scn, &run) != 0) {
+      result(0, "restart train race", oui_model_error());
+      return;
+    }
+
+    /* find n_e and the last MTF sample of the pre-empted packet */
+    oui_rec_t restart;
+    uint32_t last_mtf = 0;
+    int trained = 0, passed = 0;
+    int have = oui_rx_num_recs(run.rx, OUI_REC_RESTART) == 1 &&
+               oui_rx_rec(run.rx, OUI_REC_RESTART, 0, &restart) == 0 &&
+               train_of_tag(run.rx, 0, &last_mtf, &trained, &passed);
+    long after = have ? (long)(int32_t)(restart.smp - last_mtf) : 0;
+    if (after != cases[c].after) {
+      snprintf(text, sizeof(text), "seed %u, stronger packet at p = %ld: n_e %ld sets after the "
+               "last MTF sample, placed for %ld", cases[c].seed, cases[c].arrive_p, after,
+               cases[c].after);
+      result(0, "restart train race", text);
+      oui_run_free(&run);
+      continue;
+    }
+
+    /* Expect the event when o_train_valid, 2 cycles after the flush start 21 cycles after the
+       strobe of the last MTF sample, is no earlier than i_restart_valid, 1 cycle after the
+       strobe of n_e. */
+    long cycles = 0;
+    for (uint32_t n = last_mtf + 1; n != restart.smp + 1; n++)
+      cycles += oui_stream_gap(run.stream, (long)n);
+    int expect = cycles + 1 >= 21 + 2;
+    snprintf(text, sizeof(text), "n_e %ld set%s (%ld cycles) after the last MTF sample %u: %d "
+             "training-complete record%s and %d data pass%s for tag 0, expected %d", after,
+             after > 1 ? "s" : "", cycles, last_mtf, trained, trained == 1 ? "" : "s", passed,
+             passed == 1 ? "" : "es", expect);
+    result(trained == expect && passed == expect, "restart train race", text);
+    oui_run_free(&run);
+  }
+}
+
 static void test_restart(void) {
   printf("== restart on a stronger packet\n");
   test_restart_steps();
@@ -1458,6 +1545,7 @@ static void test_restart(void) {
   test_restart_own_fields();
   test_restart_weak_column();
   test_restart_trim();
+  test_restart_train();
 }
 
 /* Detection at 3 dB and false alarms on noise */

@@ -247,12 +247,13 @@ void oui_dpi_rx_cfg(int enable, int bw40, int gi_short, int smooth, int det_thr,
   oui_rx_cfg(need_rx(), &cfg);
 }
 
-void oui_dpi_rx_push(const svBitVecVal *smp) {
+void oui_dpi_rx_push(int n, const svBitVecVal *smp) {
   uint32_t word[OUI_NUM_ANT] = {0};
   for (int a = 0; a < OUI_NUM_ANT; a++)
     for (int b = 0; b < 24; b++)
       if ((smp[(24 * a + b) / 32] >> ((24 * a + b) % 32)) & 1u) word[a] |= 1u << b;
-  oui_rx_push(need_rx(), word);
+  oui_rx_plan(need_rx(), need_stream(), n);
+  oui_rx_push(rx, word);
 }
 
 int oui_dpi_rx_hdr(int tag, int ok, int nss, int modu, int len) {

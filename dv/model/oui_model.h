@@ -312,6 +312,10 @@ int oui_stream_pkt_at(const oui_stream_t *st, long n); /* packet whose STF began
  * be read by index or popped in order, but not both: a pop frees a list once it has been
  * read to the end. The values of a record are valid until the next record of its kind is
  * made.
+ *
+ * A training-complete event can race a restart by a few cycles, and the model settles it
+ * from the strobe gaps of the sets ahead. Call oui_rx_plan before a push to name the stream
+ * set being pushed. oui_rx_auto does this for you, and without a plan every gap is ten cycles.
  */
 typedef struct oui_rx oui_rx_t;
 
@@ -333,6 +337,8 @@ int oui_rx_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len); /* out
 int oui_rx_hdr_strobe(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len);
 void oui_rx_hdr_timeout(oui_rx_t *rx);
 void oui_rx_auto(oui_rx_t *rx, const oui_stream_t *st); /* play headers from the scenario */
+void oui_rx_plan(oui_rx_t *rx, const oui_stream_t *st, long n); /* next push is set n of st */
+int oui_rx_gap(const oui_rx_t *rx, uint32_t n); /* cycles from the strobe of set n - 1 to n */
 int oui_rx_det_edge(oui_rx_t *rx, int det_smp); /* o_det_valid of set det_smp, result below */
 
 enum oui_hdr_result { OUI_HDR_R_ACCEPT = 0, OUI_HDR_R_INVALID, OUI_HDR_R_UNSUPPORTED,
@@ -379,6 +385,7 @@ struct oui_rx {
   int gain_lock;          /* o_gain_lock after set n */
   int arm;                /* i_arm from oui_ctl, reaches the next set (see oui_rx_push) */
   int arm_now;            /* i_arm that reaches set n */
+  int hdr_strobe;         /* the header call is in the strobe cycle of set n + 1 */
   int pkt;                /* scenario packet being received, -1 when unknown */
   const oui_stream_t *auto_stream;
 
@@ -405,6 +412,7 @@ void oui_sync_free(oui_rx_t *rx);
 void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]);
 void oui_sync_rot(oui_rx_t *rx, const oui_cpx_t rot[OUI_NUM_ANT]);
 int oui_sync_restart_due(const oui_rx_t *rx); /* the restart lands on the set being pushed */
+int oui_sync_restart_set(const oui_rx_t *rx, uint32_t *n_e); /* a restart awaits set n_e */
 void oui_sync_arm(oui_rx_t *rx);               /* gain lock falls at once, search at the next set */
 
 /* oui_cfo */
@@ -548,7 +556,7 @@ void oui_unpack_set(const uint32_t word[OUI_NUM_ANT], oui_cpx_t x[OUI_NUM_ANT]);
  * Receiver in lockstep:
  *   void oui_dpi_rx_reset(int max_streams, int bw40_en)
  *   void oui_dpi_rx_cfg(11 x int)
- *   void oui_dpi_rx_push(input bit [95:0] smp)
+ *   void oui_dpi_rx_push(int n, input bit [95:0] smp)   set n of the stream
  *   int  oui_dpi_rx_hdr(int tag, int ok, int nss, int modu, int len)   enum oui_hdr_result
  *   int  oui_dpi_rx_hdr_strobe(int tag, int ok, int nss, int modu, int len)
  *        the same for a transfer in the cycle of the next pushed set's strobe: that set sees

@@ -139,6 +139,11 @@ void rx_beat_unpack(const oui_beat_t *beat, int *tag, int *hdr, int *sym, int *t
 #define CTL_DESC_LEAD 8
 #define CTL_LAST_OFFSET 131
 
+/* cycles from a strobe to o_in_valid, to the flush start of its window and to o_train_valid */
+#define CTL_IN_CYCLES 1
+#define CTL_FLUSH_CYCLES (CTL_IN_CYCLES + 12 + 8)
+#define CTL_TRAIN_CYCLES 2
+
 enum { SEQ_IDLE, SEQ_DETECTED, SEQ_RUNNING };
 
 struct oui_ctl_state {
@@ -161,6 +166,7 @@ struct oui_ctl_state {
   int slip_value;
   int mtf_flushes;
   int train_sent;
+  int train_lost;
   int fail_seen;
   int prev_gain_lock;
   int ctx_open;
@@ -271,15 +277,32 @@ static uint32_t last_sample(const struct oui_ctl_state *s) {
   return s->p0 + (uint32_t)(w_last + s->slips + CTL_LAST_OFFSET);
 }
 
+/* Check whether a restart ends the packet before an event due this many cycles after the
+   strobe of the set being pushed */
+static int restart_first(const oui_rx_t *rx, long event) {
+  uint32_t n_e;
+  long cycles = 0;
+
+  if (!oui_sync_restart_set(rx, &n_e)) return 0;
+  for (uint32_t n = rx->n + 1; (int32_t)(n_e - n) >= 0; n++) cycles += oui_rx_gap(rx, n);
+  return cycles + CTL_IN_CYCLES < event;
+}
+
 /* Send the training-complete event once the header is in and the last MTF flush began */
 static void train_if_ready(oui_rx_t *rx) {
   struct oui_ctl_state *s = rx->ctl;
   oui_train_t train;
   int32_t v[4];
 
-  if (s->state != SEQ_RUNNING || s->train_sent || !s->hdr_accepted ||
+  if (s->state != SEQ_RUNNING || s->train_sent || s->train_lost || !s->hdr_accepted ||
       s->mtf_flushes < rx_n_ltf(s->nss))
     return;
+
+  /* A header in the strobe cycle of n_e puts the event one cycle after the restart */
+  if (rx->hdr_strobe && restart_first(rx, oui_rx_gap(rx, rx->n + 1) + CTL_TRAIN_CYCLES)) {
+    s->train_lost = 1;
+    return;
+  }
 
   s->data_bank = s->next_bank;
   s->next_bank ^= 1;
@@ -347,6 +370,7 @@ void oui_ctl_detect(oui_rx_t *rx, const oui_sync_info_t *info) {
   s->slip_held = 0;
   s->mtf_flushes = 0;
   s->train_sent = 0;
+  s->train_lost = 0;
   s->fail_seen = 0;
   s->prev_gain_lock = 1;
 }
@@ -415,6 +439,12 @@ void oui_ctl_flush(oui_rx_t *rx, const oui_desc_t *desc) {
 
   if (s->state != SEQ_RUNNING || desc->ctx.tag != s->ctx.tag) return;
   if (desc->kind == OUI_SYM_MTF) s->mtf_flushes++;
+
+  /* The flush starts 21 cycles after the strobe of the window's last set, so a restart on one
+     of the next sets can end the packet first. A header accepted later only delays the event. */
+  if (desc->kind == OUI_SYM_MTF && s->mtf_flushes == rx_n_ltf(s->nss) &&
+      restart_first(rx, CTL_FLUSH_CYCLES + CTL_TRAIN_CYCLES))
+    s->train_lost = 1;
   train_if_ready(rx);
 }
 

@@ -155,6 +155,13 @@ int oui_sync_restart_due(const oui_rx_t *rx) {
   return (s->state == ST_ACQ || s->state == ST_PACKET) && s->restart && rx->n == s->n_e;
 }
 
+int oui_sync_restart_set(const oui_rx_t *rx, uint32_t *n_e) {
+  const struct oui_sync_state *s = rx->sync;
+
+  *n_e = s->n_e;
+  return (s->state == ST_ACQ || s->state == ST_PACKET) && s->restart;
+}
+
 static int32_t wrap24(int64_t v) {
   v &= 0xffffff;
   return (int32_t)(v >= 0x800000 ? v - 0x1000000 : v);

@@ -41,6 +41,8 @@ struct oui_top {
   int timeout_armed;
   int arm_deferred;     /* arm from a header in the cycle of the next strobe */
   long hdr_acc[32];
+  const oui_stream_t *plan; /* strobe plan, NULL for ten cycles a set */
+  long plan_base;           /* stream set of model set 0 */
 };
 
 static void units_init(oui_rx_t *rx) {
@@ -106,11 +108,26 @@ void oui_rx_reset(oui_rx_t *rx) {
   rx->arm = 0;
   rx->pkt = -1;
   units_init(rx);
+  if (rx->auto_stream) oui_rx_plan(rx, rx->auto_stream, 0);
 }
 
 void oui_rx_cfg(oui_rx_t *rx, const oui_cfg_t *cfg) { rx->cfg = *cfg; }
 
-void oui_rx_auto(oui_rx_t *rx, const oui_stream_t *st) { rx->auto_stream = st; }
+void oui_rx_auto(oui_rx_t *rx, const oui_stream_t *st) {
+  rx->auto_stream = st;
+  oui_rx_plan(rx, st, (long)rx->top->next);
+}
+
+/* Take the strobe gaps from the plan of st, where the next pushed set is its set n */
+void oui_rx_plan(oui_rx_t *rx, const oui_stream_t *st, long n) {
+  rx->top->plan = st;
+  rx->top->plan_base = n - (long)rx->top->next;
+}
+
+int oui_rx_gap(const oui_rx_t *rx, uint32_t n) {
+  const struct oui_top *top = rx->top;
+  return top->plan ? oui_stream_gap(top->plan, (long)n + top->plan_base) : OUI_SMP_PERIOD;
+}
 
 /* Records */
 void oui_rec_add(oui_rx_t *rx, int kind, int n, const int32_t *v) {
@@ -259,7 +276,9 @@ int oui_rx_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len) {
 int oui_rx_hdr_strobe(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len) {
   int arm = rx->arm;
   rx->arm = 0;
+  rx->hdr_strobe = 1;
   int result = oui_ctl_hdr(rx, tag, ok, nss, mod, len);
+  rx->hdr_strobe = 0;
   if (rx->arm) rx->top->arm_deferred = 1;
   rx->arm = arm;
   return result;

@@ -95,7 +95,7 @@ package oui_dpi_pkg;
     input int agc_settle,
     input int loop_gain
   );
-  import "DPI-C" function void oui_dpi_rx_push(input bit [95:0] smp);
+  import "DPI-C" function void oui_dpi_rx_push(input int n, input bit [95:0] smp);
   import "DPI-C" function int oui_dpi_rx_hdr(
     input int tag,
     input int ok,

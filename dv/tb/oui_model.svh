@@ -90,10 +90,11 @@ class oui_model;
     post(entry);
   endfunction
 
-  function void post_push(longint cycle, bit [95:0] smp);
+  function void post_push(longint cycle, int stream_n, bit [95:0] smp);
     event_s entry;
     entry.cycle = cycle;
     entry.op = OP_PUSH;
+    entry.arg[0] = stream_n;
     entry.smp = smp;
     post(entry);
   endfunction
@@ -177,7 +178,7 @@ class oui_model;
         oui_log::info($sformatf("model: header tag %0d outcome %0d", entry.arg[0], outcome));
       end
       OP_PUSH: begin
-        oui_dpi_rx_push(entry.smp);
+        oui_dpi_rx_push(entry.arg[0], entry.smp);
         n_pushed++;
       end
       default: begin

@@ -87,7 +87,7 @@ class oui_smp_driver;
     if (rst_n_next && (last_accept < 0 || cycle - last_accept >= SMP_PERIOD)) begin
       last_accept = cycle;
       timeline.add(cycle, next);
-      model.post_push(cycle, smp);
+      model.post_push(cycle, next, smp);
       n_accepted++;
       if (clipped(smp)) n_clipped++;
     end else if (!rst_n_next) begin
