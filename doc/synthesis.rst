@@ -215,8 +215,8 @@ that drops symbols fails on the netlist.
 
 ``make gate-reset`` first cuts the netlist to the logic that the control outputs read. Yosys
 flattens it, takes the port status from every other output and removes each cell that no
-control output reads. Nothing removed can change a control output, and the cut keeps 727,270
-of the 741,632 cells and instances of the minimum build. Icarus Verilog then simulates the cut
+control output reads. Nothing removed can change a control output, and the cut keeps 727,275
+of the 741,616 cells and instances of the minimum build. Icarus Verilog then simulates the cut
 netlist with ``dv/gate/oui_gate_reset_tb.sv`` and the platform's own ``*RVT*.v`` cell models.
 Every flop and macro word starts unknown. The bench holds ``i_rst_n`` low for 16 cycles with every
 input driven and the stream and APB idle, and checks in the last reset cycle and for 64 cycles
@@ -324,8 +324,8 @@ No netlist is committed. These variables control the gate-level targets:
    * - ``GATE_RANDOM_SEEDS``
      - Seeds of ``make gate-replay``, ``1 2`` by default
 
-The last runs gave these results on the minimum-build netlist of the present RTL (741,601
-cells, 63,316 flops).
+The last runs gave these results on the minimum-build netlist of the present RTL (741,585
+cells, 63,332 flops).
 
 .. list-table::
    :header-rows: 1
@@ -340,8 +340,8 @@ cells, 63,316 flops).
        89 s and 81 s at 7.6 GB, and the two runs 5,796 s and 5,910 s at 2.8 GB each, beside CI
        runs, layouts and a regression
    * - ``make gate-reset SYNTH_BUILD=min``
-     - Pass. The cut kept 727,270 of the 741,632 cells and instances and took 276 s and 7.7 GB,
-       and the Icarus build 131 s and 7.7 GB. Every control output is known in the last reset
+     - Pass. The cut kept 727,275 of the 741,616 cells and instances and took 171 s and 7.7 GB,
+       and the Icarus build 68 s and 7.7 GB. Every control output is known in the last reset
        cycle and for 64 cycles after it
    * - ``make gate-replay-x SYNTH_BUILD=min``
      - Not run on this netlist. On an earlier netlist with the same FFT RTL, the first LLR
@@ -355,7 +355,7 @@ cells, 63,316 flops).
      - Not run again. Verilator was stopped after 32 minutes at 10.2 GB on an earlier
        netlist without having written its C++
 
-The default-build netlist (1,402,322 cells) was not replayed. Icarus needs about 7.6 GB to
+The default-build netlist (1,402,421 cells) was not replayed. Icarus needs about 7.6 GB to
 build the minimum build, so the default build would need about 15 GB for the build alone, and
 its replay would take more than two hours beside the other work on this 23 GB machine.
 

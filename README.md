@@ -170,9 +170,9 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 879 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
-| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,322 cells, 95 register-file macros), 0 failing ends | `make synth` |
-| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,601 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
-| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,270 of its 741,632 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
+| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,421 cells, 95 register-file macros), 0 failing ends | `make synth` |
+| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,585 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
+| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,275 of its 741,616 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,601 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 97 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 33 minutes (2,004 s) and 8,447 s of CPU time from a clean clone with an empty HOME, with two gate-level replays and a regression beside it, and the time of each step under Build and test | `bash .ci/run` |
 | `.ci/run` on two cores | under the 120-minute limit of CI | 70 minutes (4,214 s) and 8,135 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared | `taskset -c 6,7 bash .ci/run` |
@@ -194,8 +194,8 @@ print. Both builds were synthesized from the present RTL.
 | `oui_det` | min | 107,098 | 13,850.7 | 0 | 721.3 | 721.3 |
 | `oui_chest` | default | 127,302 | 20,417.9 | 12 | 940.2 | 1,044.7 |
 | `oui_chest` | min | 96,278 | 14,701.8 | 8 | 1,037.8 | 1,037.8 |
-| `oui_sync` | default | 81,390 | 11,700.1 | 4 | 913.0 | 913.0 |
-| `oui_sync` | min | 81,443 | 11,697.7 | 4 | 913.0 | 913.0 |
+| `oui_sync` | default | 81,489 | 11,702.6 | 4 | 911.3 | 911.3 |
+| `oui_sync` | min | 81,427 | 11,701.4 | 4 | 911.3 | 911.3 |
 | `oui_fft` | default | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
 | `oui_fft` | min | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
 | `oui_trk` | default | 58,785 | 7,983.1 | 0 | 1,072.1 | 1,072.1 |
@@ -204,8 +204,8 @@ print. Both builds were synthesized from the present RTL.
 | `oui_cfo` | min | 12,980 | 1,557.1 | 0 | 917.1 | 917.1 |
 | `oui_ctl` | default | 6,821 | 2,886.4 | 7 | 1,086.3 | 1,338.6 |
 | `oui_ctl` | min | 5,896 | 1,376.1 | 2 | 1,191.2 | 1,345.6 |
-| `oui_rx` | default | 1,402,322 | 194,320.3 | 95 | 671.6 |  |
-| `oui_rx` | min | 741,601 | 102,249.4 | 31 | 721.3 |  |
+| `oui_rx` | default | 1,402,421 | 194,322.8 | 95 | 671.6 |  |
+| `oui_rx` | min | 741,585 | 102,253.1 | 31 | 721.3 |  |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
 inside `oui_rx` covers its internal and unit-to-unit paths. Before the size reductions below,
@@ -232,7 +232,7 @@ does not fit this machine. Slack is in ps at 2,500 ps.
 | `oui_trk` | whole unit | min | 39,676 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
 | `oui_fft_bf` (`STAGE` 2) | `oui_fft` | default | 12,809 | 1,218.6 | 47.1 | 1,602.9 | 33.4 | 0 | 0 | 121, 5.0 | `make pnr-oui_fft_bf` |
 | `oui_sync_fcfo` | `oui_sync` | min | 7,729 | 628.8 | 38.7 | 1,556.7 | 21.6 | 0 | 0 | 35, 3.1 | `make pnr-oui_sync_fcfo` |
-| `oui_sync_seq` | `oui_sync` (restart reference and training guard) | min | 3,531 | 1,165.7 | 20.0 | 1,415.8 | 10.9 | 0 | 0 | 15, 3.2 | `make pnr-oui_sync_seq` |
+| `oui_sync_seq` | `oui_sync` (restart check and MTF latch) | min | 3,457 | 1,184.0 | 19.0 | 1,426.4 | 7.8 | 0 | 0 | 7, 1.8 | `make pnr-oui_sync_seq` |
 | `oui_chest_noise` | `oui_chest` | min | 18,133 | 524.4 | 35.6 | 1,256.7 | 14.8 | 0 | 0 | 62, 5.9 | `make pnr-oui_chest_noise` |
 | `oui_det_rotate` | `oui_det` | min | 9,249 | 564.6 | 42.8 | 1,302.3 | 8.1 | 0 | 0 | 95, 6.1 | `make pnr-oui_det_rotate` |
 | `oui_sqrd_cmul` (23x18) | `oui_sqrd` | min | 11,608 | 546.1 | 65.4 | 1,297.5 | 13.4 | 0 | 0 | 43, 4.1 | `make pnr-oui_sqrd_cmul` |
@@ -275,8 +275,8 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   pessimism of the cell models on datapath state without reset, so the netlist test (`make
   gate-replay`) starts every flop and word at 0 or 1 instead (`doc/synthesis.rst`).
 - The netlist test ran on the minimum build only, and the default-build netlist was not
-  replayed. Icarus needs about 7.6 GB to build the 741,601 cells of the minimum build, so the
-  1,402,322 cells of the default build would need about 15 GB, above the 13 GB limit of the
+  replayed. Icarus needs about 7.6 GB to build the 741,585 cells of the minimum build, so the
+  1,402,421 cells of the default build would need about 15 GB, above the 13 GB limit of the
   target on this 23 GB machine, and the minimum build's replay already took about 98 minutes
   per seed (`make gate-replay SYNTH_BUILD=min`).
 - `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` are not routed in detail whole.
