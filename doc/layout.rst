@@ -168,17 +168,17 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - Peak GB
    * - ``oui_ctl``
      - default
-     - 8,630
+     - 8,505
      - 7
-     - 7,115
-     - 1,259.9
-     - 45.7
-     - 1,648.3
-     - 10.9
+     - 7,124
+     - 1,242.5
+     - 46.0
+     - 1,643.0
+     - 19.8
      - 0
      - 0
-     - 40
-     - 4.4
+     - 31
+     - 3.9
    * - ``oui_cfo``
      - default
      - 12,355
@@ -259,17 +259,17 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 3.1
    * - ``oui_sync_seq``
      - min
-     - 3,531
+     - 3,457
      - 0
-     - 1,020
-     - 1,165.7
-     - 20.0
-     - 1,415.8
-     - 10.9
+     - 1,003
+     - 1,184.0
+     - 19.0
+     - 1,426.4
+     - 7.8
      - 0
      - 0
-     - 15
-     - 3.2
+     - 7
+     - 1.8
    * - ``oui_chest_noise``
      - min
      - 18,133
@@ -311,16 +311,16 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 3.7
    * - ``oui_sync_acorr``
      - min
-     - 18,064
+     - 18,516
      - 2
-     - 7,074
-     - 560.9
-     - 44.3
-     - 1,618.3
-     - 14.9
+     - 7,201
+     - 531.7
+     - 53.9
+     - 1,619.0
+     - 23.3
      - 0
      - 0
-     - 65
+     - 39
      - 5.7
    * - ``oui_det_row``
      - min
@@ -451,9 +451,9 @@ The runs shared the machine with testbench builds, proofs, synthesis and gate-le
 simulations, with two to four OpenROAD threads each, so their minutes are long. The first run
 of ``oui_chest_noise`` was stopped by the kernel for lack of memory after 86 minutes in
 detailed routing, and the table gives the second run, which resumed from the global routing.
-``oui_ctl``, ``oui_cfo``, ``oui_sync_seq``, ``oui_sync_fcfo``, ``oui_cmul`` and
-``oui_sqrd_single`` were laid out from the present RTL, and so were ``oui_fft_twiddle``, ``oui_sync_acorr`` and ``oui_det_row``,
-whose RTL has not changed since. ``oui_fft_bf``, ``oui_det_rotate``, ``oui_sqrd_cmul`` and
+``oui_ctl``, ``oui_cfo``, ``oui_sync_seq``, ``oui_sync_acorr``, ``oui_sync_fcfo``, ``oui_cmul``
+and ``oui_sqrd_single`` were laid out from the present RTL, and so were ``oui_fft_twiddle`` and
+``oui_det_row``, whose RTL has not changed since. ``oui_fft_bf``, ``oui_det_rotate``, ``oui_sqrd_cmul`` and
 ``oui_chest_noise`` were laid out before the whole-word renaming of their modules, which eqy or
 Yosys ``equiv_*`` proved equivalent, and have not changed since. ``oui_trk`` was laid out from
 the RTL before its whole-word renaming and its reset audit, which adds reset flops and changes
@@ -530,7 +530,7 @@ path of each unit in ``make synth`` and the block laid out for it.
      - ``oui_fft_twiddle`` (``STAGE`` 6), every goal met
    * - ``oui_sync``
      - Slot select into the complex product of ``oui_sync_acorr``
-     - 913.0
+     - 911.3
      - ``oui_sync_acorr``, every goal met
    * - ``oui_chest``
      - Rotation angle of ``oui_chest_cordic`` into the products of ``oui_chest_update``
