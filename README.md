@@ -107,22 +107,22 @@ values on a fixed seed that its log prints.
 | `pnr-grt` | Placement, clock tree and global routing of each larger unit whole and of `oui_sqrd_store`, timed at both corners (outside CI) |
 
 The table gives the run time of each step of `.ci/run`, measured from clean clones with an
-empty HOME on this machine. The 8-core run (`JOBS` 8) had two gate-level replays and a
-regression beside it, and its clone was taken before the last document changes, which `.ci/run`
-does not read. The 2-core run was pinned to two cores with `taskset -c 6,7`, so `nproc` and
-`JOBS` were 2, while other work also ran on those cores. Both clones were taken from the same
-commit. `.ci/run` calls `make -j3 lint test elab`, and
+empty HOME on this machine. The 8-core run (`JOBS` 8) had two gate-level replays, a
+regression and layouts beside it. The 2-core run was pinned to two cores with
+`taskset -c 6,7`, so `nproc` and `JOBS` were 2, while other work also ran on those cores. Both
+clones were taken before the last document changes, which `.ci/run` does not read, and differ
+from each other in documents only. `.ci/run` calls `make -j3 lint test elab`, and
 `make formal` runs four proofs at a time whatever the core count. Wall time is bash's `time`
 of each step, and CPU time is its user and system time.
 
 | Step | 8 cores, wall (s) | 8 cores, CPU (s) | 2 cores, wall (s) | 2 cores, CPU (s) |
 |---|---|---|---|---|
-| `make -j3 lint test elab` | 884 | 4,878 | 2,275 | 4,491 |
-| `make accuracy` | 143 | 142 | 135 | 135 |
-| `make formal` | 76 | 205 | 152 | 261 |
-| `make coverage` | 11 | 11 | 11 | 11 |
-| `make mutants` | 878 | 3,198 | 1,635 | 3,229 |
-| `.ci/run` (`/usr/bin/time`) | 2,004 | 8,447 | 4,214 | 8,135 |
+| `make -j3 lint test elab` | 659 | 2,797 | 2,275 | 4,491 |
+| `make accuracy` | 79 | 80 | 135 | 135 |
+| `make formal` | 56 | 149 | 152 | 261 |
+| `make coverage` | 7 | 7 | 11 | 11 |
+| `make mutants` | 578 | 1,936 | 1,635 | 3,229 |
+| `.ci/run` (`/usr/bin/time`) | 1,385 | 4,975 | 4,214 | 8,135 |
 
 ## Build parameters
 
@@ -155,7 +155,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Last LLR of a symbol after its last sample, TREADY high | 1,200 cycles at most | 995 (4 streams, 64-QAM, 40 MHz, 0.4 us GI), 657 in the minimum build, the same on every seed and case of `make qr-margin` | `make test` (`latency`), `make qr-margin QR_MARGIN_SEEDS=100` |
-| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare at worst (4 streams, 40 MHz, 0.4 us GI, smoothing on), 620 in the minimum build, over seeds 7001 to 7100 of each case (stream counts, bandwidths, guard intervals, smoothing, CFO and SFO, delay spread, a header on its deadline), each packet's data-pass QR paired with its own first data tone by tag, measured before the restart change, which does not touch the QR path. On the present RTL all 800 flat-channel runs of seeds 7001 to 7400 pass with the same worst margins, where 6 had lost their first packet to a restart in its own training | `make qr-margin QR_MARGIN_SEEDS=100`, `make qr-margin QR_MARGIN_FIRST=7001 QR_MARGIN_SEEDS=400 QR_MARGIN_ONLY='^qr_flat$'`, one seed in `make test` (`qr_deadline`) |
+| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare at worst (4 streams, 40 MHz, 0.4 us GI, smoothing on), 620 in the minimum build, over seeds 7001 to 7100 of each case (stream counts, bandwidths, guard intervals, smoothing, CFO and SFO, delay spread, a header on its deadline), each packet's data-pass QR paired with its own first data tone by tag, measured before the changes of the restart check, which do not touch the QR path. On the present RTL all 800 flat-channel runs of seeds 7001 to 7400 pass with the same worst margins (86 and 624 cycles) and latencies (995 and 657 cycles), none of them pre-empted by its own training | `make qr-margin QR_MARGIN_SEEDS=100`, `make qr-margin QR_MARGIN_FIRST=7001 QR_MARGIN_SEEDS=400 QR_MARGIN_ONLY='^qr_flat$'`, one seed in `make test` (`qr_deadline`) |
 | No stall and no loss under backpressure within the buffer | no loss | 0 beats lost and every beat bit-exact, 6,912 beats compared, with TREADY low in 33,802 cycles (2,080 beats and 20,062 cycles in the minimum build) | `make test` (`bp_buffer`) |
 | Decoder budget, last header LLR to the header deadline | about 1,000 cycles | 1,092 cycles, 1,156 in the minimum build | `make test` (`latency`) |
 | Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | 0.06 dB worst mean gap over 1 to 4 streams (error energy read over APB, rule in `doc/interface.rst`), every LLR and `ERR_ENERGY` read checked against the model | `make accuracy-rtl` |
@@ -165,7 +165,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | 339 of 339 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 25 runs of the restart reference and training guard (`restart_trim_*`, `weak_col0_*`, `restart_after_guard*`, `restart_in_mtf*`), and no known failure is listed | `make test` |
+| Top-level list, both builds | every run passes | 357 of 357 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 43 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`), and no known failure is listed | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 42 minutes for the runs with two jobs beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 879 s at 8 jobs | `make mutants` |
@@ -174,7 +174,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,585 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,275 of its 741,616 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,601 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 97 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 33 minutes (2,004 s) and 8,447 s of CPU time from a clean clone with an empty HOME, with two gate-level replays and a regression beside it, and the time of each step under Build and test | `bash .ci/run` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 23 minutes (1,385 s) and 4,975 s of CPU time from a clean clone with an empty HOME, with two gate-level replays, a regression and layouts beside it, and the time of each step under Build and test | `bash .ci/run` |
 | `.ci/run` on two cores | under the 120-minute limit of CI | 70 minutes (4,214 s) and 8,135 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared | `taskset -c 6,7 bash .ci/run` |
 
 ### Synthesis per unit
