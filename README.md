@@ -166,7 +166,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
 | Top-level list, both builds | every run passes | 357 of 357 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 43 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`), and no known failure is listed | `make test` |
-| Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 42 minutes for the runs with two jobs beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
+| Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 25 minutes with two jobs, testbench builds included, beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 879 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
@@ -324,8 +324,8 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   The detector finds a packet 38 samples after the end of a four-stream packet and about 100
   samples before the STF of the next one, which follows 138 samples (3.5 us) later. That
   detection's fine timing falls in the next packet's STF, its header fails, and the next packet
-  is never timed. The RTL and the model agree, and the RTL before the restart change fails the
-  same way. The requirements' back-to-back case, 16 us apart, is not affected.
+  is never timed. The RTL and the model agree, and the RTL before the changes of the restart
+  check fails the same way. The requirements' back-to-back case, 16 us apart, is not affected.
 - From the current packet's MTF on, a stronger packet must also dominate the detector window
   (`|C|^2 / (P Pd) > 1/2`). A multi-stream packet whose MTF and data carry much more power than
   its STF, for example with a weak transmit antenna 0, keeps out a new packet that is stronger
