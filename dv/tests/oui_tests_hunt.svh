@@ -281,9 +281,9 @@ class oui_test_hunt_restart extends oui_hunt_test;
     pkt.hdr_may_fail = 1;
     env.add_packet(pkt);
     oui_log::info($sformatf(
-                  "packet 1 starts at packet sample %0d of packet 0, whose guard ends at %0d",
+                  "packet 1 starts at packet sample %0d of packet 0, whose data starts at %0d",
                   pkt.overlap - 3 * LTF_LEN,
-                  env.pkts[0].field_start(oui_pkt_item::FIELD_DATA) - 3 * LTF_LEN + 63
+                  env.pkts[0].field_start(oui_pkt_item::FIELD_DATA) - 3 * LTF_LEN
                   ));
 
     // add a third with +overlap2

@@ -1,4 +1,4 @@
-// Restart reference and trim tests
+// Restart and trim tests
 
 // Convert an rms amplitude in ADC LSB to the level in dBFS x 100, with 0 dBFS at 2048 LSB.
 function automatic int level_of(real lsb);
