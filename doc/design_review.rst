@@ -321,7 +321,7 @@ not fixed in this release and are listed in the known issues.
        packet.
      - Low
      - The MTF latch rises once per packet and holds until the packet ends.
-     - The wrap case of ``test-unit-sync``
+     - ``restart_wrap_weak`` and ``restart_wrap_strong`` of ``test-unit-sync``
    * - 29
      - ``AGC_SETTLE`` 0, ``PLATEAU_LEN`` 0 and a stale header return whose tag has wrapped to
        the new packet's tag in the first cycle of its wait. That header is accepted at about
