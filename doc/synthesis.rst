@@ -337,7 +337,7 @@ cells, 63,332 flops).
      - Pass with seeds 1 and 2. Each replayed 24,725 cycles and gave 208 of 208 beats in 4 of
        4 blocks equal to the model's, with no unknown on a control output from the last reset
        cycle on, the 4 APB reads known and no unknown between the units. The Icarus builds took
-       89 s and 81 s at 7.6 GB, and the two runs 5,796 s and 5,910 s at 2.8 GB each, beside CI
+       68 s and 54 s at 7.6 GB, and the two runs 4,034 s and 3,760 s at 2.8 GB each, beside CI
        runs, layouts and a regression
    * - ``make gate-reset SYNTH_BUILD=min``
      - Pass. The cut kept 727,275 of the 741,616 cells and instances and took 171 s and 7.7 GB,

@@ -117,12 +117,12 @@ of each step, and CPU time is its user and system time.
 
 | Step | 8 cores, wall (s) | 8 cores, CPU (s) | 2 cores, wall (s) | 2 cores, CPU (s) |
 |---|---|---|---|---|
-| `make -j3 lint test elab` | 659 | 2,797 | 2,275 | 4,491 |
-| `make accuracy` | 79 | 80 | 135 | 135 |
-| `make formal` | 56 | 149 | 152 | 261 |
-| `make coverage` | 7 | 7 | 11 | 11 |
-| `make mutants` | 578 | 1,936 | 1,635 | 3,229 |
-| `.ci/run` (`/usr/bin/time`) | 1,385 | 4,975 | 4,214 | 8,135 |
+| `make -j3 lint test elab` | 659 | 2,797 | 1,509 | 2,977 |
+| `make accuracy` | 79 | 80 | 79 | 79 |
+| `make formal` | 56 | 149 | 83 | 163 |
+| `make coverage` | 7 | 7 | 7 | 7 |
+| `make mutants` | 578 | 1,936 | 925 | 1,826 |
+| `.ci/run` (`/usr/bin/time`) | 1,385 | 4,975 | 2,607 | 5,056 |
 
 ## Build parameters
 
@@ -173,9 +173,9 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,421 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,585 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,275 of its 741,616 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
-| Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,601 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. Each seed took about 97 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
+| Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,585 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. The seeds took 67 and 63 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 23 minutes (1,385 s) and 4,975 s of CPU time from a clean clone with an empty HOME, with two gate-level replays, a regression and layouts beside it, and the time of each step under Build and test | `bash .ci/run` |
-| `.ci/run` on two cores | under the 120-minute limit of CI | 70 minutes (4,214 s) and 8,135 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared | `taskset -c 6,7 bash .ci/run` |
+| `.ci/run` on two cores | under the 120-minute limit of CI | 44 minutes (2,607 s) and 5,056 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared | `taskset -c 6,7 bash .ci/run` |
 
 ### Synthesis per unit
 
@@ -277,7 +277,7 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
 - The netlist test ran on the minimum build only, and the default-build netlist was not
   replayed. Icarus needs about 7.6 GB to build the 741,585 cells of the minimum build, so the
   1,402,421 cells of the default build would need about 15 GB, above the 13 GB limit of the
-  target on this 23 GB machine, and the minimum build's replay already took about 98 minutes
+  target on this 23 GB machine, and the minimum build's replay already took about an hour
   per seed (`make gate-replay SYNTH_BUILD=min`).
 - `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` are not routed in detail whole.
   Detailed routing took 11.8 GB for the 39,676 cells of `oui_trk`, and these units have 63,233
