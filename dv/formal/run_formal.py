@@ -87,9 +87,10 @@ def model_checks(workdir):
 def run_proof(sby, task, build, timeout):
     """Run one sby task and return its rows (kind, name, result, ok)."""
     block = os.path.splitext(os.path.basename(sby))[0]
-    prefix = os.path.join(build, block)
-    workdir = f"{prefix}_{task}"
-    cmd = ["sby", "-f", "--prefix", prefix, sby, task]
+    # one folder per task: with --prefix the tasks of one .sby file share a status
+    # database, and a task started with -f deletes it under a task still running
+    workdir = os.path.join(build, f"{block}_{task}")
+    cmd = ["sby", "-f", "-d", workdir, sby, task]
     start = time.time()
     try:
         out = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
