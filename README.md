@@ -165,7 +165,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | 357 of 357 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 43 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`), and no known failure is listed | `make test` |
+| Top-level list, both builds | every run passes | 357 of 363 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 43 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`). The other 6 are listed known failures of the restart pair tests at seeds found by a sweep (known issues) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 25 minutes with two jobs, testbench builds included, beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 879 s at 8 jobs | `make mutants` |
@@ -320,6 +320,17 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   dominance test delays the restart. The restart count also needs `PLATEAU_LEN` samples, so a
   longer plateau counts twice. A model of the documents, not run on the RTL, puts the limit at
   about `AGC_SETTLE + 2 PLATEAU_LEN <= 177` there (design review rows 30 and 38).
+- The restart pair tests fail in 6 of 228 runs of a sweep over seeds 4 to 60 of both tests on
+  both builds (run by hand), kept in the list as known failures. `restart_mtf_52` (both
+  builds): the channel of one first packet has transmit antenna 0 9.6 dB below the mean, so its
+  STF, sent from that antenna alone, lies below the detector's floor on the window power (an
+  average `p` of 1, about 16 LSB rms per receive antenna). That packet is never detected, and
+  the stronger one is received. The test does not normalize that channel. `restart_mtf_22_min`,
+  `restart_mtf_24_min`, `restart_data_8_min` and `restart_data_47_min`: in the minimum build
+  the search detects about 50 samples after the end of a stronger one-stream packet, and the
+  detection ends as a false alarm; every packet of the pairs is received. The mechanism was not
+  traced further, and the RTL before the restart check was not run on these seeds. In all of
+  them the RTL and the model agree.
 - `make regress` loses one packet in 400 runs (`regress_5170@default`, a listed known failure).
   The detector finds a packet 38 samples after the end of a four-stream packet and about 100
   samples before the STF of the next one, which follows 138 samples (3.5 us) later. That
