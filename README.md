@@ -326,11 +326,17 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   STF, sent from that antenna alone, lies below the detector's floor on the window power (an
   average `p` of 1, about 16 LSB rms per receive antenna). That packet is never detected, and
   the stronger one is received. The test does not normalize that channel. `restart_mtf_22_min`,
-  `restart_mtf_24_min`, `restart_data_8_min` and `restart_data_47_min`: in the minimum build
-  the search detects about 50 samples after the end of a stronger one-stream packet, and the
-  detection ends as a false alarm; every packet of the pairs is received. The mechanism was not
-  traced further, and the RTL before the restart check was not run on these seeds. In all of
-  them the RTL and the model agree.
+  `restart_mtf_24_min`, `restart_data_8_min` and `restart_data_47_min`: the search detects 46
+  to 60 samples after the end of a stronger 20 MHz one-stream packet, and the detection ends as
+  a false alarm. Every packet of the pairs is received. This is the detector on the packet's
+  trailing edge. While its last 8 to 32 samples are in the window, their correlation with the
+  samples 32 before them can hold `|C|^2 / (P Pd)` just above `det_thr` for 32 samples,
+  depending on the payload, and the noise after the packet adds nothing. The C model, run by
+  hand on random payloads of a lone one-stream QPSK packet at 338 LSB, detected after the end
+  of 11 of 2,000 at 20 MHz and 1 of 2,000 at 40 MHz, and its replays of the four runs above
+  with every other packet muted gave the same detection. The requirement's false-alarm figure
+  counts noise-only symbols and does not cover this case. In all of these runs the RTL and the
+  model agree.
 - `make regress` loses one packet in 400 runs (`regress_5170@default`, a listed known failure).
   The detector finds a packet 38 samples after the end of a four-stream packet and about 100
   samples before the STF of the next one, which follows 138 samples (3.5 us) later. That
