@@ -107,22 +107,22 @@ values on a fixed seed that its log prints.
 | `pnr-grt` | Placement, clock tree and global routing of each larger unit whole and of `oui_sqrd_store`, timed at both corners (outside CI) |
 
 The table gives the run time of each step of `.ci/run`, measured from clean clones with an
-empty HOME on this machine. The 8-core run (`JOBS` 8) had two gate-level replays, a
-regression and layouts beside it. The 2-core run was pinned to two cores with
-`taskset -c 6,7`, so `nproc` and `JOBS` were 2, while other work also ran on those cores. Both
-clones were taken before the last document changes, which `.ci/run` does not read, and differ
-from each other in documents only. `.ci/run` calls `make -j3 lint test elab`, and
-`make formal` runs four proofs at a time whatever the core count. Wall time is bash's `time`
-of each step, and CPU time is its user and system time.
+empty HOME on this machine. Both runs started about a minute apart from the same commit. The
+2-core run was pinned to two cores with `taskset -c 6,7`, so `nproc` and `JOBS` were 2, and the
+8-core run (`JOBS` 8) shared those cores with it. The clones were taken before the last changes
+to the README and to the reasons in `dv/tests/known_issues.txt`, which do not change a step.
+`.ci/run` calls `make -j3 lint test elab`, and `make formal` runs four proofs at a time
+whatever the core count. Wall time is bash's `time` of each step, and CPU time is its user and
+system time.
 
 | Step | 8 cores, wall (s) | 8 cores, CPU (s) | 2 cores, wall (s) | 2 cores, CPU (s) |
 |---|---|---|---|---|
-| `make -j3 lint test elab` | 659 | 2,797 | 1,509 | 2,977 |
-| `make accuracy` | 79 | 80 | 79 | 79 |
-| `make formal` | 56 | 149 | 83 | 163 |
-| `make coverage` | 7 | 7 | 7 | 7 |
-| `make mutants` | 578 | 1,936 | 925 | 1,826 |
-| `.ci/run` (`/usr/bin/time`) | 1,385 | 4,975 | 2,607 | 5,056 |
+| `make -j3 lint test elab` | 582 | 2,680 | 1,438 | 2,638 |
+| `make accuracy` | 75 | 75 | 74 | 73 |
+| `make formal` | 46 | 123 | 86 | 151 |
+| `make coverage` | 6 | 6 | 6 | 6 |
+| `make mutants` | 495 | 1,755 | 862 | 1,697 |
+| `.ci/run` (`/usr/bin/time`) | 1,208 | 4,645 | 2,470 | 4,571 |
 
 ## Build parameters
 
@@ -168,14 +168,14 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Top-level list, both builds | every run passes | 357 of 363 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 43 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`). The other 6 are listed known failures of the restart pair tests at seeds found by a sweep (known issues) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 25 minutes with two jobs, testbench builds included, beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 879 s at 8 jobs | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 495 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,421 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,585 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,275 of its 741,616 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,585 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. The seeds took 67 and 63 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 23 minutes (1,385 s) and 4,975 s of CPU time from a clean clone with an empty HOME, with two gate-level replays, a regression and layouts beside it, and the time of each step under Build and test | `bash .ci/run` |
-| `.ci/run` on two cores | under the 120-minute limit of CI | 44 minutes (2,607 s) and 5,056 s of CPU time from a clean clone with an empty HOME, pinned to two cores that other work shared | `taskset -c 6,7 bash .ci/run` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 20 minutes (1,208 s) and 4,645 s of CPU time from a clean clone with an empty HOME, beside the 2-core run, and the time of each step under Build and test | `bash .ci/run` |
+| `.ci/run` on two cores | under the 120-minute limit of CI | 41 minutes (2,470 s) and 4,571 s of CPU time from a clean clone with an empty HOME, pinned to two cores that the 8-core run shared | `taskset -c 6,7 bash .ci/run` |
 
 ### Synthesis per unit
 
