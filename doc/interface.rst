@@ -396,11 +396,9 @@ Errors and collisions
      - The current packet is aborted as pre-empted. The gain lock is held low for
        ``AGC_SETTLE`` samples with the search off, so the AGC can set the gain for the new
        packet, and the search then resumes on the rest of its STF (``doc/sync.rst``). From the
-       current packet's MTF on, the new packet must also dominate the detector window. A
-       multi-stream packet whose MTF and data carry much more power than its STF can therefore
-       keep a stronger packet out, and a new packet only a little above that power can be taken
-       too late to be acquired, so that both are lost (``doc/sync.rst``, Restart on a stronger
-       packet).
+       current packet's MTF on, the new packet must also carry most of the detector window's
+       power, so a multi-stream packet whose MTF and data carry much more power than its STF
+       can keep a stronger packet out (``doc/sync.rst``, Restart on a stronger packet).
    * - A symbol reaches the tone buffer while the previous one is still being read
      - The new symbol is dropped whole and the overflow flag is set. Its LLR block is missing,
        which the symbol numbers in TUSER show, and the packet goes on.
@@ -521,8 +519,7 @@ clear) and WO (write only, reads zero).
      - RW
      - 32
      - Consecutive samples above the threshold for a detection, and consecutive stronger
-       samples for a restart, live. Use 16 or more, because below that a packet's own MTF can
-       pre-empt it when its transmit antenna 0 is weak. See ``doc/sync.rst``
+       samples for a restart, live, 0 acts as 1. See ``doc/sync.rst``
    * - 0x01C
      - ``RESTART_RATIO``
      - 3:0

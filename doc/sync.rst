@@ -189,6 +189,10 @@ Ports
      - out
      - 1
      - High with ``o_in_valid`` when the set is clipped
+   * - ``i_hdr_accepted``, ``i_hdr_streams``
+     - in
+     - 1, 2
+     - The header of the running packet is accepted, and its ``Nss - 1``, from ``oui_ctl``
    * - ``o_nco_clear``, ``o_nco_load``, ``o_nco_fine``, ``o_nco_freq``
      - out
      - 1, 1, 1, 24
@@ -514,30 +518,50 @@ packet:
 
 .. code-block:: text
 
-   d[n]      = A > ((Pn * Pdn) >> 16) * 2^15              (32-bit unsigned)
-   strong[n] = ok[n] and (d[n] or not mtf[n]) and ((P[n] >> restart_ratio) > R)
+   strong[n] = ok[n] and ((P[n] >> restart_ratio) > R)
+   q[n]      = A > ((Pn * Pdn) >> 16) * 0x6000              (32-bit unsigned)
+   d[n]      = A > ((Pn * Pdn) >> 16) * 0x8000              (32-bit unsigned)
 
 ``restart_ratio`` is the value of ``i_cfg.restart_ratio`` in the cycle of ``o_in_valid`` of
 sample ``n``. The power test holds exactly when ``P[n] >= (R + 1) * 2^restart_ratio``, so the
 window power must exceed the power at detection by more than a factor of ``2^restart_ratio``,
 3 dB per step. ``P`` never exceeds 2^21 and ``R`` is at least 64, so ``restart_ratio = 15``
-turns the restart off. The check does not depend on ``i_cfg.enable``.
+turns the restart off. The check does not depend on ``i_cfg.enable``. ``q[n]`` and ``d[n]`` are
+the detector compare with fixed thresholds and without the power floor, so they hold when
+``|C|^2 / (P Pd)`` exceeds 3/8 and 1/2.
 
-``d[n]`` is the detector compare with a fixed threshold of ``0x8000`` and without the power
-floor, so it holds when ``|C|^2 / (P Pd) > 1/2``. It is applied from the packet's MTF on. The
-STF, LTF and header are sent from transmit antenna 0, so there the packet's own window power
-stays near ``2 P[n_d]`` and the power test keeps its own fields out. The MTF and the data are
-sent from every transmit antenna, and the packet's own power can exceed ``P[n_d]`` by any
-factor, for example when the channel of transmit antenna 0 is weak. Its own MTF and data
-correlate at lag 32 over only part of the window, so ``|C|^2 / (P Pd)`` stays near or below 1/2
-there and passes the dominance test only in short runs, while the STF of a new packet is
-periodic over the whole window. The dominance test therefore tells a new packet from the
-packet's own step in power, provided ``plateau_len`` is 16 or more. The longest run of the
-packet's own samples that passed every part of ``strong[n]`` was 10 samples in a review model
-of 20 MHz packets of three and four streams with a weak transmit antenna 0, and ``plateau_len``
-below that lets such a packet pre-empt itself. The test is not applied before the MTF, because
-on a new STF it holds later than ``ok[n]`` and so shortens the STF left for the new packet's
-detection.
+The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
+previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The dominance
+run is counted in the same way on ``strong[n] and d[n]``, saturating at 16. The restart sample
+``n_r`` is the first checked sample whose restart count is at least ``max(plateau_len, 1)``,
+with ``plateau_len`` read in the cycle of ``o_in_valid`` of ``n_r``, and which also passes the
+test of its part of the packet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the packet
+     - Test
+   * - Before the MTF (``mtf[n] = 0``)
+     - None
+   * - The MTF of a packet of two or more streams (``train[n] = 1``)
+     - Dominance run of 16
+   * - Every other sample from the MTF on
+     - ``q[n]``
+
+The STF, LTF and header are sent from transmit antenna 0, so there the packet's own window
+power stays near ``2 P[n_d]`` and the power test keeps its own fields out. The MTF and the data
+are sent from every transmit antenna, and the packet's own power can exceed ``P[n_d]`` by any
+factor, for example when the channel of transmit antenna 0 is weak. From the MTF on the window
+must therefore also be periodic at lag 32, which a new STF is over the whole window. The
+packet's own data correlates at lag 32 only by chance, and ``|C|^2 / (P Pd)`` stayed below 0.25
+there (``make test-model``). Its own MTF does correlate, because every MTF symbol repeats the
+long training and the guard interval of each symbol after the first repeats the end of the
+symbol before it, under the cover of the next row of the P matrix. Where a window holds such a
+guard interval the ratio reached 0.57, and it stayed above 1/2 for at most 9 samples in a row.
+In the MTF of a packet of two or more streams a restart therefore needs 16 dominant samples in
+a row, and elsewhere one sample above 3/8. Neither limit depends on ``plateau_len``, so no
+field of a packet can pre-empt it at any ``plateau_len``.
 
 ``mtf[n]`` is 1 from the first MTF sample of the packet on. With ``p`` the packet sample of
 ``n`` (``n - p0``, 16 bits, with ``p0`` of the packet's fine timing), it rises on the first
@@ -545,32 +569,27 @@ checked sample after ``o_tim_valid`` with ``p = 576`` and stays 1 until the pack
 0 before ``o_tim_valid``. It rises once per packet, so the 16-bit wrap of ``p`` in a long
 packet does not change it.
 
-In the MTF and the data a new packet is taken when its STF carries most of the window power
-and the window power passes the power test. With the new STF ``s`` times as strong as the
-current packet's own MTF or data in the window, ``|C|^2 / (P Pd)`` is about
-``(s / (s + 1))^2``, which exceeds 1/2 for ``s`` above 2.4 (3.8 dB). For a current packet of one stream, whose
-MTF and data carry about twice the power of its STF, the power test is the tighter of the two
-for every ``restart_ratio`` from 3 up. A multi-stream packet whose MTF or data carries much more
-power than its STF can keep a stronger packet out there, because the new packet then does not
-dominate the window. For the same reason a new packet only a little above the current
-packet's MTF power can pass the dominance test on some samples and not on others, so its
-restart count reaches ``plateau_len`` late in its STF or not at all. ``make test-model``
-(``restart`` cases) checks that packets of two to four streams with transmit antenna 0 6 to
-26 dB weak never pre-empt themselves, and that packets 15 dB stronger in the MTF and 10.5 dB
-stronger in the data of another are taken.
+``train[n]`` is 1 from the rise of ``mtf[n]`` until the end of the packet's MTF. A checked
+sample with ``mtf[n] = 1`` ends it, and has ``train[n] = 0`` itself, when in the cycle of its
+``o_in_valid`` ``i_hdr_accepted`` is high and either ``i_hdr_streams`` is 0 or
+``p >= 576 + 160 N_LTF``, with ``N_LTF`` 2 for ``i_hdr_streams`` 1 and 4 for 2 and 3. Once
+ended it stays 0 until the packet ends. A header is accepted by its deadline, 160 cycles after
+the strobe of packet sample 735 (``doc/interface.rst``, Header return), so before packet sample
+752. A one-stream packet has one MTF symbol, and its ``train[n]`` ends on the first sample with
+the header accepted. The MTF of a packet of two or more streams ends later, at 896 or 1216.
 
 The window power includes the current packet's own power, so the lowest step that pre-empts is
 somewhat below ``2^restart_ratio`` and differs a little by field. In the STF the two STFs add
 with a phase set by the two CFOs, and in the LTF, header and data the current packet adds about
 ``2 R``. At ``restart_ratio`` 3 a new packet from about 7 dB up passes the power test in every
-field, and from the MTF on the dominance test can also hold it back (see above).
+field. From the MTF on it must also carry most of the window power. With the new STF ``s``
+times as strong as the current packet's own MTF or data in the window, ``|C|^2 / (P Pd)``
+approaches ``(s / (s + 1))^2``, which exceeds 3/8 for ``s`` above 1.6 and 1/2 for ``s`` above
+2.4. A multi-stream packet whose MTF or data carries much more power than its STF can therefore
+keep out a packet that is stronger than its STF but not than its MTF and data.
 
-The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
-previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The restart
-sample ``n_r`` is the first checked sample whose count is at least ``max(plateau_len, 1)``,
-with ``plateau_len`` read in the cycle of ``o_in_valid`` of ``n_r``. A sample reached by
-``i_arm`` (see below) or any later one is not checked, and neither is a sample after a false
-alarm at ``n_f``.
+A sample reached by ``i_arm`` (see below) or any later one is not checked, and neither is a
+sample after a false alarm at ``n_f``.
 
 Within one sample the restart check comes after the end of the plateau ``n_o`` and the
 capture of ``Cc``, and before the completion of the fine CFO sum and the fine-timing decision.
@@ -606,14 +625,9 @@ the NCO clear, and ``o_restart_valid`` does not pulse. An ``i_arm`` during the s
 The new packet must still have enough STF after the settle. Its detection takes at least
 ``plateau_len`` searching samples and has to come at least 132 samples before its ``p = 0``
 (see "Fine timing"), so with its first STF sample at ``s``,
-``n_r + S + plateau_len + 3 <= s + 252`` must hold. Packets 15 dB stronger than the current
-one gave ``n_r`` 67 to 72 samples after ``s`` in its STF and LTF and 99 to 103 in its MTF and
-data (``make test-unit-sync``), and 95 to 117 in the MTF and data sweeps of ``make test-model``.
-The restart comes later from the MTF on because the dominance test holds later than ``ok[n]``
-on the new STF. Keep ``agc_settle + plateau_len`` at or below 130 so that a new packet in the
-MTF or data is still acquired. With the recommended values the new packet was detected 166 to
-171 samples after ``s`` in the preamble and 198 to 202 in the MTF and data
-(``make test-unit-sync``).
+``n_r + S + plateau_len + 3 <= s + 252`` must hold. On a new STF ``ok[n]`` holds from about
+``s + 35`` and ``q[n]`` from about ``s + 60``, so outside the MTF of a multi-stream packet the
+restart comes at the end of the restart count, as in the preamble. XXXFIGURES
 
 Events and o_info
 -----------------
