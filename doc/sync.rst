@@ -554,14 +554,19 @@ power stays near ``2 P[n_d]`` and the power test keeps its own fields out. The M
 are sent from every transmit antenna, and the packet's own power can exceed ``P[n_d]`` by any
 factor, for example when the channel of transmit antenna 0 is weak. From the MTF on the window
 must therefore also be periodic at lag 32, which a new STF is over the whole window. The
-packet's own data correlates at lag 32 only by chance, and ``|C|^2 / (P Pd)`` stayed below 0.25
+packet's own data correlates at lag 32 only by chance, and ``|C|^2 / (P Pd)`` stayed below 0.19
 there (``make test-model``). Its own MTF does correlate, because every MTF symbol repeats the
 long training and the guard interval of each symbol after the first repeats the end of the
 symbol before it, under the cover of the next row of the P matrix. Where a window holds such a
-guard interval the ratio reached 0.57, and it stayed above 1/2 for at most 9 samples in a row.
+guard interval the ratio reached 0.63, and it stayed above 1/2 for at most 8 samples in a row
+over 512 packets with a weak transmit antenna 0 (``make test-model``).
 In the MTF of a packet of two or more streams a restart therefore needs 16 dominant samples in
-a row, and elsewhere one sample above 3/8. Neither limit depends on ``plateau_len``, so no
-field of a packet can pre-empt it at any ``plateau_len``.
+a row, and elsewhere one sample above 3/8. Neither limit depends on ``plateau_len``, so from the
+MTF on no field of a packet can pre-empt it at any ``plateau_len``. Before the MTF the power
+test holds the packet's own fields out when its detection came on a window that holds most of
+its STF. With ``plateau_len`` 0 or 1, a search that resumes inside an STF, for example after a
+false alarm, can detect on a window that holds only a few STF samples, and the rest of the
+same STF can then pre-empt the packet.
 
 ``mtf[n]`` is 1 from the first MTF sample of the packet on. With ``p`` the packet sample of
 ``n`` (``n - p0``, 16 bits, with ``p0`` of the packet's fine timing), it rises on the first
@@ -627,7 +632,14 @@ The new packet must still have enough STF after the settle. Its detection takes 
 (see "Fine timing"), so with its first STF sample at ``s``,
 ``n_r + S + plateau_len + 3 <= s + 252`` must hold. On a new STF ``ok[n]`` holds from about
 ``s + 35`` and ``q[n]`` from about ``s + 60``, so outside the MTF of a multi-stream packet the
-restart comes at the end of the restart count, as in the preamble. XXXFIGURES
+restart comes at the end of the restart count, as in the preamble. Packets 15 dB stronger than
+the current one, arriving in the MTF of a one-stream packet or in the data, gave ``n_r`` 56 to
+74 samples after ``s`` with ``plateau_len`` 32, and were received with ``agc_settle`` 120 and
+136 (``make test-model``). So you can use ``agc_settle + plateau_len`` up to 170 and
+``agc_settle + 2 plateau_len`` up to 200 there, as in the preamble. In the MTF of a packet of two
+or more streams the dominance run comes later, and ``n_r`` came 67 to 92 samples after ``s``
+(``make test-model``), so keep ``agc_settle + plateau_len`` at or below 157 for a new packet
+arriving there.
 
 Events and o_info
 -----------------
