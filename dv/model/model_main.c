@@ -1014,11 +1014,12 @@ static void test_restart_steps(void) {
 }
 
 /* Run a pair whose stronger second packet starts at packet sample arrive_p of the first */
-static int preempt_pair(const oui_pkt_cfg_t pkt[2], long arrive_p, uint32_t seed, long *lead,
-                        char *text, size_t len) {
+static int preempt_pair(const oui_pkt_cfg_t pkt[2], const oui_cfg_t *cfg, long arrive_p,
+                        uint32_t seed, long *lead, char *text, size_t len) {
   char why[160];
   oui_scn_t scn;
   oui_scn_default(&scn);
+  if (cfg) scn.cfg = *cfg;
   scn.seed = seed;
   scn.agc_en = 0;
   scn.noise_dbfs = -60.0;
@@ -1055,12 +1056,25 @@ static int preempt_pair(const oui_pkt_cfg_t pkt[2], long arrive_p, uint32_t seed
   return ok;
 }
 
+/* Widen a range of n_r by one pair */
+static void widen(long range[2], long lead) {
+  if (lead < range[0]) range[0] = lead;
+  if (lead > range[1]) range[1] = lead;
+}
+
+static int range_text(char *text, size_t len, const char *what, const long range[2]) {
+  const char *gap = what[0] ? " " : "";
+  if (range[0] > range[1]) return snprintf(text, len, ", no n_r%s%s", gap, what);
+  return snprintf(text, len, ", n_r %ld to %ld sets after the STF%s%s", range[0], range[1], gap,
+                  what);
+}
+
 /* Sweep pairs whose first packet is weaker by step_db, drawing the arrival in each */
 static void preempt_sweep(const char *name, int mtf, double step_db, uint32_t seed0) {
-  char text[400], summary[200];
+  char text[400], summary[300];
   const int pairs = 40;
   int passed = 0;
-  long lead_min = 100000, lead_max = -100000;
+  long train[2] = {100000, -100000}, other[2] = {100000, -100000};
 
   for (int i = 0; i < pairs; i++) {
     uint32_t seed = seed0 + (uint32_t)i;
@@ -1074,7 +1088,7 @@ static void preempt_sweep(const char *name, int mtf, double step_db, uint32_t se
       oui_pkt_default(p);
       p->bw40 = i % 2;
       p->gi_short = (i / 2) % 2;
-      p->nss = k || !mtf ? 1 : 1 + (i / 4) % 4;
+      p->nss = k || !mtf ? 1 : 1 + (i / 4) % OUI_MAX_STREAMS;
       p->mod = OUI_QPSK;
       p->len = k ? 6 : 8;
       p->level_dbfs = -30.0 + k * step_db;
@@ -1090,20 +1104,74 @@ static void preempt_sweep(const char *name, int mtf, double step_db, uint32_t se
                         : 899 + (long)(oui_rng_next(&rng) % 301);
 
     long lead;
-    int ok = preempt_pair(pkt, arrive_p, seed, &lead, text, sizeof(text));
+    int ok = preempt_pair(pkt, NULL, arrive_p, seed, &lead, text, sizeof(text));
     if (ok) {
       passed++;
-      if (lead < lead_min) lead_min = lead;
-      if (lead > lead_max) lead_max = lead;
+      widen(mtf && pkt[0].nss > 1 ? train : other, lead);
     } else {
       result(0, name, text);
     }
   }
   int at = snprintf(summary, sizeof(summary), "+%.1f dB, seeds %u to %u: %d of %d pairs pre-empt "
                     "and decode", step_db, seed0, seed0 + (uint32_t)pairs - 1, passed, pairs);
-  if (passed > 0)
-    snprintf(summary + at, sizeof(summary) - (size_t)at, ", n_r %ld to %ld sets after the STF",
-             lead_min, lead_max);
+  if (mtf) {
+    at += range_text(summary + at, sizeof(summary) - (size_t)at,
+                     "in the MTF of 2 or more streams", train);
+    range_text(summary + at, sizeof(summary) - (size_t)at, "in the MTF of 1 stream", other);
+  } else {
+    range_text(summary + at, sizeof(summary) - (size_t)at, "in the data", other);
+  }
+  result(passed == pairs, name, summary);
+}
+
+/* Pairs that must still pre-empt with a long settle, the second packet 15 dB up */
+static void settle_sweep(int settle, int data, uint32_t seed0) {
+  char name[80], text[400], summary[300];
+  const int pairs = 40;
+  int passed = 0;
+  long range[2] = {100000, -100000};
+  oui_cfg_t cfg;
+  oui_cfg_default(&cfg);
+  cfg.plateau_len = 32;
+  cfg.agc_settle = settle;
+  snprintf(name, sizeof(name), "restart settle %d in the %s", settle, data ? "data" : "MTF");
+
+  for (int i = 0; i < pairs; i++) {
+    uint32_t seed = seed0 + (uint32_t)i;
+    oui_pkt_cfg_t pkt[2];
+    oui_rng_t rng;
+    oui_rng_seed(&rng, seed);
+
+    /* one stream each on identity channels */
+    for (int k = 0; k < 2; k++) {
+      oui_pkt_cfg_t *p = &pkt[k];
+      oui_pkt_default(p);
+      p->bw40 = i % 2;
+      p->gi_short = (i / 2) % 2;
+      p->nss = 1;
+      p->mod = OUI_QPSK;
+      p->len = k ? 6 : 8;
+      p->level_dbfs = -30.0 + k * 15.0;
+      p->snr_db = 30.0 + k * 15.0;
+      p->profile = OUI_CHAN_IDENTITY;
+      p->chan_seed = 2 * seed + (uint32_t)k;
+      p->data_seed = 2 * seed + 1000u + (uint32_t)k;
+    }
+
+    /* draw the arrival in the MTF or 100 to 400 sets into the data */
+    long arrive_p = data ? OUI_MTF_START + OUI_MTF_LEN + 100 + (long)(oui_rng_next(&rng) % 301)
+                         : OUI_MTF_START + (long)(oui_rng_next(&rng) % OUI_MTF_LEN);
+    long lead;
+    if (preempt_pair(pkt, &cfg, arrive_p, seed, &lead, text, sizeof(text))) {
+      passed++;
+      widen(range, lead);
+    } else {
+      result(0, name, text);
+    }
+  }
+  int at = snprintf(summary, sizeof(summary), "plateau 32, +15 dB, seeds %u to %u: %d of %d pairs "
+                    "pre-empt and decode", seed0, seed0 + (uint32_t)pairs - 1, passed, pairs);
+  range_text(summary + at, sizeof(summary) - (size_t)at, "", range);
   result(passed == pairs, name, summary);
 }
 
@@ -1159,6 +1227,130 @@ static void test_restart_own_fields(void) {
            "%ld detected, %ld acquired, %ld completed, %ld restarts", packets, detected, acquired,
            completed, restarts);
   result(restarts == 0 && detected == packets && acquired == packets, "restart own fields", text);
+}
+
+/* Largest |C|^2 / (P Pd) over the packet's own MTF span and over the rest, from the samples */
+static void own_ratio(const oui_stream_t *st, long p0, int nss, long end, double *mtf_max,
+                      double *data_max, int *run_max) {
+  double complex x[96][OUI_NUM_ANT], prods[96], c = 0.0;
+  double pw[96], powers[96], power = 0.0;
+  long span_end = OUI_MTF_START + (long)OUI_MTF_LEN * oui_n_ltf(nss);
+  int run = 0;
+
+  memset(x, 0, sizeof(x));
+  memset(prods, 0, sizeof(prods));
+  memset(pw, 0, sizeof(pw));
+  memset(powers, 0, sizeof(powers));
+  for (long n = p0 + OUI_MTF_START - 96; n < end; n++) {
+    uint32_t word[OUI_NUM_ANT];
+    oui_cpx_t raw[OUI_NUM_ANT];
+    oui_stream_set(st, n, word);
+    oui_unpack_set(word, raw);
+
+    /* slide the lag-32 correlation and the power over 64 sets */
+    int slot = (int)(n % 96);
+    double complex prod = 0.0;
+    double p = 0.0;
+    for (int a = 0; a < OUI_NUM_ANT; a++) {
+      double complex v = raw[a].re + I * raw[a].im;
+      prod += v * conj(x[(slot + 64) % 96][a]);
+      p += creal(v) * creal(v) + cimag(v) * cimag(v);
+      x[slot][a] = v;
+    }
+    c += prod - prods[(slot + 32) % 96];
+    power += p - pw[(slot + 32) % 96];
+    prods[slot] = prod;
+    pw[slot] = p;
+
+    /* the delayed window power is the power 32 sets back */
+    powers[slot] = power;
+    double power_d = powers[(slot + 64) % 96];
+    long pk = n - p0;
+    if (pk < OUI_MTF_START || power <= 0.0 || power_d <= 0.0) continue;
+    double ratio = (creal(c) * creal(c) + cimag(c) * cimag(c)) / (power * power_d);
+    double *top = pk < span_end ? mtf_max : data_max;
+    if (ratio > *top) *top = ratio;
+    run = pk < span_end && ratio > 0.5 ? run + 1 : 0;
+    if (run > *run_max) *run_max = run;
+  }
+}
+
+/*
+ * Own fields of lone multi-stream packets with a weak transmit antenna 0 at plateau 0 to 15.
+ * Space the packets widely, because a short plateau detects the trailing edge of a packet and
+ * the false alarm can re-arm the search inside the next STF.
+ */
+static void test_restart_small_plateau(void) {
+  char text[400];
+  const int per_run = 8;
+  long packets = 0, restarts = 0, acquired = 0, completed = 0;
+  double mtf_max = 0.0, data_max = 0.0;
+  int run_max = 0;
+
+  for (int plateau = 0; plateau <= 15; plateau++) {
+    long r_plateau = 0;
+    for (int run_index = 0; run_index < 4; run_index++) {
+      oui_scn_t scn;
+      oui_scn_default(&scn);
+      scn.seed = 3000u + 4u * (uint32_t)plateau + (uint32_t)run_index;
+      scn.noise_dbfs = -61.0;
+      scn.cfg.plateau_len = plateau;
+      scn.n_pkts = per_run;
+
+      /* step the stream count and the column gain through the whole sweep */
+      for (int k = 0; k < per_run; k++) {
+        oui_pkt_cfg_t *p = &scn.pkt[k];
+        int draw = (plateau * 4 + run_index) * per_run + k;
+        oui_pkt_default(p);
+        p->bw40 = run_index % 2;
+        p->gi_short = (draw / 3) % 2;
+        p->nss = 2 + draw % (OUI_MAX_STREAMS - 1);
+        p->mod = OUI_QPSK;
+        p->len = 4;
+        p->gap = 1200;
+        p->level_dbfs = -21.0;
+        p->snr_db = 40.0;
+        p->delay_spread_ns = run_index >= 2 ? 50.0 : 0.0;
+        p->tx_gain_db[0] = -6.0 - 5.0 * ((draw / 2) % 5);
+        p->chan_seed = 5000u + (uint32_t)draw;
+        p->data_seed = 7000u + (uint32_t)draw;
+      }
+      oui_run_t run;
+      if (oui_run(&scn, &run) != 0) {
+        result(0, "restart own fields small plateau", oui_model_error());
+        continue;
+      }
+
+      /* count the ends and measure the ratio from each acquired packet's p0 */
+      long r, pre, done;
+      count_restarts(run.rx, &r, &pre, &done);
+      packets += per_run;
+      restarts += r;
+      r_plateau += r;
+      completed += done;
+      acquired += oui_rx_num_recs(run.rx, OUI_REC_TIM);
+      for (long i = 0; i < oui_rx_num_recs(run.rx, OUI_REC_TIM); i++) {
+        oui_rec_t tim;
+        oui_truth_t truth;
+        oui_rx_rec(run.rx, OUI_REC_TIM, i, &tim);
+        long p0 = (long)(tim.smp - ((tim.smp - (uint32_t)tim.v[0]) & 0xffffu));
+        for (int k = 0; k < per_run; k++)
+          if (oui_stream_truth(run.stream, k, &truth) == 0 && p0 > truth.stf_smp &&
+              p0 < truth.end_smp)
+            own_ratio(run.stream, p0, scn.pkt[k].nss, truth.end_smp, &mtf_max, &data_max,
+                      &run_max);
+      }
+      oui_run_free(&run);
+    }
+    printf("  plateau %d: %d packets, %ld restarts\n", plateau, 4 * per_run, r_plateau);
+  }
+  printf("  max |C|^2 / (P Pd): %.3f in the own MTF span, at most %d sets in a row above 1/2, "
+         "%.3f after it (measured)\n", mtf_max, run_max, data_max);
+  snprintf(text, sizeof(text), "2 to %d streams, transmit antenna 0 -6 to -26 dB, plateau 0 to 15: "
+           "%ld packets, %ld acquired, %ld completed, %ld restarts", OUI_MAX_STREAMS, packets,
+           acquired, completed, restarts);
+  result(restarts == 0 && acquired == packets && completed == packets,
+         "restart own fields small plateau", text);
 }
 
 /* Push a word stream and answer each header from its own LLRs, as the external decoder does */
@@ -1405,7 +1597,7 @@ static void test_restart_trim(void) {
 
   /* Start the stronger packet so that the restart comes soon after a data window starts. That
      symbol still completes and sends its trim after the next packet's coarse load. */
-  scn.pkt[1].overlap = 1469;
+  scn.pkt[1].overlap = 1499;
   oui_run_t run;
   if (oui_run(&scn, &run) != 0) {
     result(0, "restart trim", oui_model_error());
@@ -1475,7 +1667,7 @@ static void test_restart_train(void) {
     uint32_t seed;
     long arrive_p;
     long after;
-  } cases[3] = {{44, 625, 1}, {43, 630, 2}, {43, 627, 3}};
+  } cases[3] = {{44, 661, 1}, {44, 653, 2}, {43, 659, 3}};
 
   for (int c = 0; c < 3; c++) {
     oui_scn_t scn;
@@ -1542,7 +1734,12 @@ static void test_restart(void) {
   test_restart_steps();
   preempt_sweep("restart in the MTF", 1, 15.0, 1100);
   preempt_sweep("restart in the data", 0, 10.5, 1200);
+  for (int settle = 120; settle <= 136; settle += 16) {
+    settle_sweep(settle, 0, 1300);
+    settle_sweep(settle, 1, 1400);
+  }
   test_restart_own_fields();
+  test_restart_small_plateau();
   test_restart_weak_column();
   test_restart_trim();
   test_restart_train();

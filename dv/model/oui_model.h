@@ -448,6 +448,7 @@ void oui_ctl_drop(oui_rx_t *rx, const oui_desc_t *desc);
 void oui_ctl_slip(oui_rx_t *rx, int slip);
 int oui_ctl_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len);
 void oui_ctl_hdr_timeout(oui_rx_t *rx);
+int oui_ctl_hdr_accepted(const oui_rx_t *rx, int *streams); /* streams is Nss - 1 */
 int oui_ctl_ctx_open(const oui_rx_t *rx, uint32_t *det_smp); /* context awaits o_det_valid */
 void oui_ctl_ctx_copy(oui_rx_t *rx);
 

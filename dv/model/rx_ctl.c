@@ -462,6 +462,15 @@ void oui_ctl_slip(oui_rx_t *rx, int slip) {
   s->slip_value = slip;
 }
 
+/* Header state of the running packet as oui_sync sees it on the set being processed */
+int oui_ctl_hdr_accepted(const oui_rx_t *rx, int *streams) {
+  const struct oui_ctl_state *s = rx->ctl;
+  int accepted = s->state == SEQ_RUNNING && s->hdr_accepted;
+
+  *streams = accepted ? s->nss - 1 : 0;
+  return accepted;
+}
+
 int oui_ctl_hdr(oui_rx_t *rx, int tag, int ok, int nss, int mod, int len) {
   struct oui_ctl_state *s = rx->ctl;
   int result;

@@ -25,8 +25,8 @@ struct oui_sync_state {
   int coarse_cancel;
 
   /* restart on a stronger packet */
-  int strong_count, restart;
-  int mtf;
+  int strong_count, dominant_run, restart;
+  int mtf, train;
   uint32_t n_r, n_e, settle_end;
   int64_t best_m;
   int32_t coarse, fine, fine_angle;
@@ -169,6 +169,15 @@ static int32_t wrap24(int64_t v) {
 
 static uint32_t idx16(uint32_t n) { return n & 0xffffu; }
 
+/* End of the MTF span for packet sample p, from the header state this set sees */
+static int train_over(const oui_rx_t *rx, uint32_t p) {
+  int streams;
+
+  if (!oui_ctl_hdr_accepted(rx, &streams)) return 0;
+  if (streams == 0) return 1;
+  return (p & 0xffffu) >= OUI_MTF_START + OUI_MTF_LEN * (uint32_t)oui_n_ltf(streams + 1);
+}
+
 /* Record one sync event with the o_info it leaves */
 static void sync_rec(oui_rx_t *rx, int kind, int32_t extra) {
   struct oui_sync_state *s = rx->sync;
@@ -251,7 +260,9 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
   uint64_t lhs = (uint64_t)(cr_n * cr_n + ci_n * ci_n);
   uint64_t rhs = (uint64_t)(rx->cfg.det_thr & 0xffff) * (uint64_t)((pn * pdn) >> 16);
   int ok = lhs > rhs && s->power >= 64 && power_d >= 64;
-  int dominant = lhs > ((uint64_t)((pn * pdn) >> 16) << 15);
+  uint64_t norm = (uint64_t)((pn * pdn) >> 16);
+  int periodic = lhs > norm * 0x6000;
+  int dominant = lhs > (norm << 15);
   s->p_hist[n % 32] = s->power;
   s->ok = ok;
 
@@ -290,8 +301,8 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
     s->det_bw40 = rx->cfg.bw40 ? 1 : 0;
     s->window_open = s->have_x = s->tim_done = s->fine_done = 0;
     s->coarse_cancel = 0;
-    s->strong_count = s->restart = 0;
-    s->mtf = 0;
+    s->strong_count = s->dominant_run = s->restart = 0;
+    s->mtf = s->train = 0;
     s->info_power = (uint32_t)s->power;
     if (rx->auto_stream) rx->pkt = oui_stream_pkt_at(rx->auto_stream, (long)n);
     set_gain_lock(rx, 1);
@@ -319,15 +330,19 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
 
   /* look for a stronger packet on every set after detection */
   if ((s->state == ST_ACQ || s->state == ST_PACKET) && !s->restart && n != s->n_d) {
-    /* Require the dominance test from the packet's first MTF sample on. Every transmit antenna
-       sends there, so the packet's own power can exceed P[n_d] by any factor, but only a new
-       STF correlates at lag 32 over the whole window. */
-    if (s->state == ST_PACKET && n - s->p0 == OUI_MTF_START) s->mtf = 1;
+    if (s->state == ST_PACKET && n - s->p0 == OUI_MTF_START) s->mtf = s->train = 1;
+    if (s->train && train_over(rx, n - s->p0)) s->train = 0;
 
+    /* count the restart and the dominance run */
     int ratio = rx->cfg.restart_ratio & 0xf;
-    int strong = ok && (dominant || !s->mtf) && ((s->power >> ratio) > (int64_t)s->info_power);
+    int strong = ok && ((s->power >> ratio) > (int64_t)s->info_power);
     s->strong_count = strong ? (s->strong_count < 255 ? s->strong_count + 1 : 255) : 0;
-    if (s->strong_count >= plateau) {
+    s->dominant_run = strong && dominant ? (s->dominant_run < 16 ? s->dominant_run + 1 : 16) : 0;
+
+    /* The packet's own MTF correlates at lag 32 under the P-matrix cover, so its span needs a
+       dominance run that the guard intervals cannot reach. */
+    int part_ok = !s->mtf || (s->train ? s->dominant_run >= 16 : periodic);
+    if (s->strong_count >= plateau && part_ok) {
       s->restart = 1;
       s->n_r = n;
       s->n_e = n + 4;
