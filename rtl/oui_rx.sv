@@ -73,6 +73,10 @@ module oui_rx
   logic                                restart_valid;
   sync_info_t                          sync_info;
 
+  // header state of the running packet
+  logic                                hdr_accepted;
+  logic        [      NSS_W-1:0]       hdr_streams;
+
   // descriptors
   logic                                desc_valid;
   logic                                desc_ready;
@@ -145,6 +149,8 @@ module oui_rx
       .i_smp_data     (i_smp_data),
       .i_cfg          (cfg),
       .i_arm          (arm),
+      .i_hdr_accepted (hdr_accepted),
+      .i_hdr_streams  (hdr_streams),
       .i_rot_valid    (rot_valid),
       .i_rot_data     (rot_data),
       .i_rot_idx      (rot_idx),
@@ -323,6 +329,8 @@ module oui_rx
       .i_fail_valid   (fail_valid),
       .i_restart_valid(restart_valid),
       .i_sync_info    (sync_info),
+      .o_hdr_accepted (hdr_accepted),
+      .o_hdr_streams  (hdr_streams),
       .o_desc_valid   (desc_valid),
       .i_desc_ready   (desc_ready),
       .o_desc         (desc),

@@ -20,6 +20,8 @@ module oui_ctl
     input  logic                                i_fail_valid,
     input  logic                                i_restart_valid,
     input  sync_info_t                          i_sync_info,
+    output logic                                o_hdr_accepted,
+    output logic        [      NSS_W-1:0]       o_hdr_streams,
     // descriptors
     output logic                                o_desc_valid,
     input  logic                                i_desc_ready,
@@ -123,6 +125,8 @@ module oui_ctl
       .i_header_result_valid(header_result_valid),
       .i_header_result      (header_result),
       .i_header_info        (header_info),
+      .o_hdr_accepted       (o_hdr_accepted),
+      .o_hdr_streams        (o_hdr_streams),
       .o_end_valid          (end_valid),
       .o_end_tag            (end_tag),
       .o_end_cause          (end_cause),

@@ -40,6 +40,8 @@ module oui_ctl_seq
     input  logic                        i_header_result_valid,
     input  hdr_result_e                 i_header_result,
     input  hdr_info_t                   i_header_info,
+    output logic                        o_hdr_accepted,
+    output logic        [    NSS_W-1:0] o_hdr_streams,
     // packet end and status
     output logic                        o_end_valid,
     output logic        [    TAG_W-1:0] o_end_tag,
@@ -424,6 +426,8 @@ module oui_ctl_seq
   assign o_header_tag    = context_r.tag;
   assign o_header_p0     = i_p0;
   assign o_header_cancel = sync_end || end_hit;
+  assign o_hdr_accepted  = header_accepted_r;
+  assign o_hdr_streams   = nss_m1_r;
   assign o_end_valid     = end_valid_r;
   assign o_end_tag       = end_tag_r;
   assign o_end_cause     = end_cause_r;
@@ -456,7 +460,14 @@ module oui_ctl_seq
 
   // the header state ends with the packet
   a_accepted_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_accepted_r |-> running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_accepted |-> running);
+
+  // the stream count holds while the header stays accepted
+  a_streams_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_accepted |=> !o_hdr_accepted || $stable(
+      o_hdr_streams
+  ));
 
   // training complete once per packet
   a_train_once :

@@ -10,6 +10,8 @@ module oui_sync
     input  logic        [  NUM_ANT-1:0][2*SMP_W-1:0] i_smp_data,
     input  cfg_t                                     i_cfg,
     input  logic                                     i_arm,
+    input  logic                                     i_hdr_accepted,
+    input  logic        [    NSS_W-1:0]              i_hdr_streams,
     input  logic                                     i_rot_valid,
     input  smp_set_t                                 i_rot_data,
     input  logic        [SMP_IDX_W-1:0]              i_rot_idx,
@@ -41,6 +43,7 @@ module oui_sync
   logic                          det_valid;
   det_meta_t                     det_meta;
   logic                          det_ok;
+  logic                          det_periodic;
   logic                          det_dominant;
   logic signed [  DET_SUM_W-1:0] det_c_re;
   logic signed [  DET_SUM_W-1:0] det_c_im;
@@ -98,6 +101,7 @@ module oui_sync
       .o_valid   (det_valid),
       .o_meta    (det_meta),
       .o_ok      (det_ok),
+      .o_periodic(det_periodic),
       .o_dominant(det_dominant),
       .o_c_re    (det_c_re),
       .o_c_im    (det_c_im),
@@ -157,6 +161,8 @@ module oui_sync
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
       .i_arm             (i_arm),
+      .i_hdr_accepted    (i_hdr_accepted),
+      .i_hdr_streams     (i_hdr_streams),
       .i_accept          (accept),
       .i_accept_index    (accept_index),
       .i_in_valid        (o_in_valid),
@@ -165,6 +171,7 @@ module oui_sync
       .i_det_valid       (det_valid),
       .i_det_meta        (det_meta),
       .i_det_ok          (det_ok),
+      .i_det_periodic    (det_periodic),
       .i_det_dominant    (det_dominant),
       .i_det_c_re        (det_c_re),
       .i_det_c_im        (det_c_im),

@@ -12,6 +12,7 @@ module oui_sync_acorr
     output logic                        o_valid,
     output det_meta_t                   o_meta,
     output logic                        o_ok,
+    output logic                        o_periodic,
     output logic                        o_dominant,
     output logic signed [DET_SUM_W-1:0] o_c_re,
     output logic signed [DET_SUM_W-1:0] o_c_im,
@@ -119,7 +120,9 @@ module oui_sync_acorr
   logic         [     SQUARE_W-1:0] left_side_r;
   logic         [     SQUARE_W-1:0] right_side_r;
   logic         [     SQUARE_W-1:0] half_side_r;
+  logic         [     SQUARE_W-1:0] periodic_side_r;
   logic                             ok_r;
+  logic                             periodic_r;
   logic                             dominant_r;
   logic                             valid_r;
 
@@ -408,19 +411,22 @@ module oui_sync_acorr
   // form both sides of the compare
   always_ff @(posedge i_clk) begin
     if (stage_r[6]) begin
-      left_side_r  <= square_re_r + square_im_r;
+      left_side_r <= square_re_r + square_im_r;
       right_side_r <= SQUARE_W'(meta_r[5].thr) * SQUARE_W'(square_p_r);
-      half_side_r  <= SQUARE_W'(square_p_r) << HALF_SHIFT;
+      half_side_r <= SQUARE_W'(square_p_r) << HALF_SHIFT;
+      periodic_side_r <= SQUARE_W'(square_p_r) * SQUARE_W'(PERIODIC_THR);
     end
   end
 
-  // compare with the threshold, and with one half for the dominance test
+  // compare with the threshold, and with the fixed ones of the restart tests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ok_r       <= 1'b0;
+      periodic_r <= 1'b0;
       dominant_r <= 1'b0;
     end else if (stage_r[7]) begin
       ok_r       <= enough_compare_r && (left_side_r > right_side_r);
+      periodic_r <= left_side_r > periodic_side_r;
       dominant_r <= left_side_r > half_side_r;
     end
   end
@@ -433,6 +439,7 @@ module oui_sync_acorr
   assign o_valid    = valid_r;
   assign o_meta     = meta_r[STAGES-1];
   assign o_ok       = ok_r;
+  assign o_periodic = periodic_r;
   assign o_dominant = dominant_r;
   assign o_c_re     = sum_re_r;
   assign o_c_im     = sum_im_r;
@@ -452,6 +459,10 @@ module oui_sync_acorr
   a_product_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       product_valid == (|slot_r[SLOT_CHAIN-1:CMUL_LAT]));
+
+  // the periodicity threshold lies below one half
+  a_dominant_periodic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dominant |-> o_periodic);
 `endif
 
 endmodule

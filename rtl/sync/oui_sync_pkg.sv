@@ -60,6 +60,15 @@ package oui_sync_pkg;
   localparam int RATIO_W = 4;
   localparam int SETTLE_W = 16;
 
+  // restart tests from the MTF on, thresholds in the units of det_thr
+  localparam int PERIODIC_THR = 'h6000;
+  localparam int DOMINANT_RUN = 16;
+  localparam int DOMINANT_W = $clog2(DOMINANT_RUN + 1);
+
+  // end of the MTF of a packet with two and four long training symbols, in packet samples
+  localparam int TRAIN_END_2 = MTF_START + 2 * MTF_LEN;
+  localparam int TRAIN_END_4 = MTF_START + 4 * MTF_LEN;
+
   // shared CORDIC
   localparam int CORDIC_IN_W = 24;
 

@@ -11,6 +11,9 @@ module oui_sync_seq
     input  cfg_t                          i_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                          i_arm,
+    // header state of the running packet
+    input  logic                          i_hdr_accepted,
+    input  logic        [      NSS_W-1:0] i_hdr_streams,
     // input stage
     input  logic                          i_accept,
     input  logic        [  SMP_IDX_W-1:0] i_accept_index,
@@ -24,6 +27,7 @@ module oui_sync_seq
     input  det_meta_t                     i_det_meta,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                          i_det_ok,
+    input  logic                          i_det_periodic,
     input  logic                          i_det_dominant,
     input  logic signed [  DET_SUM_W-1:0] i_det_c_re,
     input  logic signed [  DET_SUM_W-1:0] i_det_c_im,
@@ -70,6 +74,10 @@ module oui_sync_seq
   // a restart reaches the NCO commands three samples after its own at the minimum spacing
   localparam int RESTART_REACH = 3;
 
+  localparam logic [SMP_IDX_W-1:0] TRAIN_END_2_INDEX = SMP_IDX_W'(TRAIN_END_2);
+  localparam logic [SMP_IDX_W-1:0] TRAIN_END_4_INDEX = SMP_IDX_W'(TRAIN_END_4);
+  localparam logic [DOMINANT_W-1:0] DOMINANT_FULL = DOMINANT_W'(DOMINANT_RUN);
+
   typedef enum logic [2:0] {
     ST_SEARCH  = 3'd0,
     ST_PACKET  = 3'd1,
@@ -96,18 +104,23 @@ module oui_sync_seq
   logic        [  DET_SUM_W-1:0] check_power_r;
   logic        [  PLATEAU_W-1:0] check_plateau_r;
   logic        [  SMP_IDX_W-1:0] check_index_r;
+  logic                          check_periodic_r;
   logic                          check_dominant_r;
   logic                          check_mtf_r;
+  logic                          check_train_r;
   logic        [  DET_SUM_W-1:0] reference_r;
   logic        [  PLATEAU_W-1:0] strong_run_r;
+  logic        [ DOMINANT_W-1:0] dominant_run_r;
   logic        [  SMP_IDX_W-1:0] restart_index_r;
   logic                          settle_load_r;
   logic        [  SMP_IDX_W-1:0] settle_index_r;
 
-  // MTF latch, with the marks of the last two samples by index parity
+  // MTF latch and training span, with the marks of the last two samples by index parity
   logic                          mtf_wait_r;
   logic                          mtf_r;
   logic        [            1:0] mtf_mark_r;
+  logic                          train_done_r;
+  logic        [            1:0] train_mark_r;
 
   // CFO progress
   logic                          coarse_wait_r;
@@ -161,6 +174,8 @@ module oui_sync_seq
   logic                          in_packet;
   logic                          stronger;
   logic        [  PLATEAU_W-1:0] strong_run_nxt;
+  logic        [ DOMINANT_W-1:0] dominant_run_nxt;
+  logic                          part_pass;
   logic                          restart_take;
   logic                          restart_early;
   logic                          restart_apply;
@@ -170,6 +185,9 @@ module oui_sync_seq
   logic                          mtf_mark;
   logic                          mtf_start;
   logic                          mtf_sample;
+  logic                          train_mark;
+  logic                          train_end;
+  logic                          train_sample;
 
   // mark each sample with the search state
   assign search_ok = i_cfg.enable && (BW40_EN || !i_cfg.bw40);
@@ -204,15 +222,19 @@ module oui_sync_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_ok_r       <= 1'b0;
+      check_periodic_r <= 1'b0;
       check_dominant_r <= 1'b0;
       check_mtf_r      <= 1'b0;
+      check_train_r    <= 1'b0;
       check_power_r    <= '0;
       check_plateau_r  <= '0;
       check_index_r    <= '0;
     end else if (i_det_valid) begin
       check_ok_r       <= i_det_ok;
+      check_periodic_r <= i_det_periodic;
       check_dominant_r <= i_det_dominant;
       check_mtf_r      <= mtf_sample;
+      check_train_r    <= train_sample;
       check_power_r    <= i_det_p >> i_det_meta.ratio;
       check_plateau_r  <= plateau_min;
       check_index_r    <= i_det_meta.idx;
@@ -223,15 +245,32 @@ module oui_sync_seq
   assign packet_sample = i_in_idx - p0_r;
   assign mtf_mark = mtf_wait_r && (packet_sample == SMP_IDX_W'(MTF_START));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mtf_mark_r <= '0;
-    else if (i_in_valid) mtf_mark_r[i_in_idx[0]] <= mtf_mark;
+  // mark the samples that may end the training span, with the header state of their cycle
+  always_comb begin
+    train_mark = 1'b0;
+    if (i_hdr_accepted) begin
+      if (i_hdr_streams == NSS_W'(0)) train_mark = 1'b1;
+      else if (i_hdr_streams == NSS_W'(1)) train_mark = (packet_sample >= TRAIN_END_2_INDEX);
+      else train_mark = (packet_sample >= TRAIN_END_4_INDEX);
+    end
   end
 
-  // The mark of a sample is read with its detector result, 19 cycles on. By then the next
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mtf_mark_r   <= '0;
+      train_mark_r <= '0;
+    end else if (i_in_valid) begin
+      mtf_mark_r[i_in_idx[0]]   <= mtf_mark;
+      train_mark_r[i_in_idx[0]] <= train_mark;
+    end
+  end
+
+  // The marks of a sample are read with its detector result, 19 cycles on. By then the next
   // sample may have arrived, but not the one after it, which reuses the slot.
-  assign mtf_start  = mtf_wait_r && mtf_mark_r[i_det_meta.idx[0]];
-  assign mtf_sample = mtf_start || mtf_r;
+  assign mtf_start    = mtf_wait_r && mtf_mark_r[i_det_meta.idx[0]];
+  assign mtf_sample   = mtf_start || mtf_r;
+  assign train_end    = mtf_sample && train_mark_r[i_det_meta.idx[0]];
+  assign train_sample = mtf_sample && !train_done_r && !train_end;
 
   // latch the MTF once per packet
   always_ff @(posedge i_clk) begin
@@ -249,6 +288,13 @@ module oui_sync_seq
     end
   end
 
+  // end the training span once per packet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) train_done_r <= 1'b0;
+    else if (arm_effective || fail || restart_apply) train_done_r <= 1'b0;
+    else if (i_det_valid && train_end) train_done_r <= 1'b1;
+  end
+
   // Follow the window power while searching, so that the reference holds P[n_d] from the
   // detection on without a load on the detection path.
   always_ff @(posedge i_clk) begin
@@ -256,13 +302,20 @@ module oui_sync_seq
     else if (i_det_valid && (state_r == ST_SEARCH)) reference_r <= i_det_p;
   end
 
-  // count a plateau of a stronger packet and decide the restart
-  assign stronger = check_ok_r && (check_dominant_r || !check_mtf_r) &&
-                    (check_power_r > reference_r);
+  // count a plateau of a stronger packet and its dominant run
+  assign stronger = check_ok_r && (check_power_r > reference_r);
   assign strong_run_nxt = !((state_r == ST_PACKET) && stronger) ? '0 :
                           (&strong_run_r) ? strong_run_r : strong_run_r + 1'b1;
+  assign dominant_run_nxt = !((state_r == ST_PACKET) && stronger && check_dominant_r) ? '0 :
+                            (dominant_run_r == DOMINANT_FULL) ? dominant_run_r :
+                                                                dominant_run_r + 1'b1;
+
+  // test the part of the packet and decide the restart
+  assign part_pass = !check_mtf_r ||
+                     (check_train_r ? (dominant_run_nxt == DOMINANT_FULL) : check_periodic_r);
   assign restart_take = check_valid_r && (state_r == ST_PACKET) && stronger &&
-                        (strong_run_nxt >= check_plateau_r) && !arm_effective && !fail;
+                        (strong_run_nxt >= check_plateau_r) && part_pass &&
+                        !arm_effective && !fail;
 
   // end the packet four samples later, then hold the search off while the AGC settles
   assign restart_apply = i_accept && (state_r == ST_RESTART) &&
@@ -305,11 +358,15 @@ module oui_sync_seq
       epoch_r         <= 1'b0;
       run_r           <= '0;
       strong_run_r    <= '0;
+      dominant_run_r  <= '0;
       settle_load_r   <= 1'b0;
       clear_pending_r <= 1'b0;
     end else begin
       if (i_det_valid) run_r <= run_nxt;
-      if (check_valid_r) strong_run_r <= strong_run_nxt;
+      if (check_valid_r) begin
+        strong_run_r   <= strong_run_nxt;
+        dominant_run_r <= dominant_run_nxt;
+      end
       if (arm_effective) begin
         state_r <= ST_SEARCH;
       end else if (fail) begin
@@ -554,7 +611,7 @@ module oui_sync_seq
   a_gain_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gain_lock == in_packet);
 
-  // the MTF mark of a sample is still in its slot when its detector result arrives
+  // the marks of a sample are still in their slots when its detector result arrives
   logic [SMP_IDX_W-1:0] mtf_slot_index[2];
 
   always_ff @(posedge i_clk) begin
@@ -578,10 +635,31 @@ module oui_sync_seq
   a_mtf_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (mtf_wait_r || mtf_r) |-> in_packet);
 
-  // a restart decided from the MTF on needs the dominance test
-  a_mtf_dominant :
+  // the training span lies within the MTF latch and ends once
+  a_train_mtf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_train_r |-> check_mtf_r);
+
+  a_train_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) train_done_r |-> mtf_r);
+
+  // the dominant run saturates and never outruns the restart count
+  a_dominant_run_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dominant_run_r <= DOMINANT_FULL);
+
+  a_dominant_run_strong :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restart_take && check_mtf_r |-> check_dominant_r);
+      PLATEAU_W'(dominant_run_r) <= strong_run_r);
+
+  // a restart in the training span needs a full dominant run, and elsewhere in the MTF on the
+  // periodicity test
+  a_train_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_take && check_train_r |-> check_dominant_r &&
+      (dominant_run_r >= DOMINANT_FULL - 1'b1));
+
+  a_mtf_periodic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_take && check_mtf_r && !check_train_r |-> check_periodic_r);
 
   // the reference of a running packet is its power at detection, above the detector floor
   a_reference_floor :

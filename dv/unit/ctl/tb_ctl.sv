@@ -58,6 +58,8 @@ module tb_ctl;
   logic                                fail_valid;
   logic                                restart_valid;
   sync_info_t                          sync_info;
+  logic                                hdr_accepted;
+  logic        [      NSS_W-1:0]       hdr_streams;
   logic                                desc_valid;
   logic                                desc_ready;
   sym_desc_t                           desc;
@@ -111,6 +113,8 @@ module tb_ctl;
       .i_fail_valid   (fail_valid),
       .i_restart_valid(restart_valid),
       .i_sync_info    (sync_info),
+      .o_hdr_accepted (hdr_accepted),
+      .o_hdr_streams  (hdr_streams),
       .o_desc_valid   (desc_valid),
       .i_desc_ready   (desc_ready),
       .o_desc         (desc),

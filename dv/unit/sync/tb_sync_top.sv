@@ -65,6 +65,8 @@ module tb_sync_top
       .i_smp_data     (i_smp_data),
       .i_cfg          (cfg),
       .i_arm          (i_arm),
+      .i_hdr_accepted (1'b0),
+      .i_hdr_streams  ('0),
       .i_rot_valid    (o_rot_valid),
       .i_rot_data     (rot_data),
       .i_rot_idx      (o_rot_idx),
