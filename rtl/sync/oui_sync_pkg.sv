@@ -60,10 +60,14 @@ package oui_sync_pkg;
   localparam int RATIO_W = 4;
   localparam int SETTLE_W = 16;
 
-  // restart tests from the MTF on, thresholds in the units of det_thr
+  // restart tests, thresholds in the units of det_thr
   localparam int PERIODIC_THR = 'h6000;
-  localparam int DOMINANT_RUN = 16;
+  localparam int DOMINANT_RUN = 32;
   localparam int DOMINANT_W = $clog2(DOMINANT_RUN + 1);
+
+  // The training span starts 32 samples before the guard interval of MTF symbol 1, the first
+  // that repeats the end of the symbol before it, to leave room for the channel's delay spread.
+  localparam int TRAIN_START = MTF_START + MTF_LEN - 32;
 
   // end of the MTF of a packet with two and four long training symbols, in packet samples
   localparam int TRAIN_END_2 = MTF_START + 2 * MTF_LEN;

@@ -106,7 +106,7 @@ module oui_sync_seq
   logic        [  SMP_IDX_W-1:0] check_index_r;
   logic                          check_periodic_r;
   logic                          check_dominant_r;
-  logic                          check_mtf_r;
+  logic                          check_span_r;
   logic                          check_train_r;
   logic        [  DET_SUM_W-1:0] reference_r;
   logic        [  PLATEAU_W-1:0] strong_run_r;
@@ -115,10 +115,10 @@ module oui_sync_seq
   logic                          settle_load_r;
   logic        [  SMP_IDX_W-1:0] settle_index_r;
 
-  // MTF latch and training span, with the marks of the last two samples by index parity
-  logic                          mtf_wait_r;
-  logic                          mtf_r;
-  logic        [            1:0] mtf_mark_r;
+  // training span, with the marks of the last two samples by index parity
+  logic                          span_wait_r;
+  logic                          span_r;
+  logic        [            1:0] span_mark_r;
   logic                          train_done_r;
   logic        [            1:0] train_mark_r;
 
@@ -182,9 +182,9 @@ module oui_sync_seq
   logic                          settle_end;
   logic        [   SETTLE_W-1:0] settle_length;
   logic        [  SMP_IDX_W-1:0] packet_sample;
-  logic                          mtf_mark;
-  logic                          mtf_start;
-  logic                          mtf_sample;
+  logic                          span_mark;
+  logic                          span_start;
+  logic                          span_sample;
   logic                          train_mark;
   logic                          train_end;
   logic                          train_sample;
@@ -224,7 +224,7 @@ module oui_sync_seq
       check_ok_r       <= 1'b0;
       check_periodic_r <= 1'b0;
       check_dominant_r <= 1'b0;
-      check_mtf_r      <= 1'b0;
+      check_span_r     <= 1'b0;
       check_train_r    <= 1'b0;
       check_power_r    <= '0;
       check_plateau_r  <= '0;
@@ -233,7 +233,7 @@ module oui_sync_seq
       check_ok_r       <= i_det_ok;
       check_periodic_r <= i_det_periodic;
       check_dominant_r <= i_det_dominant;
-      check_mtf_r      <= mtf_sample;
+      check_span_r     <= span_sample;
       check_train_r    <= train_sample;
       check_power_r    <= i_det_p >> i_det_meta.ratio;
       check_plateau_r  <= plateau_min;
@@ -241,9 +241,9 @@ module oui_sync_seq
     end
   end
 
-  // mark the first MTF sample as it arrives
+  // mark the first span sample as it arrives
   assign packet_sample = i_in_idx - p0_r;
-  assign mtf_mark = mtf_wait_r && (packet_sample == SMP_IDX_W'(MTF_START));
+  assign span_mark = span_wait_r && (packet_sample == SMP_IDX_W'(TRAIN_START));
 
   // mark the samples that may end the training span, with the header state of their cycle
   always_comb begin
@@ -257,34 +257,34 @@ module oui_sync_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mtf_mark_r   <= '0;
+      span_mark_r  <= '0;
       train_mark_r <= '0;
     end else if (i_in_valid) begin
-      mtf_mark_r[i_in_idx[0]]   <= mtf_mark;
+      span_mark_r[i_in_idx[0]]  <= span_mark;
       train_mark_r[i_in_idx[0]] <= train_mark;
     end
   end
 
   // The marks of a sample are read with its detector result, 19 cycles on. By then the next
   // sample may have arrived, but not the one after it, which reuses the slot.
-  assign mtf_start    = mtf_wait_r && mtf_mark_r[i_det_meta.idx[0]];
-  assign mtf_sample   = mtf_start || mtf_r;
-  assign train_end    = mtf_sample && train_mark_r[i_det_meta.idx[0]];
-  assign train_sample = mtf_sample && !train_done_r && !train_end;
+  assign span_start    = span_wait_r && span_mark_r[i_det_meta.idx[0]];
+  assign span_sample   = span_start || span_r;
+  assign train_end    = span_sample && train_mark_r[i_det_meta.idx[0]];
+  assign train_sample = span_sample && !train_done_r && !train_end;
 
-  // latch the MTF once per packet
+  // start the span once per packet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mtf_wait_r <= 1'b0;
-      mtf_r      <= 1'b0;
+      span_wait_r <= 1'b0;
+      span_r      <= 1'b0;
     end else if (arm_effective || fail || restart_apply) begin
-      mtf_wait_r <= 1'b0;
-      mtf_r      <= 1'b0;
+      span_wait_r <= 1'b0;
+      span_r      <= 1'b0;
     end else if (tim_pass) begin
-      mtf_wait_r <= 1'b1;
-    end else if (i_det_valid && mtf_start) begin
-      mtf_wait_r <= 1'b0;
-      mtf_r      <= 1'b1;
+      span_wait_r <= 1'b1;
+    end else if (i_det_valid && span_start) begin
+      span_wait_r <= 1'b0;
+      span_r      <= 1'b1;
     end
   end
 
@@ -311,8 +311,7 @@ module oui_sync_seq
                                                                 dominant_run_r + 1'b1;
 
   // test the part of the packet and decide the restart
-  assign part_pass = !check_mtf_r ||
-                     (check_train_r ? (dominant_run_nxt == DOMINANT_FULL) : check_periodic_r);
+  assign part_pass = check_train_r ? (dominant_run_nxt == DOMINANT_FULL) : check_periodic_r;
   assign restart_take = check_valid_r && (state_r == ST_PACKET) && stronger &&
                         (strong_run_nxt >= check_plateau_r) && part_pass &&
                         !arm_effective && !fail;
@@ -612,35 +611,35 @@ module oui_sync_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gain_lock == in_packet);
 
   // the marks of a sample are still in their slots when its detector result arrives
-  logic [SMP_IDX_W-1:0] mtf_slot_index[2];
+  logic [SMP_IDX_W-1:0] span_slot_index[2];
 
   always_ff @(posedge i_clk) begin
-    if (i_in_valid) mtf_slot_index[i_in_idx[0]] <= i_in_idx;
+    if (i_in_valid) span_slot_index[i_in_idx[0]] <= i_in_idx;
   end
 
-  a_mtf_slot :
+  a_span_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_det_valid |-> (mtf_slot_index[i_det_meta.idx[0]] == i_det_meta.idx));
+      i_det_valid |-> (span_slot_index[i_det_meta.idx[0]] == i_det_meta.idx));
 
-  // the latch starts at the first MTF sample of a timed packet
-  a_mtf_start :
+  // the span starts once per timed packet, at its packet sample TRAIN_START
+  a_span_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_det_valid && mtf_start |->
-      in_packet && ((i_det_meta.idx - p0_r) == SMP_IDX_W'(MTF_START)));
+      i_det_valid && span_start |->
+      in_packet && ((i_det_meta.idx - p0_r) == SMP_IDX_W'(TRAIN_START)));
 
   // the latch runs once per packet and ends with it
-  a_mtf_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mtf_wait_r && mtf_r));
+  a_span_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(span_wait_r && span_r));
 
-  a_mtf_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mtf_wait_r || mtf_r) |-> in_packet);
+  a_span_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (span_wait_r || span_r) |-> in_packet);
 
-  // the training span lies within the MTF latch and ends once
-  a_train_mtf :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_train_r |-> check_mtf_r);
+  // the training span ends once
+  a_train_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_train_r |-> check_span_r);
 
   a_train_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) train_done_r |-> mtf_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) train_done_r |-> span_r);
 
   // the dominant run saturates and never outruns the restart count
   a_dominant_run_limit :
@@ -650,16 +649,16 @@ module oui_sync_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       PLATEAU_W'(dominant_run_r) <= strong_run_r);
 
-  // a restart in the training span needs a full dominant run, and elsewhere in the MTF on the
-  // periodicity test
+  // a restart in the training span needs a full dominant run, and elsewhere the periodicity
+  // test
   a_train_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       restart_take && check_train_r |-> check_dominant_r &&
       (dominant_run_r >= DOMINANT_FULL - 1'b1));
 
-  a_mtf_periodic :
+  a_periodic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restart_take && check_mtf_r && !check_train_r |-> check_periodic_r);
+      restart_take && !check_train_r |-> check_periodic_r);
 
   // the reference of a running packet is its power at detection, above the detector floor
   a_reference_floor :
