@@ -1229,7 +1229,7 @@ static void test_restart_own_fields(void) {
   result(restarts == 0 && detected == packets && acquired == packets, "restart own fields", text);
 }
 
-/* Largest |C|^2 / (P Pd) over the packet's own MTF span and over the rest, from the samples */
+/* Largest |C|^2 / (P Pd) over the packet's own training span and over the rest of its MTF and data */
 static void own_ratio(const oui_stream_t *st, long p0, int nss, long end, double *mtf_max,
                       double *data_max, int *run_max) {
   double complex x[96][OUI_NUM_ANT], prods[96], c = 0.0;
@@ -1268,9 +1268,10 @@ static void own_ratio(const oui_stream_t *st, long p0, int nss, long end, double
     long pk = n - p0;
     if (pk < OUI_MTF_START || power <= 0.0 || power_d <= 0.0) continue;
     double ratio = (creal(c) * creal(c) + cimag(c) * cimag(c)) / (power * power_d);
-    double *top = pk < span_end ? mtf_max : data_max;
+    int in_span = pk >= OUI_TRAIN_START && pk < span_end;
+    double *top = in_span ? mtf_max : data_max;
     if (ratio > *top) *top = ratio;
-    run = pk < span_end && ratio > 0.5 ? run + 1 : 0;
+    run = in_span && ratio > 0.5 ? run + 1 : 0;
     if (run > *run_max) *run_max = run;
   }
 }
@@ -1344,8 +1345,8 @@ static void test_restart_small_plateau(void) {
     }
     printf("  plateau %d: %d packets, %ld restarts\n", plateau, 4 * per_run, r_plateau);
   }
-  printf("  max |C|^2 / (P Pd): %.3f in the own MTF span, at most %d sets in a row above 1/2, "
-         "%.3f after it (measured)\n", mtf_max, run_max, data_max);
+  printf("  max |C|^2 / (P Pd): %.3f in the own training span, at most %d sets in a row above 1/2, "
+         "%.3f from the MTF on outside it (measured)\n", mtf_max, run_max, data_max);
   snprintf(text, sizeof(text), "2 to %d streams, transmit antenna 0 -6 to -26 dB, plateau 0 to 15: "
            "%ld packets, %ld acquired, %ld completed, %ld restarts", OUI_MAX_STREAMS, packets,
            acquired, completed, restarts);

@@ -33,6 +33,8 @@ extern "C" {
 #define OUI_HDR_LEN 160
 #define OUI_MTF_START 576
 #define OUI_MTF_LEN 160
+#define OUI_TRAIN_START (OUI_MTF_START + OUI_MTF_LEN - 32) /* restart training span */
+#define OUI_DOMINANT_RUN 32
 #define OUI_GI_LONG 32
 #define OUI_GI_SHORT 16
 #define OUI_WIN_BACKOFF 4

@@ -26,7 +26,7 @@ struct oui_sync_state {
 
   /* restart on a stronger packet */
   int strong_count, dominant_run, restart;
-  int mtf, train;
+  int span, train;
   uint32_t n_r, n_e, settle_end;
   int64_t best_m;
   int32_t coarse, fine, fine_angle;
@@ -302,7 +302,7 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
     s->window_open = s->have_x = s->tim_done = s->fine_done = 0;
     s->coarse_cancel = 0;
     s->strong_count = s->dominant_run = s->restart = 0;
-    s->mtf = s->train = 0;
+    s->span = s->train = 0;
     s->info_power = (uint32_t)s->power;
     if (rx->auto_stream) rx->pkt = oui_stream_pkt_at(rx->auto_stream, (long)n);
     set_gain_lock(rx, 1);
@@ -330,18 +330,19 @@ void oui_sync_sample(oui_rx_t *rx, const oui_cpx_t raw[OUI_NUM_ANT]) {
 
   /* look for a stronger packet on every set after detection */
   if ((s->state == ST_ACQ || s->state == ST_PACKET) && !s->restart && n != s->n_d) {
-    if (s->state == ST_PACKET && n - s->p0 == OUI_MTF_START) s->mtf = s->train = 1;
+    if (s->state == ST_PACKET && n - s->p0 == OUI_TRAIN_START) s->span = s->train = 1;
     if (s->train && train_over(rx, n - s->p0)) s->train = 0;
 
     /* count the restart and the dominance run */
     int ratio = rx->cfg.restart_ratio & 0xf;
     int strong = ok && ((s->power >> ratio) > (int64_t)s->info_power);
     s->strong_count = strong ? (s->strong_count < 255 ? s->strong_count + 1 : 255) : 0;
-    s->dominant_run = strong && dominant ? (s->dominant_run < 16 ? s->dominant_run + 1 : 16) : 0;
+    int run = s->dominant_run < OUI_DOMINANT_RUN ? s->dominant_run + 1 : OUI_DOMINANT_RUN;
+    s->dominant_run = strong && dominant ? run : 0;
 
     /* The packet's own MTF correlates at lag 32 under the P-matrix cover, so its span needs a
        dominance run that the guard intervals cannot reach. */
-    int part_ok = !s->mtf || (s->train ? s->dominant_run >= 16 : periodic);
+    int part_ok = s->train ? s->dominant_run >= OUI_DOMINANT_RUN : periodic;
     if (s->strong_count >= plateau && part_ok) {
       s->restart = 1;
       s->n_r = n;
