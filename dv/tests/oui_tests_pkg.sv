@@ -1342,6 +1342,8 @@ package oui_tests_pkg;
     oui_test_restart_mtf_data0 restart_mtf_data0;
     oui_test_restart_pair_mtf restart_pair_mtf;
     oui_test_restart_pair_data restart_pair_data;
+    oui_test_restart_pair_settle restart_pair_settle;
+    oui_test_weak_col0_sweep weak_col0_sweep;
     case (name)
       "smoke": begin
         smoke = new;
@@ -1578,6 +1580,14 @@ package oui_tests_pkg;
       "restart_pair_data": begin
         restart_pair_data = new;
         return restart_pair_data;
+      end
+      "restart_pair_settle": begin
+        restart_pair_settle = new;
+        return restart_pair_settle;
+      end
+      "weak_col0_sweep": begin
+        weak_col0_sweep = new;
+        return weak_col0_sweep;
       end
       default: return null;
     endcase

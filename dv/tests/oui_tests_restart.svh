@@ -566,3 +566,245 @@ class oui_test_restart_pair_data extends oui_restart_pair_test;
     return 1050;
   endfunction
 endclass
+
+// pre-empt a one-stream packet with a long AGC settle
+class oui_test_restart_pair_settle extends oui_restart_pair_test;
+  bit in_mtf;
+  int settle;
+  int plateau;
+
+  function new();
+    super.new("restart_pair_settle");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    in_mtf = env.cfg.arg_int("mtf", 0) != 0;
+    settle = env.cfg.arg_int("settle", 120);
+    plateau = env.cfg.arg_int("plateau", 32);
+    oui_log::info($sformatf(
+                  "AGC_SETTLE %0d PLATEAU_LEN %0d, stronger STF in the %0s",
+                  settle,
+                  plateau,
+                  in_mtf ? "MTF" : "data"
+                  ));
+    super.configure(env);
+  endfunction
+
+  virtual function oui_pkt_item make_first(oui_env env);
+    oui_pkt_item pkt;
+    pkt = make_pkt(arg_bw40(env), arg_gi_short(env), 1, $urandom_range(3), 6);
+    pkt.chan = oui_pkt_item::CHAN_IDENTITY;
+    return pkt;
+  endfunction
+
+  virtual function int place_second(oui_pkt_item first);
+    int data_start;
+    data_start = first.field_start(oui_pkt_item::FIELD_DATA) - 3 * LTF_LEN;
+    if (in_mtf) return MTF_START + $urandom_range(data_start - MTF_START - 1);
+    return data_start + $urandom_range(400, 100);
+  endfunction
+
+  virtual function int step_x100();
+    return 1500;
+  endfunction
+
+  virtual task body(oui_env env);
+    super.body(env);
+
+    // set the settle and plateau under test
+    env.write_field(oui_regs::F_AGC_SETTLE, settle);
+    env.write_field(oui_regs::F_PLATEAU_LEN, plateau);
+    if (env.drv.next >= env.pkts[0].p0 - 3 * LTF_LEN)
+      oui_log::error("AGC_SETTLE and PLATEAU_LEN written after the first STF");
+    else oui_log::info($sformatf("AGC_SETTLE and PLATEAU_LEN written before set %0d", env.drv.next));
+  endtask
+endclass
+
+// sweep PLATEAU_LEN over packets with a weak transmit antenna 0
+class oui_test_weak_col0_sweep extends oui_restart_test;
+  int plateau_of[$];
+  int weak_of[$];
+  int taps_of[$];
+  int port_pkt[$];
+
+  function new();
+    super.new("weak_col0_sweep");
+  endfunction
+
+  virtual function void configure(oui_env env);
+    int n_pkt;
+    int nss;
+    int plateau_min;
+    int plateau_max;
+    int weak_min;
+    int weak_max;
+    int taps_max;
+    n_pkt = env.cfg.arg_int("npkt", 64);
+    nss = env.cfg.arg_int("nss", MAX_STREAMS);
+    plateau_min = env.cfg.arg_int("plateau_min", 0);
+    plateau_max = env.cfg.arg_int("plateau_max", 15);
+    weak_min = env.cfg.arg_int("weak_min", 1800);
+    weak_max = env.cfg.arg_int("weak_max", 1800);
+    taps_max = env.cfg.arg_int("taps_max", 1);
+    env.cfg.expect_complete = -2;
+    oui_dpi_scn_noise(level_of(1.0));
+
+    for (int i = 0; i < n_pkt; i++) begin
+      oui_pkt_item pkt;
+      int          weak_x100;
+      int          taps;
+
+      // draw the channel and the weak column
+      pkt = make_pkt(arg_bw40(env), arg_gi_short(env), nss, MOD_QPSK, 2);
+      weak_x100 = $urandom_range(weak_max, weak_min);
+      taps = $urandom_range(taps_max, 1);
+      if (taps == 1) pkt.chan = oui_pkt_item::CHAN_FLAT_RAYLEIGH;
+      else begin
+        // 6 and 12 ns give 2 and 3 taps at the model's 25 ns sample period
+        pkt.chan = oui_pkt_item::CHAN_MULTIPATH;
+        oui_dpi_scn_delay_spread(6 * (taps - 1));
+      end
+      pkt.level_x100 = level_of(400.0);
+      pkt.snr_x100 = level_of(400.0) - level_of(1.0);
+      pkt.tx_gain_x1000[0] = int'(1000.0 * 10.0 ** (-real'(weak_x100) / 2000.0));
+      pkt.gap = (i == 0) ? 600 : 400;
+      env.add_packet(pkt);
+
+      // step PLATEAU_LEN by packet
+      plateau_of.push_back(plateau_min + i % (plateau_max - plateau_min + 1));
+      weak_of.push_back(weak_x100);
+      taps_of.push_back(taps);
+    end
+  endfunction
+
+  // write each packet's PLATEAU_LEN in the gap before it
+  task set_plateaus(oui_env env);
+    int idle;
+    idle = env.cfg.arg_int("plateau_idle", 32);
+    foreach (env.pkts[i]) begin
+      longint stf;
+      stf = env.pkts[i].p0 - 3 * LTF_LEN;
+      if (i > 0) env.wait_set(int'(stf) - 200);
+      env.write_field(oui_regs::F_PLATEAU_LEN, plateau_of[i]);
+      if (env.drv.next >= stf)
+        oui_log::error($sformatf("PLATEAU_LEN of packet %0d written after its STF", i));
+      oui_log::info($sformatf(
+                    "packet %0d: PLATEAU_LEN %0d, tx0 %0d.%02d dB weak, %0d taps",
+                    i,
+                    plateau_of[i],
+                    weak_of[i] / 100,
+                    weak_of[i] % 100,
+                    taps_of[i]
+                    ));
+
+      // Restore the idle value after the last data sample. A short plateau lets the detector
+      // fire on the packet's trailing edge and take the next STF as its long training.
+      env.wait_set(int'(stf) + env.pkts[i].field_start(oui_pkt_item::FIELD_LAST) - 1);
+      env.write_field(oui_regs::F_PLATEAU_LEN, idle);
+    end
+  endtask
+
+  // note the planned packet of each header symbol 0 on the port
+  task watch_port_packets(oui_env env);
+    forever begin
+      env.wait_cycles(1);
+      while (port_pkt.size() < pkt_tag.size())
+        port_pkt.push_back(env.hdr.packet_of_tag(pkt_tag[port_pkt.size()]));
+    end
+  endtask
+
+  virtual task body(oui_env env);
+    super.body(env);
+    fork
+      watch_port_packets(env);
+    join_none
+    set_plateaus(env);
+  endtask
+
+  virtual task check(oui_env env);
+    int n_whole;
+    int n_missed;
+    bit seen[int];
+
+    // no packet may pre-empt itself
+    if (env.model.n_pkt_end[2] != 0)
+      oui_log::error($sformatf(
+                     "seed %0d: %0d packets pre-empted in the model", env.cfg.seed, env.model.n_pkt_end[2]));
+    foreach (restart_set[r]) begin
+      int owner;
+      owner = -1;
+      foreach (env.pkts[i])
+      if (restart_set[r] >= env.pkts[i].p0 - 3 * LTF_LEN) owner = i;
+      if (owner < 0) oui_log::error($sformatf("restart at set %0d before the first packet", restart_set[r]));
+      else
+        oui_log::error($sformatf(
+                       "seed %0d: restart at set %0d, packet sample %0d of packet %0d (PLATEAU_LEN %0d, tx0 %0d.%02d dB weak, %0d taps)",
+                       env.cfg.seed,
+                       restart_set[r],
+                       restart_set[r] - env.pkts[owner].p0,
+                       owner,
+                       plateau_of[owner],
+                       weak_of[owner] / 100,
+                       weak_of[owner] % 100,
+                       taps_of[owner]
+                       ));
+    end
+
+    // deliver every acquired packet whole
+    n_whole = 0;
+    foreach (port_pkt[k]) begin
+      int i;
+      i = port_pkt[k];
+      if (i < 0) begin
+        oui_log::error($sformatf("seed %0d: port packet %0d belongs to no planned packet", env.cfg.seed, k));
+        continue;
+      end
+      seen[i] = 1;
+      if (pkt_data_blocks[k] != env.pkts[i].len || pkt_nss[k] != env.pkts[i].nss)
+        oui_log::error($sformatf(
+                       "seed %0d: packet %0d (PLATEAU_LEN %0d) gave %0d data blocks of %0d streams, sent %0d of %0d",
+                       env.cfg.seed,
+                       i,
+                       plateau_of[i],
+                       pkt_data_blocks[k],
+                       pkt_nss[k],
+                       env.pkts[i].len,
+                       env.pkts[i].nss
+                       ));
+      else n_whole++;
+    end
+    if (env.model.n_pkt_end[0] != n_whole)
+      oui_log::error($sformatf(
+                     "seed %0d: %0d packets completed in the model, %0d whole on the port",
+                     env.cfg.seed,
+                     env.model.n_pkt_end[0],
+                     n_whole
+                     ));
+
+    // A packet whose STF fades out with its weak column is never timed. Allow one in ten.
+    n_missed = 0;
+    foreach (env.pkts[i])
+    if (!seen.exists(i)) begin
+      n_missed++;
+      oui_log::info($sformatf(
+                    "packet %0d (PLATEAU_LEN %0d, tx0 %0d.%02d dB weak) never reached the port",
+                    i,
+                    plateau_of[i],
+                    weak_of[i] / 100,
+                    weak_of[i] % 100
+                    ));
+    end
+    if (n_missed * 10 > env.pkts.size())
+      oui_log::error($sformatf(
+                     "seed %0d: %0d of %0d packets never reached the port", env.cfg.seed, n_missed, env.pkts.size()));
+    oui_log::info($sformatf(
+                  "%0d packets, %0d whole on the port, %0d never timed, %0d restarts, %0d false alarms",
+                  env.pkts.size(),
+                  n_whole,
+                  n_missed,
+                  restart_set.size(),
+                  env.model.n_pkt_end[1]
+                  ));
+    check_release(env);
+  endtask
+endclass
