@@ -14,10 +14,14 @@ PLATEAU = 32
 
 COVER = ((1, -1, 1, 1), (1, 1, -1, 1), (1, 1, 1, -1), (-1, 1, 1, 1))
 
+HEADER_AT = 640
+HEADER_LATE = 751
+
 # restart and detection samples after the start of the stronger packet, by the part of the
-# current packet it arrived in, kept for the documentation
-restart_leads = {"preamble": [], "MTF and data": []}
-detect_leads = {"preamble": [], "MTF and data": []}
+# current packet whose test decided the restart, kept for the documentation
+PARTS = ("preamble", "MTF and data", "training span")
+restart_leads = {part: [] for part in PARTS}
+detect_leads = {part: [] for part in PARTS}
 
 
 def note_leads(where, events, second):
@@ -91,7 +95,7 @@ def power_run(stream, first, p_lo, p_hi, reference):
     """Longest run of samples of the first packet, from packet sample p_lo to p_hi, that pass ok
     and the power test of the model, which is the restart check without the dominance test."""
     x = np.array(stream.samples, dtype=np.int64)
-    ok, _, sums = sync_model.detector(x, stream.settings["det_thr"])
+    ok, _, _, sums = sync_model.detector(x, stream.settings["det_thr"])
     longest = count = 0
     for n in range(first + p_lo, min(first + p_hi, len(x))):
         count = count + 1 if ok[n] and (sums[n][2] >> stream.settings["ratio"]) > reference else 0
@@ -99,28 +103,51 @@ def power_run(stream, first, p_lo, p_hi, reference):
     return longest
 
 
-def fill(stream, i_part, q_part, arms=(), strobe_arms=()):
-    """Push the sets, with arms that reach the given samples."""
+def fill(stream, i_part, q_part, arms=(), strobe_arms=(), headers=()):
+    """Push the sets, with arms that reach the given samples and header levels that they see."""
+    levels = {n: (accepted, streams) for n, accepted, streams in headers}
     for n in range(len(i_part)):
         if n in arms:
             stream.arm()
         if n in strobe_arms:
             stream.arm(with_strobe=True)
+        if n in levels:
+            stream.header(*levels[n])
         stream.push(i_part[n:n + 1], q_part[n:n + 1])
 
 
-def make_stream(rng, bw40, i_part, q_part, ratio=3, settle=SETTLE, arms=(), strobe_arms=()):
+def make_stream(rng, bw40, i_part, q_part, ratio=3, settle=SETTLE, arms=(), strobe_arms=(), plan=None,
+                plateau=PLATEAU):
+    """Build the stream. With plan ({timed packet: (packet sample, Nss - 1)}), raise the header
+    inputs where the model times each planned packet, and drop them where it ends."""
     stream = ru.Stream(rng)
-    stream.cfg(1, bw40, 0x1800, PLATEAU, ratio, settle)
+    stream.cfg(1, bw40, 0x1800, plateau, ratio, settle)
+    if plan is not None:
+        config = dict(stream.settings)
+        config.pop("bw40")
+        arm_at = list(arms) + list(strobe_arms)
+        headers = []
+        sync_model.run([[int(v) for pair in zip(i_part[n], q_part[n]) for v in pair] for n in range(len(i_part))],
+                       bw40, arms=arm_at, plan=plan, headers=headers, **config)
+        fill(stream, i_part, q_part, arms, strobe_arms, headers)
+        return stream
     fill(stream, i_part, q_part, arms, strobe_arms)
     return stream
 
 
-def model_events(stream, bw40):
+def model_events(stream, bw40, parts=None):
     config = dict(stream.settings)
     config.pop("bw40")
-    events, _, _ = sync_model.run(stream.samples, bw40, arms=stream.arms, **config)
+    events, _, _ = sync_model.run(stream.samples, bw40, arms=stream.arms, headers=stream.headers,
+                                  parts=parts, **config)
     return events
+
+
+def restart_part(stream, bw40):
+    """Part of the packet whose test decided the model's first restart."""
+    parts = []
+    model_events(stream, bw40, parts)
+    return parts[0][1] if parts else None
 
 
 def acquired(name, events, truth, tol_p0=2, tol_hz=ru.TONE_HZ * 0.01):
@@ -206,8 +233,9 @@ def restart_preamble(build):
 
 def restart_data(build):
     print("== restart: packet 15 dB stronger in the MTF of a 2-stream 40 MHz packet and in the data of a "
-          "20 MHz packet, clipped throughout", flush=True)
-    for name, bw40, streams, place in (("restart_mtf", 1, 2, 700), ("restart_data", 0, 1, 1400)):
+          "20 MHz packet, clipped throughout, header accepted at p = %d" % HEADER_AT, flush=True)
+    for name, bw40, streams, place, part in (("restart_mtf", 1, 2, 700, "training span"),
+                                             ("restart_data", 0, 1, 1400, "MTF and data")):
         rng = np.random.default_rng(72)
         air = Air(4200, rng, 10 ** -2.5)
         if streams > 1:
@@ -216,15 +244,18 @@ def restart_data(build):
             first = air.add(bw40, 250, -200e3, 0.0, 3, 12)
         second = air.add(bw40, first["p0"] + place, 150e3, 15.0, 1, 2)
         i_part, q_part = air.adc(250.0)
-        stream = make_stream(rng, bw40, i_part, q_part)
+        stream = make_stream(rng, bw40, i_part, q_part, plan={0: (HEADER_AT, streams - 1)})
 
-        # check the model decides the restart where the dominance test applies
-        expect = model_events(stream, bw40)
+        # check the model decides the restart by the test of the part it was placed in
+        parts = []
+        expect = model_events(stream, bw40, parts)
         tims = [e[2] for e in expect if e[0] == "TIM"]
         ends = [e[1] for e in expect if e[0] == "RESTART"]
         p_r = ends[0] - sync_model.RESTART_DELAY - tims[0] if tims and ends else None
-        check(p_r is not None and p_r >= sync_model.MTF_FIRST,
-              "%s: the model restarts at packet sample %s, in the MTF or data" % (name, p_r))
+        check(p_r is not None and p_r >= sync_model.MTF_FIRST and parts[0][1] == part,
+              "%s: the model restarts at packet sample %s by the test of the %s (%s)"
+              % (name, p_r, part, parts[0][1] if parts else None))
+        ru.c_model_check(name, stream, bw40, expect)
 
         result = run_case(build, name, stream, bw40)
         if result is None:
@@ -234,21 +265,27 @@ def restart_data(build):
         want = ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"]
         check(names == want, "%s: stronger packet at p = %d, events %s" % (name, place, names))
         acquired(name + ": first", got, first)
-        note_leads("MTF and data", got, second)
+        note_leads(part, got, second)
         acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
         lock_checks(name, ins, got, locks, SETTLE)
+
+
+def own_packet(rng, bw40, streams, n_data):
+    """A packet of several streams whose transmit antenna 0 is 14 dB weak, alone on the air."""
+    air = Air(1000 + 160 * 4 + 144 * n_data + 300, rng, 10 ** -3)
+    first = air.add_mimo(bw40, 250, 120e3, 0.0, streams, n_data, -14.0, taps=2)
+    i_part, q_part = air.adc(800.0)
+    return first, i_part, q_part
 
 
 def restart_own_mtf(build):
     print("== no restart on a packet's own MTF and data: 4 streams at 20 MHz, transmit antenna 0 14 dB "
           "weak", flush=True)
     rng = np.random.default_rng(81)
-    air = Air(3800, rng, 10 ** -3)
-    first = air.add_mimo(0, 250, 120e3, 0.0, 4, 12, -14.0, taps=2)
-    i_part, q_part = air.adc(800.0)
-    stream = make_stream(rng, 0, i_part, q_part)
+    first, i_part, q_part = own_packet(rng, 0, 4, 12)
+    stream = make_stream(rng, 0, i_part, q_part, plan={0: (HEADER_AT, 3)})
 
-    # check that only the dominance test keeps the packet's own power step out
+    # check that only the tests of the MTF and the data keep the packet's own power step out
     expect = model_events(stream, 0)
     dets = [e for e in expect if e[0] == "DET"]
     tims = [e[2] for e in expect if e[0] == "TIM"]
@@ -256,6 +293,7 @@ def restart_own_mtf(build):
         if dets and tims else 0
     check(longest >= PLATEAU, "restart_own_mtf: ok and the power test hold on %d consecutive samples of the "
           "packet's own MTF and data in the model, plateau_len %d" % (longest, PLATEAU))
+    ru.c_model_check("restart_own_mtf", stream, 0, expect, whole=True)
 
     result = run_case(build, "restart_own_mtf", stream, 0)
     if result is None:
@@ -266,12 +304,178 @@ def restart_own_mtf(build):
     acquired("restart_own_mtf", got, first)
 
 
+def restart_own_plateau(build):
+    print("== no restart on a packet's own MTF at plateau_len 1 to 15: 4 streams at 20 MHz and 2 streams "
+          "at 40 MHz, transmit antenna 0 14 dB weak", flush=True)
+    for plateau in range(1, 16):
+        name = "restart_own_plateau%d" % plateau
+        bw40, streams = (0, 4) if plateau % 2 else (1, 2)
+        rng = np.random.default_rng(90 + plateau)
+        first, i_part, q_part = own_packet(rng, bw40, streams, 8)
+        stream = make_stream(rng, bw40, i_part, q_part, plan={0: (HEADER_AT, streams - 1)}, plateau=plateau)
+
+        # check the power test alone would pre-empt the packet in its MTF
+        expect = model_events(stream, bw40)
+        dets = [e for e in expect if e[0] == "DET"]
+        tims = [e[2] for e in expect if e[0] == "TIM"]
+        end = sync_model.train_end(streams - 1)
+        longest = power_run(stream, tims[0], sync_model.MTF_FIRST, end, dets[0][2]) if dets and tims else 0
+        check(longest >= plateau, "%s: ok and the power test hold on %d consecutive samples of the packet's "
+              "own MTF in the model" % (name, longest))
+        ru.c_model_check(name, stream, bw40, expect, whole=True)
+
+        result = run_case(build, name, stream, bw40)
+        if result is None:
+            continue
+        ins, got, locks = result
+        names = [e[0] for e in got if e[0] != "COARSE"]
+        check(names == ["DET", "TIM", "FINE"], "%s: %d streams at %s MHz not pre-empted (%s)"
+              % (name, streams, "40" if bw40 else "20", names))
+        acquired(name, got, first)
+
+
+def restart_settle(build):
+    print("== restart in the data and in a one-stream MTF with agc_settle 120 and 136, then the new packet "
+          "detected ahead of its LTF", flush=True)
+    for where, bw40, place, seed in (("data", 0, 1400, 83), ("mtf1", 1, 600, 84)):
+        for settle in (120, 136):
+            name = "restart_settle_%s_%d" % (where, settle)
+            rng = np.random.default_rng(seed)
+            air = Air(4200, rng, 10 ** -2.5)
+            first = air.add(bw40, 250, -100e3, 0.0, 2, 14)
+            second = air.add(bw40, first["p0"] + place, 170e3, 15.0, 1, 2)
+            i_part, q_part = air.adc(250.0)
+            stream = make_stream(rng, bw40, i_part, q_part, settle=settle, plan={0: (HEADER_AT, 0)})
+
+            # check the model restarts by the periodicity test and leaves the STF the settle needs
+            parts = []
+            expect = model_events(stream, bw40, parts)
+            ends = [e[1] for e in expect if e[0] == "RESTART"]
+            check(bool(parts) and parts[0][1] == "MTF and data",
+                  "%s: the model restarts by the 3/8 test (%s)" % (name, parts))
+            if not ends:
+                continue
+            n_r = ends[0] - sync_model.RESTART_DELAY
+            margin = second["start"] + 252 - (n_r + settle + PLATEAU + 3)
+            print("INFO %s: restart %d samples after the new STF, %d samples to spare in the settle rule"
+                  % (name, n_r - second["start"], margin))
+            ru.c_model_check(name, stream, bw40, expect)
+
+            result = run_case(build, name, stream, bw40)
+            if result is None:
+                continue
+            ins, got, locks = result
+            names = [e[0] for e in got if e[0] != "COARSE"]
+            check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"], "%s: events %s" % (name, names))
+            dets = [e[1] for e in got if e[0] == "DET"]
+            check(len(dets) == 2 and dets[1] <= second["p0"] - 132,
+                  "%s: new packet detected at %s, at least 132 samples before its p0 %d"
+                  % (name, dets[1] if len(dets) == 2 else None, second["p0"]))
+            note_leads("MTF and data", got, second)
+            acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+            lock_checks(name, ins, got, locks, settle)
+
+
+def restart_train(build):
+    print("== training span ended by the header: restart decided just before and just after p = 896 in a "
+          "2-stream packet, and in a one-stream MTF with the header accepted at p = %d" % HEADER_LATE,
+          flush=True)
+    # Each stronger packet is placed from the model, so that the restart falls on the wanted side of
+    # the end of the training span and the test of that side decides it.
+    cases = (("restart_train_before", 2, HEADER_AT, 780, lambda p: 860 <= p < 896, "training span"),
+             ("restart_train_after", 2, HEADER_AT, 829, lambda p: 896 <= p < 930, "MTF and data"),
+             ("restart_train_late", 1, HEADER_LATE, 640, lambda p: 690 <= p < 751, "training span"))
+    for name, streams, header_at, guess, wanted, part in cases:
+        found = None
+        for place in [guess + d for d in (0, 4, -4, 8, -8, 12, -12, 16, -16, 20, -20)]:
+            rng = np.random.default_rng(86)
+            air = Air(3400, rng, 10 ** -2.5)
+            if streams > 1:
+                first = air.add_mimo(1, 250, 60e3, 0.0, streams, 10, 0.0, taps=2)
+            else:
+                first = air.add(1, 250, 60e3, 0.0, 2, 10)
+            second = air.add(1, first["p0"] + place, -140e3, 15.0, 1, 2)
+            i_part, q_part = air.adc(250.0)
+            stream = make_stream(rng, 1, i_part, q_part, plan={0: (header_at, streams - 1)})
+            parts = []
+            expect = model_events(stream, 1, parts)
+            tims = [e[2] for e in expect if e[0] == "TIM"]
+            if parts and tims and wanted(parts[0][0] - tims[0]) and parts[0][1] == part:
+                found = (stream, expect, first, second, parts[0][0] - tims[0])
+                break
+        check(found is not None, "%s: the model restarts by the test of the %s on the wanted side of the "
+              "training end" % (name, part))
+        if found is None:
+            continue
+        stream, expect, first, second, p_r = found
+        print("INFO %s: stronger packet at p = %d, restart at p = %d" % (name, second["start"] - first["p0"], p_r))
+        ru.c_model_check(name, stream, 1, expect)
+
+        result = run_case(build, name, stream, 1)
+        if result is None:
+            continue
+        ins, got, locks = result
+        names = [e[0] for e in got if e[0] != "COARSE"]
+        check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"], "%s: events %s" % (name, names))
+        note_leads(part, got, second)
+        acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+        lock_checks(name, ins, got, locks, SETTLE)
+
+
+def restart_run16(build):
+    print("== restart decided by the sixteenth dominant sample in the MTF of a 2-stream packet, "
+          "plateau_len 1", flush=True)
+    # With plateau_len 1 the restart count is met long before the run, so the run alone places the
+    # restart. The model must show the sample before it with a run of exactly 15, which a limit of
+    # 15 would have taken.
+    rng = np.random.default_rng(87)
+    air = Air(3400, rng, 10 ** -2.5)
+    first = air.add_mimo(1, 250, -40e3, 0.0, 2, 10, 0.0, taps=2)
+    second = air.add(1, first["p0"] + 640, 90e3, 15.0, 1, 2)
+    i_part, q_part = air.adc(250.0)
+    stream = make_stream(rng, 1, i_part, q_part, plan={0: (HEADER_AT, 1)}, plateau=1)
+    parts = []
+    expect = model_events(stream, 1, parts)
+    dets = [e for e in expect if e[0] == "DET"]
+    runs = dominance_runs(stream, dets[0][1], dets[0][2]) if dets else {}
+    n_r = parts[0][0] if parts else None
+    check(n_r is not None and parts[0][1] == "training span" and runs.get(n_r) == (16, True) and
+          runs.get(n_r - 1) == (15, True),
+          "restart_run16: the model restarts at %s in the training span, where the run reaches 16, with a run "
+          "of 15 and the count met on the sample before (%s, %s)"
+          % (n_r, runs.get(n_r), runs.get(n_r - 1) if n_r else None))
+    ru.c_model_check("restart_run16", stream, 1, expect)
+
+    result = run_case(build, "restart_run16", stream, 1)
+    if result is None:
+        return
+    ins, got, locks = result
+    names = [e[0] for e in got if e[0] != "COARSE"]
+    check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"], "restart_run16: events %s" % names)
+    note_leads("training span", got, second)
+    acquired("restart_run16: second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+
+
+def dominance_runs(stream, n_d, reference):
+    """Dominance run and whether the restart count of plateau_len is met, for every sample after n_d."""
+    x = np.array(stream.samples, dtype=np.int64)
+    ok, _, dominant, sums = sync_model.detector(x, stream.settings["det_thr"])
+    runs = {}
+    count = run = 0
+    for n in range(n_d + 1, len(x)):
+        strong = ok[n] and (sums[n][2] >> stream.settings["ratio"]) > reference
+        count = min(count + 1, 255) if strong else 0
+        run = min(run + 1, sync_model.DOMINANT_RUN) if strong and dominant[n] else 0
+        runs[n] = (run, count >= max(stream.settings["plateau"], 1))
+    return runs
+
+
 def restart_wrap(build):
-    print("== restart judged with the dominance test 2^16 samples after the MTF of a 4-stream 40 MHz "
+    print("== restart judged with the 3/8 test 2^16 samples after the MTF of a 4-stream 40 MHz "
           "packet", flush=True)
     # The stronger packet starts 100 samples past the wrap of the packet sample, where p modulo
     # 2^16 is before the MTF again. The MTF latch is entered once per packet, so a step whose STF
-    # matches the data power must still fail the dominance test, and a 15 dB step must pass it.
+    # matches the data power must still fail the periodicity test, and a 15 dB step must pass it.
     wrap = 1 << 16
     place = wrap + 100
     start = 250
@@ -291,19 +495,25 @@ def restart_wrap(build):
         gain_db = 10 * np.log10(data / stf_power) + step_db
         second = air.add(1, first["p0"] + place, -160e3, gain_db, 1, 2, fading=False)
         i_part, q_part = air.adc(800.0)
+        probe = make_stream(rng, 1, i_part, q_part, plan={0: (HEADER_AT, 3)})
         stream = ru.Stream(rng)
         stream.cfg(1, 1, 0x1800, PLATEAU, 3, SETTLE)
-        stream.push(i_part, q_part, gap_max=12)
+        bounds = [0] + [at for at, _, _ in probe.headers] + [len(i_part)]
+        for k in range(len(bounds) - 1):
+            if k:
+                stream.header(*probe.headers[k - 1][1:])
+            stream.push(i_part[bounds[k]:bounds[k + 1]], q_part[bounds[k]:bounds[k + 1]], gap_max=12)
 
         # check the model's outcome, and that a latch cleared by the wrap would restart
-        expect = model_events(stream, 1)
+        parts = []
+        expect = model_events(stream, 1, parts)
         dets = [e for e in expect if e[0] == "DET"]
         tims = [e[2] for e in expect if e[0] == "TIM"]
         ends = [e[1] for e in expect if e[0] == "RESTART"]
         p_r = ends[0] - sync_model.RESTART_DELAY - tims[0] if tims and ends else None
         if restart:
-            check(p_r is not None and wrap <= p_r < wrap + sync_model.MTF_FIRST,
-                  "%s: the model restarts at packet sample %s, %s modulo 2^16"
+            check(p_r is not None and wrap <= p_r < wrap + sync_model.MTF_FIRST and parts[0][1] == "MTF and data",
+                  "%s: the model restarts at packet sample %s, %s modulo 2^16, by the 3/8 test"
                   % (name, p_r, None if p_r is None else p_r % wrap))
         else:
             longest = power_run(stream, tims[0], wrap, wrap + sync_model.MTF_FIRST, dets[0][2]) \
@@ -327,7 +537,7 @@ def restart_wrap(build):
         acquired(name + ": first", got, first)
         if not restart:
             continue
-        note_leads("MTF and data", got, second)
+        note_leads(parts[0][1] if parts else "MTF and data", got, second)
         acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
         counted = [dict(s, idx=k) for k, s in enumerate(ins)]
         lock_checks(name, counted, got, [e for e in raw if e[0] == "LOCK"], SETTLE)
@@ -343,7 +553,7 @@ def restart_ratio(build):
     for ratio, settle, want in ((3, SETTLE, ["DET", "TIM", "FINE"]),
                                 (1, 0, ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"])):
         name = "ratio%d" % ratio
-        stream = make_stream(rng, 1, i_part, q_part, ratio=ratio, settle=settle)
+        stream = make_stream(rng, 1, i_part, q_part, ratio=ratio, settle=settle, plan={0: (HEADER_AT, 0)})
         result = run_case(build, name, stream, 1)
         if result is None:
             continue
@@ -803,6 +1013,10 @@ def run_all(build):
     restart_preamble(build)
     restart_data(build)
     restart_own_mtf(build)
+    restart_own_plateau(build)
+    restart_settle(build)
+    restart_train(build)
+    restart_run16(build)
     restart_wrap(build)
     restart_ratio(build)
     restart_arm(build)
@@ -815,9 +1029,9 @@ def run_all(build):
     fine_cfo_wrap(build)
     for where, leads in restart_leads.items():
         if leads:
-            print("INFO restart decided %d to %d samples after the stronger packet began, in the %s of "
-                  "the current one (%d runs)" % (min(leads), max(leads), where, len(leads)))
+            print("INFO restart decided %d to %d samples after the stronger packet began, by the test of "
+                  "the %s (%d runs)" % (min(leads), max(leads), where, len(leads)))
         if detect_leads[where]:
-            print("INFO stronger packet detected %d to %d samples after it began, in the %s of the current "
-                  "one (%d runs)" % (min(detect_leads[where]), max(detect_leads[where]), where,
-                                     len(detect_leads[where])))
+            print("INFO stronger packet detected %d to %d samples after it began, restart by the test of the "
+                  "%s (%d runs)" % (min(detect_leads[where]), max(detect_leads[where]), where,
+                                    len(detect_leads[where])))

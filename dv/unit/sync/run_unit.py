@@ -21,6 +21,8 @@ DECIDE_LATENCY = 30
 FINE_EVENT_LATENCY = FINE_LATENCY - 1
 COARSE_LOAD = 68
 FINE_LAND = 264
+HEADER_TAGS = 16
+HEADER_LENGTH = 4095
 
 failures = []
 MODEL_LIB = None
@@ -138,6 +140,7 @@ class Stream:
         self.samples = []
         self.dropped = 0
         self.arms = []
+        self.headers = []
         self.cfg(1, 1, 0x1800, 32)
 
     def cfg(self, enable, bw40, thr, plateau, ratio=3, settle=64):
@@ -165,6 +168,11 @@ class Stream:
         """Arm in the cycle after the last strobe, or with the next strobe."""
         self.lines.append("a" if with_strobe else "A")
         self.arms.append(self.index())
+
+    def header(self, accepted, streams):
+        """Set i_hdr_accepted and i_hdr_streams from the next set on."""
+        self.lines.append("H %d %d" % (accepted, streams))
+        self.headers.append((self.index(), accepted, streams))
 
     def trim(self, idx, freq):
         self.lines.append("T %d %d" % (idx, freq))
@@ -375,7 +383,8 @@ def model_check(name, stream, bw40, ins, events, unwrap=False, **settings):
     config = dict(stream.settings)
     config.update(settings)
     config.pop("bw40", None)
-    expect, clears, loads = sync_model.run(stream.samples, bw40, arms=stream.arms, **config)
+    expect, clears, loads = sync_model.run(stream.samples, bw40, arms=stream.arms,
+                                           headers=stream.headers, **config)
     want = []
     coarse = 0
     for kind, idx, value in expect:
@@ -418,8 +427,11 @@ def model_check(name, stream, bw40, ins, events, unwrap=False, **settings):
     return expect
 
 
-def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle):
-    """Detections, coarse loads, false alarms and restarts of the C model, by sample."""
+def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle, headers=()):
+    """Detections, coarse loads, false alarms and restarts of the C model, by sample.
+
+    Every header raised in headers is returned to the model's oui_ctl before the set that first
+    sees it, for the packet detected last. The model's oui_ctl drops it at the end of that packet."""
     import ctypes
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model", "py"))
     import oui_cmodel
@@ -433,6 +445,7 @@ def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle):
     lib.oui_rx_num_recs.argtypes = [ctypes.c_void_p, ctypes.c_int]
     lib.oui_rx_num_recs.restype = ctypes.c_long
     lib.oui_rx_rec.argtypes = [ctypes.c_void_p, ctypes.c_int, ctypes.c_long, ctypes.POINTER(oui_cmodel.Rec)]
+    lib.oui_rx_hdr.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 5
 
     # configure a default build like the unit harness
     cfg = oui_cmodel.Cfg()
@@ -444,7 +457,13 @@ def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle):
 
     # push every set as 12-bit I and Q words
     word = (ctypes.c_uint32 * 4)()
-    for values in samples:
+    raised = {n: streams for n, accepted, streams in headers if accepted}
+    for n, values in enumerate(samples):
+        # return an accepted header for the packet detected last, with the longest length
+        if n in raised:
+            tag = (lib.oui_rx_num_recs(rx, oui_cmodel.REC["DET"]) - 1) % HEADER_TAGS
+            result = lib.oui_rx_hdr(rx, tag, 1, raised[n] + 1, 0, HEADER_LENGTH)
+            check(result == 0, "C model: header of tag %d accepted before set %d (result %d)" % (tag, n, result))
         for a in range(4):
             word[a] = ((values[2 * a] & 0xFFF) << 12) | (values[2 * a + 1] & 0xFFF)
         lib.oui_rx_push(rx, word)
@@ -460,21 +479,22 @@ def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle):
     return sorted(events, key=lambda e: (e[1], e[0]))
 
 
-def c_model_check(name, stream, bw40, expect):
-    """Compare the first packet's sync events of the C model with those of the document model."""
+def c_model_check(name, stream, bw40, expect, whole=False):
+    """Compare the first packet's sync events of the C model with those of the document model, or
+    those of the whole run with whole."""
     config = dict(stream.settings)
     config.pop("bw40", None)
-    got = c_model_sync(stream.samples, bw40, **config)
+    got = c_model_sync(stream.samples, bw40, headers=stream.headers, **config)
     ends = [e[1] for e in expect if e[0] in ("FAIL", "RESTART")]
-    last = ends[0] if ends else None
+    last = ends[0] if ends and not whole else None
     want = [(e[0], e[1], e[2] if e[0] == "COARSE" else 0) for e in expect
             if e[0] in ("DET", "COARSE", "FAIL", "RESTART") and (last is None or e[1] <= last)]
     got = [e for e in got if last is None or e[1] <= last]
     if got != want:
         print("  python %s\n  c      %s" % (want, got))
-    check(last is not None and got == want,
-          "%s: the C model's detection, coarse load and end of the first packet match the document "
-          "model (%d events)" % (name, len(want)))
+    check((whole or last is not None) and got == want,
+          "%s: the C model's detection, coarse load and end of the %s match the document model (%d events)"
+          % (name, "run" if whole else "first packet", len(want)))
 
 
 def scenario_packet(build, name, seed, bw40, snr, cfo, taps, tol_p0, tol_coarse, tol_fine,

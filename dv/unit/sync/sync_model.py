@@ -15,7 +15,10 @@ FINE_LAND = 264
 CANCEL_HIT = 60
 RESTORE_RESTART = 65
 MTF_FIRST = 576
+MTF_SYMBOL = 160
+PERIODIC_THR = 0x6000
 DOMINANT_THR = 0x8000
+DOMINANT_RUN = 16
 
 
 def sign_tables():
@@ -39,12 +42,13 @@ def shift(value, s):
 
 
 def detector(x, det_thr):
-    """Return ok[n], the dominance bit d[n] and (C.re, C.im, P) for every sample."""
+    """Return ok[n], the periodicity bit q[n], the dominance bit d[n] and (C.re, C.im, P) for
+    every sample."""
     xr, xi = x[:, 0::2], x[:, 1::2]
     n_total = len(x)
     c_hist = []
     big_c_re = big_c_im = big_p = 0
-    ok, dominant, sums = [], [], []
+    ok, periodic, dominant, sums = [], [], [], []
     for n in range(n_total):
         if n >= 32:
             dr, di = xr[n - 32], xi[n - 32]
@@ -67,22 +71,54 @@ def detector(x, det_thr):
         ci = clamp(shift(big_c_im, s), 16)
         square = cr * cr + ci * ci
         ok.append((square > det_thr * ((pn * pdn) >> 16)) and big_p >= 64 and big_pd >= 64)
+        periodic.append(square > PERIODIC_THR * ((pn * pdn) >> 16))
         dominant.append(square > DOMINANT_THR * ((pn * pdn) >> 16))
-    return ok, dominant, sums
+    return ok, periodic, dominant, sums
 
 
-def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=(), hits=None):
+def train_end(streams):
+    """First packet sample after the MTF of a packet with streams = Nss - 1."""
+    if streams == 0:
+        return 0
+    return MTF_FIRST + MTF_SYMBOL * (2 if streams == 1 else 4)
+
+
+def header_levels(changes, n_total):
+    """Expand (sample, accepted, streams) changes into the level each sample sees."""
+    levels = [(0, 0)] * n_total
+    level = (0, 0)
+    pending = sorted(changes)
+    k = 0
+    for n in range(n_total):
+        while k < len(pending) and pending[k][0] <= n:
+            level = (pending[k][1], pending[k][2])
+            k += 1
+        levels[n] = level
+    return levels
+
+
+def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64, arms=(), hits=None,
+        headers=(), plan=None, parts=None):
     """samples: list of 8 ints per set (I, Q of antennas 0 to 3).
 
-    arms: indices of the samples that arms reach. Returns (events, clears, loads), each load as
-    (sample, increment, fine flag), and the first fine-timing hit of every packet in hits when a
-    list is given. The run must start at reset. The model has no reset or trim, so a run may have
-    those only after its last sync event."""
+    arms: indices of the samples that arms reach. headers: (sample, accepted, streams) changes of
+    i_hdr_accepted and i_hdr_streams, each seen from that sample on. Returns (events, clears,
+    loads), each load as (sample, increment, fine flag), and the first fine-timing hit of every
+    packet in hits when a list is given. The run must start at reset. The model has no reset or
+    trim, so a run may have those only after its last sync event.
+
+    plan: {timed packet number: (packet sample, streams)} drives the header inputs as oui_ctl
+    would instead of headers, raised on that packet sample and dropped on the sample that ends
+    the packet. The changes made are appended to headers, which must then be a list. parts: a
+    list that takes (n_r, part of the packet) for every restart."""
     tables = sign_tables()
     x = np.array(samples, dtype=np.int64)
     xr, xi = x[:, 0::2], x[:, 1::2]
     n_total = len(samples)
-    ok, dominant, sums = detector(x, det_thr)
+    ok, periodic, dominant, sums = detector(x, det_thr)
+    levels = header_levels(headers, n_total) if plan is None else None
+    accepted = (0, 0)
+    timed = -1
     arm_at = set(arms)
     events, clears, loads = [], [], []
 
@@ -90,17 +126,28 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
     reduced = np.zeros((n_total, 4, 2), dtype=np.int64)
     rot = np.zeros((n_total, 4, 2), dtype=np.int64)
     state = "search"
-    run_count = strong_count = 0
+    run_count = strong_count = dominant_run = 0
     rearm_at = restart_at = settle_end = None
     n_d = n_o = p0 = None
     reference = None
-    mtf = False
+    mtf = train = False
     coarse = fine_total = None
     coarse_cancel = False
     peak = None
     f_sum = [0, 0]
     for n in range(n_total):
         clear = False
+
+        # take the header level this sample sees, or drive it from the plan
+        if plan is None:
+            accepted = levels[n]
+        elif accepted[0] and (n in arm_at or (state == "restart" and n == restart_at)):
+            accepted = (0, 0)
+            headers.append((n, 0, 0))
+        elif (state == "packet" and p0 is not None and timed in plan and not accepted[0]
+              and n - p0 == plan[timed][0]):
+            accepted = (1, plan[timed][1])
+            headers.append((n, 1, plan[timed][1]))
 
         # apply arms and the sample-bound state changes
         if n in arm_at:
@@ -145,8 +192,8 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             state, n_d, n_o, p0, peak = "packet", n, None, None, None
             coarse = fine_total = None
             coarse_cancel = False
-            strong_count = 0
-            reference, mtf = sums[n][2], False
+            strong_count = dominant_run = 0
+            reference, mtf, train = sums[n][2], False, False
             f_sum = [0, 0]
             events.append(("DET", n, sums[n][2]))
             continue
@@ -163,15 +210,29 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         if n_o is None and n > n_d and not ok[n]:
             n_o = n
 
-        # require the dominance test from the packet's first MTF sample on
-        if p0 is not None and n - p0 == MTF_FIRST:
-            mtf = True
+        # follow the MTF and the end of its training span
+        p = (n - p0) & 0xFFFF if p0 is not None else None
+        if p0 is not None and not mtf and n - p0 == MTF_FIRST:
+            mtf = train = True
+        if train and accepted[0] and p >= train_end(accepted[1]):
+            train = False
 
-        # check for a restart
-        strong = ok[n] and (dominant[n] or not mtf) and (sums[n][2] >> ratio) > reference
+        # count the restart and the dominance run
+        strong = ok[n] and (sums[n][2] >> ratio) > reference
         strong_count = min(strong_count + 1, 255) if strong else 0
-        if strong_count >= max(plateau, 1):
+        dominant_run = min(dominant_run + 1, DOMINANT_RUN) if strong and dominant[n] else 0
+
+        # decide the restart by the test of the part of the packet
+        if not mtf:
+            part, passed = "preamble", True
+        elif train:
+            part, passed = "training span", dominant_run >= DOMINANT_RUN
+        else:
+            part, passed = "MTF and data", periodic[n]
+        if strong_count >= max(plateau, 1) and passed:
             state, restart_at = "restart", n + RESTART_DELAY
+            if parts is not None:
+                parts.append((n, part))
             continue
 
         # find fine timing
@@ -207,6 +268,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
                         state, rearm_at = "rearm", n + REARM_DELAY
                         continue
                     p0 = est
+                    timed += 1
                     events.append(("TIM", n, p0))
 
         # estimate the fine CFO
@@ -221,3 +283,4 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
                 fine_total = ru.sext(coarse + angle * 2, 24)
                 events.append(("FINE", n, (angle * 2, angle)))
     return events, clears, loads
+

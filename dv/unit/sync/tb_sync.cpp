@@ -15,6 +15,9 @@ static int last_lock = 0;
 static int last_coarse = 0;
 static int quiet = 0;
 static int arm_with_strobe = 0;
+static int header_due = 0;
+static int header_accepted = 0;
+static int header_streams = 0;
 
 static int sext(unsigned v, int w) { return (int)(v << (32 - w)) >> (32 - w); }
 
@@ -92,6 +95,14 @@ static void strobe(int gap, const int* v) {
   }
   dut->i_smp_valid = 1;
   dut->i_arm = arm_with_strobe;
+
+  // change the header level in the strobe cycle, so that this set is the first to see it
+  if (header_due) {
+    dut->i_hdr_accepted = header_accepted;
+    dut->i_hdr_streams = header_streams;
+    fprintf(out, "HDR %lu %d %d\n", cycle, header_accepted, header_streams);
+    header_due = 0;
+  }
   tick();
   dut->i_smp_valid = 0;
   dut->i_arm = 0;
@@ -106,6 +117,8 @@ int main(int argc, char** argv) {
   dut->i_rst_n = 0;
   dut->i_smp_valid = 0;
   dut->i_arm = 0;
+  dut->i_hdr_accepted = 0;
+  dut->i_hdr_streams = 0;
   dut->i_trim_valid = 0;
   dut->i_enable = 1;
   dut->i_bw40 = 1;
@@ -174,6 +187,13 @@ int main(int argc, char** argv) {
     } else if (kind == 'a') {
       // arm with the next strobe
       arm_with_strobe = 1;
+    } else if (kind == 'H') {
+      // set the header level with the next strobe
+      if (sscanf(line + 1, "%d %d", &header_accepted, &header_streams) != 2) {
+        fprintf(stderr, "bad line: %s", line);
+        return 2;
+      }
+      header_due = 1;
     } else if (kind == 'A') {
       // arm alone
       dut->i_arm = 1;
