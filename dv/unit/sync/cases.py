@@ -377,17 +377,19 @@ def restart_settle(build):
 
 
 def restart_train(build):
-    print("== training span ended by the header: restart decided just before and just after p = 896 in a "
-          "2-stream packet, and in a one-stream MTF with the header accepted at p = %d" % HEADER_LATE,
-          flush=True)
-    # Each stronger packet is placed from the model, so that the restart falls on the wanted side of
-    # the end of the training span and the test of that side decides it.
-    cases = (("restart_train_before", 2, HEADER_AT, 780, lambda p: 860 <= p < 896, "training span"),
-             ("restart_train_after", 2, HEADER_AT, 829, lambda p: 896 <= p < 930, "MTF and data"),
-             ("restart_train_late", 1, HEADER_LATE, 640, lambda p: 690 <= p < 751, "training span"))
-    for name, streams, header_at, guess, wanted, part in cases:
+    print("== training span ended by the header: restart decided before, on and after p = 896 in a "
+          "2-stream packet, and on p = %d in a one-stream packet whose header is accepted there"
+          % HEADER_LATE, flush=True)
+    # Each stronger packet is placed from the model. The restart falls on the wanted packet sample
+    # and is decided by the test of the wanted part. On the end cases the count is already met one
+    # sample earlier without a run of 16, so only the end of the training span allows the restart.
+    cases = (("restart_train_before", 2, HEADER_AT, 780, (860, 896), "training span", False),
+             ("restart_train_end", 2, HEADER_AT, 824, (896, 897), "MTF and data", True),
+             ("restart_train_after", 2, HEADER_AT, 829, (897, 930), "MTF and data", False),
+             ("restart_train_late", 1, HEADER_LATE, 678, (751, 752), "MTF and data", True))
+    for name, streams, header_at, guess, wanted, part, held in cases:
         found = None
-        for place in [guess + d for d in (0, 4, -4, 8, -8, 12, -12, 16, -16, 20, -20)]:
+        for place in [guess + (d + 1) // 2 * (1 if d % 2 else -1) for d in range(41)]:
             rng = np.random.default_rng(86)
             air = Air(3400, rng, 10 ** -2.5)
             if streams > 1:
@@ -399,15 +401,25 @@ def restart_train(build):
             stream = make_stream(rng, 1, i_part, q_part, plan={0: (header_at, streams - 1)})
             parts = []
             expect = model_events(stream, 1, parts)
+            dets = [e for e in expect if e[0] == "DET"]
             tims = [e[2] for e in expect if e[0] == "TIM"]
-            if parts and tims and wanted(parts[0][0] - tims[0]) and parts[0][1] == part:
-                found = (stream, expect, first, second, parts[0][0] - tims[0])
-                break
-        check(found is not None, "%s: the model restarts by the test of the %s on the wanted side of the "
-              "training end" % (name, part))
+            if not (parts and tims and wanted[0] <= parts[0][0] - tims[0] < wanted[1] and parts[0][1] == part):
+                continue
+            if held:
+                run, met = dominance_runs(stream, dets[0][1], dets[0][2])[parts[0][0] - 1]
+                if not met or run >= sync_model.DOMINANT_RUN:
+                    continue
+            found = (stream, expect, first, second, parts[0][0] - tims[0])
+            break
+        check(found is not None, "%s: the model restarts by the test of the %s on packet samples %d to %d%s"
+              % (name, part, wanted[0], wanted[1] - 1,
+                 ", with the count met and no run of 16 one sample earlier" if held else ""))
         if found is None:
             continue
         stream, expect, first, second, p_r = found
+        raised = [at for at, accepted, _ in stream.headers if accepted]
+        check(len(raised) == 1, "%s: header accepted on sample %s, packet sample %d"
+              % (name, raised, header_at))
         print("INFO %s: stronger packet at p = %d, restart at p = %d" % (name, second["start"] - first["p0"], p_r))
         ru.c_model_check(name, stream, 1, expect)
 

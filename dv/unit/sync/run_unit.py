@@ -446,6 +446,7 @@ def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle, headers
     lib.oui_rx_num_recs.restype = ctypes.c_long
     lib.oui_rx_rec.argtypes = [ctypes.c_void_p, ctypes.c_int, ctypes.c_long, ctypes.POINTER(oui_cmodel.Rec)]
     lib.oui_rx_hdr.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 5
+    lib.oui_rx_det_edge.argtypes = [ctypes.c_void_p, ctypes.c_int]
 
     # configure a default build like the unit harness
     cfg = oui_cmodel.Cfg()
@@ -466,7 +467,12 @@ def c_model_sync(samples, bw40, det_thr, plateau, enable, ratio, settle, headers
             check(result == 0, "C model: header of tag %d accepted before set %d (result %d)" % (tag, n, result))
         for a in range(4):
             word[a] = ((values[2 * a] & 0xFFF) << 12) | (values[2 * a + 1] & 0xFFF)
+        detections = lib.oui_rx_num_recs(rx, oui_cmodel.REC["DET"])
         lib.oui_rx_push(rx, word)
+
+        # report o_det_valid, so that the model's oui_ctl copies the packet context
+        if lib.oui_rx_num_recs(rx, oui_cmodel.REC["DET"]) > detections:
+            lib.oui_rx_det_edge(rx, n)
 
     # collect the sync records with the coarse_freq they leave
     events = []
