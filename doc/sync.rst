@@ -532,65 +532,62 @@ the detector compare with fixed thresholds and without the power floor, so they 
 
 The restart count is 0 at ``n_d``. For a checked sample it is one more than the count of the
 previous sample when ``strong[n]`` holds, saturating at 255, and 0 otherwise. The dominance
-run is counted in the same way on ``strong[n] and d[n]``, saturating at 16. The restart sample
+run is counted in the same way on ``strong[n] and d[n]``, saturating at 32. The restart sample
 ``n_r`` is the first checked sample whose restart count is at least ``max(plateau_len, 1)``,
-with ``plateau_len`` read in the cycle of ``o_in_valid`` of ``n_r``, and which also passes the
-test of its part of the packet:
+with ``plateau_len`` read in the cycle of ``o_in_valid`` of ``n_r``, and which also passes a
+test that depends on the training span ``train[n]`` (below):
 
 .. list-table::
    :header-rows: 1
 
-   * - Part of the packet
+   * - Sample
      - Test
-   * - Before the MTF (``mtf[n] = 0``)
-     - None
-   * - The MTF of a packet of two or more streams (``train[n] = 1``)
-     - Dominance run of 16
-   * - Every other sample from the MTF on
+   * - ``train[n] = 0``
      - ``q[n]``
+   * - ``train[n] = 1``
+     - Dominance run of 32
 
-The STF, LTF and header are sent from transmit antenna 0, so there the packet's own window
-power stays near ``2 P[n_d]`` and the power test keeps its own fields out. The MTF and the data
-are sent from every transmit antenna, and the packet's own power can exceed ``P[n_d]`` by any
-factor, for example when the channel of transmit antenna 0 is weak. From the MTF on the window
-must therefore also be periodic at lag 32, which a new STF is over the whole window. The
-packet's own data correlates at lag 32 only by chance, and ``|C|^2 / (P Pd)`` stayed below 0.19
-there (``make test-model``). Its own MTF does correlate, because every MTF symbol repeats the
-long training and the guard interval of each symbol after the first repeats the end of the
-symbol before it, under the cover of the next row of the P matrix. Where a window holds such a
-guard interval the ratio reached 0.63, and it stayed above 1/2 for at most 8 samples in a row
-over 512 packets with a weak transmit antenna 0 (``make test-model``).
-In the MTF of a packet of two or more streams a restart therefore needs 16 dominant samples in
-a row, and elsewhere one sample above 3/8. Neither limit depends on ``plateau_len``, so from the
-MTF on no field of a packet can pre-empt it at any ``plateau_len``. Before the MTF the power
-test holds the packet's own fields out when its detection came on a window that holds most of
-its STF. With ``plateau_len`` 0 or 1, a search that resumes inside an STF, for example after a
-false alarm, can detect on a window that holds only a few STF samples, and the rest of the
-same STF can then pre-empt the packet.
+A new STF is periodic at lag 32 over the whole window, and ``q[n]`` holds on it from about
+``s + 61`` at 15 dB (``s`` is its first sample), before the restart count ends. The packet's own
+fields are held out by the power test, by ``q[n]`` or by both. The STF, LTF and header are sent
+from transmit antenna 0, so there the packet's own window power stays near ``2 P[n_d]``. The
+MTF and the data are sent from every transmit antenna, and the packet's own power can exceed
+``P[n_d]`` by any factor, for example when the channel of transmit antenna 0 is weak. Its own
+data correlates at lag 32 only by chance. Its own MTF does correlate, because every MTF symbol
+repeats the long training and the guard interval of each symbol after the first repeats the
+end of the symbol before it, under the cover of the next row of the P matrix. In lone packets of
+two to four streams with a weak transmit antenna 0, ``|C|^2 / (P Pd)`` stayed below 0.29 from
+the MTF on outside the training span, and inside it reached 0.63 and stayed above 1/2 for at
+most 8 samples in a row (512 packets, ``make test-model``). Runs of up to 16 were found in a
+wider sweep of the design review, so the span needs a run of 32, which is as long as a guard
+interval. A restart therefore does not depend on ``plateau_len`` to keep a packet's own fields
+out.
 
-``mtf[n]`` is 1 from the first MTF sample of the packet on. With ``p`` the packet sample of
-``n`` (``n - p0``, 16 bits, with ``p0`` of the packet's fine timing), it rises on the first
-checked sample after ``o_tim_valid`` with ``p = 576`` and stays 1 until the packet ends. It is
-0 before ``o_tim_valid``. It rises once per packet, so the 16-bit wrap of ``p`` in a long
-packet does not change it.
+Before the MTF this holds when the packet's detection came on a window that holds most of its
+STF. With ``plateau_len`` 0 or 1, a search that resumes inside an STF, for example after a false
+alarm, can detect on a window that holds only a few STF samples, and the rest of the same STF,
+which passes ``q[n]``, can then pre-empt the packet.
 
-``train[n]`` is 1 from the rise of ``mtf[n]`` until the end of the packet's MTF. A checked
-sample with ``mtf[n] = 1`` ends it, and has ``train[n] = 0`` itself, when in the cycle of its
-``o_in_valid`` ``i_hdr_accepted`` is high and either ``i_hdr_streams`` is 0 or
+``train[n]`` covers the part of the MTF whose windows can hold such a guard interval. With
+``p`` the packet sample of ``n`` (``n - p0``, 16 bits, with ``p0`` of the packet's fine
+timing), it rises on the first checked sample after ``o_tim_valid`` with ``p = 704``, 32
+samples before the guard interval of MTF symbol 1, to leave room for the delay spread of the
+channel. It rises once per packet, so the 16-bit wrap of ``p`` in a long packet does not
+change it. A checked sample with ``p >= 704`` ends it, and has ``train[n] = 0`` itself, when in
+the cycle of its ``o_in_valid`` ``i_hdr_accepted`` is high and either ``i_hdr_streams`` is 0 or
 ``p >= 576 + 160 N_LTF``, with ``N_LTF`` 2 for ``i_hdr_streams`` 1 and 4 for 2 and 3. Once
 ended it stays 0 until the packet ends. A header is accepted by its deadline, 160 cycles after
 the strobe of packet sample 735 (``doc/interface.rst``, Header return), so before packet sample
-752. A one-stream packet has one MTF symbol, and its ``train[n]`` ends on the first sample with
-the header accepted. The MTF of a packet of two or more streams ends later, at 896 or 1216.
+752. A one-stream packet has one MTF symbol, and its span ends on its first sample or, with a
+late header, by sample 751. The span of a packet of two or more streams ends at 896 or 1216.
 
 The window power includes the current packet's own power, so the lowest step that pre-empts is
 somewhat below ``2^restart_ratio`` and differs a little by field. In the STF the two STFs add
 with a phase set by the two CFOs, and in the LTF, header and data the current packet adds about
 ``2 R``. At ``restart_ratio`` 3 a new packet from about 7 dB up passes the power test in every
-field. From the MTF on it must also carry most of the window power. With the new STF ``s``
-times as strong as the current packet's own MTF or data in the window, ``|C|^2 / (P Pd)``
-approaches ``(s / (s + 1))^2``, which exceeds 3/8 for ``s`` above 1.6 and 1/2 for ``s`` above
-2.4. A multi-stream packet whose MTF or data carries much more power than its STF can therefore
+field. It must also carry most of the window power. With the new STF ``k`` times as strong as
+the current packet's own field in the window, ``|C|^2 / (P Pd)`` approaches ``(k / (k + 1))^2``,
+which exceeds 3/8 for ``k`` above 1.6 and 1/2 for ``k`` above 2.4. A multi-stream packet whose MTF or data carries much more power than its STF can therefore
 keep out a packet that is stronger than its STF but not than its MTF and data.
 
 A sample reached by ``i_arm`` (see below) or any later one is not checked, and neither is a
@@ -631,15 +628,14 @@ The new packet must still have enough STF after the settle. Its detection takes 
 ``plateau_len`` searching samples and has to come at least 132 samples before its ``p = 0``
 (see "Fine timing"), so with its first STF sample at ``s``,
 ``n_r + S + plateau_len + 3 <= s + 252`` must hold. On a new STF ``ok[n]`` holds from about
-``s + 35`` and ``q[n]`` from about ``s + 60``, so outside the MTF of a multi-stream packet the
-restart comes at the end of the restart count, as in the preamble. Packets 15 dB stronger than
-the current one, arriving in the MTF of a one-stream packet or in the data, gave ``n_r`` 56 to
-74 samples after ``s`` with ``plateau_len`` 32, and were received with ``agc_settle`` 120 and
-136 (``make test-model``). So you can use ``agc_settle + plateau_len`` up to 170 and
-``agc_settle + 2 plateau_len`` up to 200 there, as in the preamble. In the MTF of a packet of two
-or more streams the dominance run comes later, and ``n_r`` came 67 to 92 samples after ``s``
-(``make test-model``), so keep ``agc_settle + plateau_len`` at or below 157 for a new packet
-arriving there.
+``s + 42`` and ``q[n]`` from about ``s + 61`` at 15 dB, so outside the training span the restart
+comes at the end of the restart count. Packets 15 dB stronger than the current one, arriving in
+the MTF of a one-stream packet or in the data, gave ``n_r`` 56 to 74 samples after ``s`` with
+``plateau_len`` 32, and were received with ``agc_settle`` 120 and 136 (``make test-model``). Keep
+``agc_settle + plateau_len`` at or below 170 and ``agc_settle + 2 plateau_len`` at or below 200,
+as in the preamble. In the training span of a packet of two or more streams the dominance run
+ends later, and ``n_r`` came 67 to 108 samples after ``s`` (``make test-model``), so there keep
+``agc_settle + plateau_len`` at or below 141.
 
 Events and o_info
 -----------------

@@ -355,7 +355,7 @@ cells, 63,332 flops).
      - Not run again. Verilator was stopped after 32 minutes at 10.2 GB on an earlier
        netlist without having written its C++
 
-The default-build netlist (1,402,421 cells) was not replayed. Icarus needs about 7.6 GB to
+The default-build netlist (1,402,624 cells) was not replayed. Icarus needs about 7.6 GB to
 build the minimum build, so the default build would need about 15 GB for the build alone, and
 its replay would take more than two hours beside the other work on this 23 GB machine.
 

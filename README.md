@@ -170,8 +170,8 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 495 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
-| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,421 cells, 95 register-file macros), 0 failing ends | `make synth` |
-| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,585 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
+| Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,624 cells, 95 register-file macros), 0 failing ends | `make synth` |
+| Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,845 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,275 of its 741,616 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,585 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. The seeds took 67 and 63 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 20 minutes (1,208 s) and 4,645 s of CPU time from a clean clone with an empty HOME, beside the 2-core run, and the time of each step under Build and test | `bash .ci/run` |
@@ -194,18 +194,18 @@ print. Both builds were synthesized from the present RTL.
 | `oui_det` | min | 107,098 | 13,850.7 | 0 | 721.3 | 721.3 |
 | `oui_chest` | default | 127,302 | 20,417.9 | 12 | 940.2 | 1,044.7 |
 | `oui_chest` | min | 96,278 | 14,701.8 | 8 | 1,037.8 | 1,037.8 |
-| `oui_sync` | default | 81,489 | 11,702.6 | 4 | 911.3 | 911.3 |
-| `oui_sync` | min | 81,427 | 11,701.4 | 4 | 911.3 | 911.3 |
+| `oui_sync` | default | 81,692 | 11,744.3 | 4 | 911.0 | 911.0 |
+| `oui_sync` | min | 81,687 | 11,740.9 | 4 | 911.0 | 911.0 |
 | `oui_fft` | default | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
 | `oui_fft` | min | 63,233 | 10,844.0 | 6 | 1,080.3 | 1,080.3 |
 | `oui_trk` | default | 58,785 | 7,983.1 | 0 | 1,072.1 | 1,072.1 |
-| `oui_trk` | min | 43,621 | 5,893.4 | 0 | 890.7 | 882.9 |
+| `oui_trk` | min | 43,621 | 5,893.4 | 0 | 890.7 | 882.8 |
 | `oui_cfo` | default | 12,980 | 1,557.1 | 0 | 917.1 | 917.1 |
 | `oui_cfo` | min | 12,980 | 1,557.1 | 0 | 917.1 | 917.1 |
 | `oui_ctl` | default | 6,821 | 2,886.4 | 7 | 1,086.3 | 1,338.6 |
 | `oui_ctl` | min | 5,896 | 1,376.1 | 2 | 1,191.2 | 1,345.6 |
-| `oui_rx` | default | 1,402,421 | 194,322.8 | 95 | 671.6 |  |
-| `oui_rx` | min | 741,585 | 102,253.1 | 31 | 721.3 |  |
+| `oui_rx` | default | 1,402,624 | 194,364.6 | 95 | 671.6 |  |
+| `oui_rx` | min | 741,845 | 102,292.6 | 31 | 721.3 |  |
 
 The slack of a unit alone includes its ports, timed with the budget of the SDC, and its slack
 inside `oui_rx` covers its internal and unit-to-unit paths. Before the size reductions below,
@@ -275,8 +275,8 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   pessimism of the cell models on datapath state without reset, so the netlist test (`make
   gate-replay`) starts every flop and word at 0 or 1 instead (`doc/synthesis.rst`).
 - The netlist test ran on the minimum build only, and the default-build netlist was not
-  replayed. Icarus needs about 7.6 GB to build the 741,585 cells of the minimum build, so the
-  1,402,421 cells of the default build would need about 15 GB, above the 13 GB limit of the
+  replayed. Icarus needs about 7.6 GB to build the 741,845 cells of the minimum build, so the
+  1,402,624 cells of the default build would need about 15 GB, above the 13 GB limit of the
   target on this 23 GB machine, and the minimum build's replay already took about an hour
   per seed (`make gate-replay SYNTH_BUILD=min`).
 - `oui_fft`, `oui_sync`, `oui_chest`, `oui_det` and `oui_sqrd` are not routed in detail whole.
