@@ -566,7 +566,10 @@ out.
 Before the MTF this holds when the packet's detection came on a window that holds most of its
 STF. With ``plateau_len`` 0 or 1, a search that resumes inside an STF, for example after a false
 alarm, can detect on a window that holds only a few STF samples, and the rest of the same STF,
-which passes ``q[n]``, can then pre-empt the packet.
+which passes ``q[n]``, can then pre-empt the packet. With ``restart_ratio`` 1 this also happens
+with ``plateau_len`` up to 4. A channel with an echo 32 samples (0.8 us) after the main path,
+6 dB or less below it, cancels part of the STF and makes the packet's later fields repeat at
+lag 32, so they can pass both tests.
 
 ``train[n]`` covers the part of the MTF whose windows can hold such a guard interval. With
 ``p`` the packet sample of ``n`` (``n - p0``, 16 bits, with ``p0`` of the packet's fine
@@ -633,9 +636,12 @@ comes at the end of the restart count. Packets 15 dB stronger than the current o
 the MTF of a one-stream packet or in the data, gave ``n_r`` 56 to 74 samples after ``s`` with
 ``plateau_len`` 32, and were received with ``agc_settle`` 120 and 136 (``make test-model``). Keep
 ``agc_settle + plateau_len`` at or below 170 and ``agc_settle + 2 plateau_len`` at or below 200,
-as in the preamble. In the training span of a packet of two or more streams the dominance run
-ends later, and ``n_r`` came 67 to 108 samples after ``s`` (``make test-model``), so there keep
-``agc_settle + plateau_len`` at or below 141.
+as in the preamble. In the training span the dominance run ends later. There ``n_r`` came 67 to
+108 samples after ``s`` (``make test-model``), and up to 117 in the wider sweep of the design
+review, also for arrivals from packet sample 640 on whose count ends in the span. For a new
+packet arriving from sample 640 to the end of the MTF of a packet of two or more streams, or
+from 640 to 751 in a one-stream packet whose header comes late, keep
+``agc_settle + plateau_len`` at or below 132.
 
 Events and o_info
 -----------------
