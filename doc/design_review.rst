@@ -263,12 +263,14 @@ first wording of the change, built as read, gives a wrong word.
 Review of the restart check
 ---------------------------
 
-Faults of the restart on a stronger packet changed the architecture of ``oui_sync`` twice, and
-with it the trim and slip rules of ``oui_cfo`` and ``oui_ctl``. Each change was read against
-the requirements and the documents alone, with an independent model of the detector and the
-transmit format written from the documents. Rows 24 to 26 and 33 are the faults that led to the
-changes, and the other rows are findings of those readings. Rows 29, 30, 32 and 35 to 38 are
-not fixed in this release and are listed in the known issues.
+Faults of the restart on a stronger packet changed the architecture of ``oui_sync`` three
+times, and with it the trim and slip rules of ``oui_cfo`` and ``oui_ctl``. Each change was read
+against the requirements and the documents alone, with an independent model of the detector and
+the transmit format written from the documents. Rows 24 to 26, 33 and 39 are the faults that led
+to the changes, and the other rows are findings of those readings. The third change was read
+twice, and rows 40 to 42 are findings of the first reading that were fixed before it was
+released. Rows 29, 32 to 35, 37 and 43 to 45 are not fixed in this release and are listed in
+the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -336,10 +338,11 @@ not fixed in this release and are listed in the known issues.
        that the restart count needs ``plateau_len`` samples too. With 64 and 106 the new packet was detected 274 to 279
        samples after it arrived, past the 252 allowed, and ended as a false alarm.
      - Medium
-     - None in this release. The review's model gives about
-       ``agc_settle + 2 plateau_len <= 177`` for a new packet in the MTF or data, where the
-       dominance test delays the restart, which has not been run on the RTL.
-     - Reasoned with a model of the documents, listed in the known issues
+     - The settle rule gives both limits, ``agc_settle + plateau_len <= 170`` and
+       ``agc_settle + 2 plateau_len <= 200``, and row 39 brings the restart in the MTF and data
+       back to the end of the count.
+     - ``restart_settle_*`` and ``restart_settle136_*`` on both builds, the settle sweeps of
+       ``test-model``
    * - 31
      - A packet 8 to 13 dB stronger arriving in the data was held to the data-power reference
        of row 27, 3 dB above an STF, and was taken only on its own long training, too late to
@@ -390,8 +393,10 @@ not fixed in this release and are listed in the known issues.
        packet's own strong samples was 8 to 10, so ``PLATEAU_LEN`` below that lets a packet with
        a weak transmit antenna 0 pre-empt itself.
      - Low
-     - ``PLATEAU_LEN`` of 16 or more is stated as the usable range (``doc/interface.rst``).
-     - Reasoned with a model of the documents, listed in the known issues
+     - Superseded by row 39. The restart no longer relies on ``PLATEAU_LEN`` to hold the
+       packet's own MTF out, and every ``PLATEAU_LEN`` is usable.
+     - ``weak_col0_sweep_*`` on both builds, ``restart_own_plateau*`` of ``test-unit-sync``,
+       the small-plateau case of ``test-model``
    * - 37
      - After a header outcome that ends the packet (invalid, unsupported or time-out) at about
        ``p = 600`` to 751, the search runs on the packet's own MTF. At 20 MHz with 2 or 4
@@ -406,5 +411,76 @@ not fixed in this release and are listed in the known issues.
        settle rule of row 30 allows ``AGC_SETTLE`` 138 with ``PLATEAU_LEN`` 32, and the new
        packet was then detected 272 to 283 samples after its STF, so both were lost.
      - Medium
-     - As row 30.
-     - Reasoned with a model of the documents, listed in the known issues
+     - Row 39 moves the restart in the data and in a one-stream MTF back to the end of the
+       count. In the training span row 43 applies.
+     - ``restart_settle136_*`` on both builds
+   * - 39
+     - The dominance test of row 24 was applied on every sample of the restart count. On a new
+       STF it holds only from about 64 samples after the STF, so a packet 15 dB stronger
+       arriving in a one-stream packet's data with ``AGC_SETTLE`` 120 and ``PLATEAU_LEN`` 32 was
+       taken at ``n_r`` 95 to 106 and lost with the current packet. The packet's own MTF passed
+       the test in runs of up to 10 samples, so ``PLATEAU_LEN`` 8 or less let a four-stream
+       packet with a weak transmit antenna 0 pre-empt itself.
+     - High
+     - The restart count is that of the preamble. The sample that ends it must pass the
+       periodicity test ``|C|^2 / (P Pd) > 3/8``, which holds on a new STF before the count
+       ends, and in the training span of the MTF a dominance run of a fixed length.
+     - ``restart_settle_*``, ``restart_settle136_*`` and ``weak_col0_sweep_*`` on both builds,
+       the restart cases of ``test-model`` and ``test-unit-sync``
+   * - 40
+     - First reading of row 39, with a dominance run of 16 in the span. A 20 MHz packet of three
+       streams, 50 ns Rayleigh, transmit antenna 0 18 dB weak, 45 dB SNR: its own MTF held
+       ``|C|^2 / (P Pd)`` between 0.50 and 0.57 from packet sample 1114 to 1129, so it
+       pre-empted itself at every ``PLATEAU_LEN`` from 1 to 32. Over 600 such packets the
+       longest own run was 16 in one and 13 or more in nine.
+     - High
+     - The run is 32, as long as a guard interval. Over 4,000 such packets at 35 to 60 dB the
+       longest own run was then 18, and no packet pre-empted itself.
+     - Model of the documents, the small-plateau case of ``test-model``, ``weak_col0_sweep_*``
+   * - 41
+     - First reading of row 39, with the span from packet sample 576. A new STF at packet
+       samples 512 to 560 ended its count after 576 and needed the dominance run, so 48 of 240
+       such arrivals at 15 dB came too late for ``AGC_SETTLE`` 136.
+     - Medium
+     - The span starts at 704, 32 samples before the guard interval of MTF symbol 1, the first
+       that repeats the symbol before it. From 576 to 703 the packet's own ratio stayed below
+       0.33 over about 8,100 packets of the review's model.
+     - Model of the documents, ``restart_train_*`` of ``test-unit-sync``
+   * - 42
+     - First reading of row 39, with no test before the MTF. With ``PLATEAU_LEN`` 0 or 1 and
+       ``RESTART_RATIO`` 2, a detection on a half-filled window let the packet's own long
+       training pass the power test (4 of 16,320 checks). An echo at 32 samples, which cancels
+       part of the STF, did the same at ``PLATEAU_LEN`` 16 to 128.
+     - Medium
+     - The periodicity test applies to every restart outside the span, also in the preamble.
+     - Model of the documents, ``test-unit-sync``
+   * - 43
+     - In the training span the dominance run ends at ``n_r`` up to 117 samples after a new STF
+       15 dB stronger, and up to 210 in one four-stream case at 12 dB whose new STF only just
+       exceeds half of the window there. At ``PLATEAU_LEN`` 32 the largest usable
+       ``AGC_SETTLE`` for a new packet arriving from packet sample 640 in a packet of two or
+       more streams is about 100, against 136 elsewhere. A one-stream packet whose header comes
+       at its deadline has the span from 704 to 751.
+     - Medium
+     - None in this release. The limit is stated (``doc/sync.rst``). A dominance run that
+       tolerates a single missed sample might shorten it and has not been tried.
+     - Model of the documents, listed in the known issues
+   * - 44
+     - With ``RESTART_RATIO`` 1 and ``PLATEAU_LEN`` up to 4, or ``PLATEAU_LEN`` 0 or 1 after a
+       search that resumes inside an STF, the detection comes on a window with only part of
+       the STF, and the rest of the same STF passes both tests and pre-empts the packet (1,270
+       of 31,680 checks at ratio 1, none at 2 and 3).
+     - Low
+     - None. The STF is periodic, so the periodicity test cannot hold it out. The cases are
+       stated (``doc/sync.rst``).
+     - Model of the documents and ``test-model``, listed in the known issues
+   * - 45
+     - A channel with an echo 32 samples after the main path, at -0.5 to -0.9 of it, cancels
+       most of the STF, so the reference is low, and makes the header, MTF and data repeat at
+       lag 32. 333 of 3,648 checks at ``RESTART_RATIO`` 3 pre-empted the packet, at every
+       ``PLATEAU_LEN`` up to 255.
+     - Low
+     - None in this release. Such an echo (0.8 us at -6 dB or stronger) lies well outside the
+       delay spreads of the test plan. Requiring the periodicity test on every sample of the
+       count removed it from ``PLATEAU_LEN`` 64 up, at about 20 samples of restart delay.
+     - Model of the documents, listed in the known issues

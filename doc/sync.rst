@@ -558,7 +558,7 @@ repeats the long training and the guard interval of each symbol after the first 
 end of the symbol before it, under the cover of the next row of the P matrix. In lone packets of
 two to four streams with a weak transmit antenna 0, ``|C|^2 / (P Pd)`` stayed below 0.29 from
 the MTF on outside the training span, and inside it reached 0.63 and stayed above 1/2 for at
-most 8 samples in a row (512 packets, ``make test-model``). Runs of up to 16 were found in a
+most 8 samples in a row (512 packets, ``make test-model``). Runs of up to 18 were found in a
 wider sweep of the design review, so the span needs a run of 32, which is as long as a guard
 interval. A restart therefore does not depend on ``plateau_len`` to keep a packet's own fields
 out.
