@@ -315,11 +315,14 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
 - The sorted-QR accuracy is set by the reciprocal square root (about 2^-13.7). On nearly
   rank-deficient channels the weak layers' q and r are mostly rounding, although the LLRs stay
   finite (`doc/sqrd.rst`, Accuracy).
-- A restart loses the new packet if the AGC settle time plus the plateau length exceeds about
-  130 samples for a new packet in the current packet's MTF or data (`doc/sync.rst`), where the
-  dominance test delays the restart. The restart count also needs `PLATEAU_LEN` samples, so a
-  longer plateau counts twice. A model of the documents, not run on the RTL, puts the limit at
-  about `AGC_SETTLE + 2 PLATEAU_LEN <= 177` there (design review rows 30 and 38).
+- In the training span of a packet of two or more streams (packet sample 704 to the end of its
+  MTF, where its own guard intervals repeat at lag 32), a restart needs 32 dominant samples in
+  a row. A new packet 15 dB stronger arriving there, or from packet sample 640 on, is taken up
+  to 108 samples after its STF (`make test-model`), and up to 117 in the design review's model,
+  against at most 78 elsewhere. It is lost with the current packet if `AGC_SETTLE +
+  PLATEAU_LEN` exceeds about 132 there, below the 168 that holds elsewhere at `PLATEAU_LEN`
+  32. The same holds from 704 to 751 in a one-stream packet whose header comes at its deadline
+  (design review row 43).
 - The restart pair tests fail in 6 of 228 runs of a sweep over seeds 4 to 60 of both tests on
   both builds (run by hand), kept in the list as known failures. `restart_mtf_52` (both
   builds): the channel of one first packet has transmit antenna 0 9.6 dB below the mean, so its
@@ -343,20 +346,27 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   detection's fine timing falls in the next packet's STF, its header fails, and the next packet
   is never timed. The RTL and the model agree, and the RTL before the changes of the restart
   check fails the same way. The requirements' back-to-back case, 16 us apart, is not affected.
-- From the current packet's MTF on, a stronger packet must also dominate the detector window
-  (`|C|^2 / (P Pd) > 1/2`). A multi-stream packet whose MTF and data carry much more power than
-  its STF, for example with a weak transmit antenna 0, keeps out a new packet that is stronger
-  than its STF but not than its MTF, and a new packet only a little above the MTF power can be
-  taken too late to be acquired, so both packets are lost. A model of the documents, not run on
-  the RTL, lost both packets in about 4% of arrivals of a packet 9.5 to 12 dB stronger in the
-  MTF or data of balanced two- and four-stream packets, and found no restart in 56 of 76
-  arrivals of a packet 15 dB stronger with antenna 0 12 dB weak (design review rows 33 and 34).
+- A stronger packet must also carry most of the detector window's power (`|C|^2 / (P Pd) >
+  3/8`, and above 1/2 for 32 samples in the training span). A multi-stream packet whose MTF and
+  data carry much more power than its STF, for example with a weak transmit antenna 0, keeps
+  out a new packet that is stronger than its STF but not than its MTF, and a new packet only a
+  little above the MTF power can be taken too late in the training span to be acquired, so both
+  packets are lost. In the design review's model one four-stream arrival 12 dB up was taken 210
+  samples after its STF (rows 33, 34 and 43).
 - The restart's power test counts the current packet's own power in the window, so at
   `RESTART_RATIO` 3 a packet from about 7 dB stronger pre-empts in the STF, LTF and header,
   rather than from 9 dB (design review row 35, model of the documents). `RESTART_RATIO` 0 or 1
-  lets a packet's own long training pre-empt it, so 2 is the lowest usable ratio (row 32), and
-  `PLATEAU_LEN` below about 10 lets a packet with a weak transmit antenna 0 pre-empt itself on
-  its own MTF, so 16 is the lowest usable plateau (row 36).
+  lets a packet's own long training pass the power test, so 2 is the lowest usable ratio
+  (row 32).
+- A packet can still pre-empt itself on its own STF when its detection came on a window that
+  holds only part of the STF: with `PLATEAU_LEN` 0 or 1 after a search that resumes inside the
+  STF (a false alarm on the tail of the packet before, seen in `make test-model` with packets
+  400 samples apart), and with `RESTART_RATIO` 1 and `PLATEAU_LEN` up to 4 (design review row
+  44, model of the documents). The STF is periodic, so the periodicity test cannot hold it out.
+- A channel with an echo 32 samples (0.8 us) after the main path, 6 dB or less below it,
+  cancels most of the STF and makes the packet's later fields repeat at lag 32, so they can
+  pre-empt the packet at any `PLATEAU_LEN` (333 of 3,648 checks in the design review's model,
+  row 45). Such an echo lies far outside the delay spreads of the test plan.
 - After a header outcome that ends a multi-stream packet at about its MTF, the search runs on
   that packet's own MTF and can detect it again, so gain lock rises on a dead packet
   (`release_len_3_min` shows two such false alarms in the minimum build, design review row 37).
