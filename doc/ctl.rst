@@ -283,8 +283,8 @@ end of the deadline cycle, or another end of the packet. A transfer is checked i
 4. ``i_hdr_len`` is 0: header invalid.
 5. Otherwise accepted. Stream count, modulation and length are kept for the packet.
 
-From the cycle after an accepted transfer until the packet ends, ``o_hdr_accepted`` is high
-and ``o_hdr_streams`` holds ``Nss - 1``. ``oui_sync`` ends the training span of its restart check
+From the cycle after an accepted transfer until the packet ends, ``o_hdr_accepted`` is high and
+``o_hdr_streams`` holds ``Nss - 1``. ``oui_sync`` ends the training span of its restart check
 with them (``doc/sync.rst``, Restart on a stronger packet), and the slip rule below uses the
 same state.
 
