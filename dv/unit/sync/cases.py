@@ -19,7 +19,7 @@ HEADER_LATE = 751
 
 # restart and detection samples after the start of the stronger packet, by the part of the
 # current packet whose test decided the restart, kept for the documentation
-PARTS = ("preamble", "MTF and data", "training span")
+PARTS = ("before the span", "training span", "after the span")
 restart_leads = {part: [] for part in PARTS}
 detect_leads = {part: [] for part in PARTS}
 
@@ -93,7 +93,8 @@ def mimo_packet(bw40, rng, streams, n_data):
 
 def power_run(stream, first, p_lo, p_hi, reference):
     """Longest run of samples of the first packet, from packet sample p_lo to p_hi, that pass ok
-    and the power test of the model, which is the restart check without the dominance test."""
+    and the power test of the model, which is the restart check without the periodicity and
+    dominance tests."""
     x = np.array(stream.samples, dtype=np.int64)
     ok, _, _, sums = sync_model.detector(x, stream.settings["det_thr"])
     longest = count = 0
@@ -224,7 +225,7 @@ def restart_preamble(build):
     check(names == ["DET", "TIM", "RESTART", "DET", "TIM", "FINE"],
           "restart_preamble: timing of the first packet, no fine CFO for it, restart (%s)" % names)
     n_r = ends[0] - sync_model.RESTART_DELAY
-    note_leads("preamble", got, second)
+    note_leads("before the span", got, second)
     check(got[0][1] < second["start"] < n_r, "restart_preamble: first detection at %d, restart decided at %d "
           "(%d samples after the stronger packet began)" % (got[0][1], n_r, n_r - second["start"]))
     lock_checks("restart_preamble", ins, got, locks, SETTLE)
@@ -234,8 +235,8 @@ def restart_preamble(build):
 def restart_data(build):
     print("== restart: packet 15 dB stronger in the MTF of a 2-stream 40 MHz packet and in the data of a "
           "20 MHz packet, clipped throughout, header accepted at p = %d" % HEADER_AT, flush=True)
-    for name, bw40, streams, place, part in (("restart_mtf", 1, 2, 700, "training span"),
-                                             ("restart_data", 0, 1, 1400, "MTF and data")):
+    for name, bw40, streams, place, part in (("restart_mtf", 1, 2, 720, "training span"),
+                                             ("restart_data", 0, 1, 1400, "after the span")):
         rng = np.random.default_rng(72)
         air = Air(4200, rng, 10 ** -2.5)
         if streams > 1:
@@ -252,8 +253,8 @@ def restart_data(build):
         tims = [e[2] for e in expect if e[0] == "TIM"]
         ends = [e[1] for e in expect if e[0] == "RESTART"]
         p_r = ends[0] - sync_model.RESTART_DELAY - tims[0] if tims and ends else None
-        check(p_r is not None and p_r >= sync_model.MTF_FIRST and parts[0][1] == part,
-              "%s: the model restarts at packet sample %s by the test of the %s (%s)"
+        check(p_r is not None and p_r >= sync_model.TRAIN_START and parts[0][1] == part,
+              "%s: the model restarts at packet sample %s, %s (%s)"
               % (name, p_r, part, parts[0][1] if parts else None))
         ru.c_model_check(name, stream, bw40, expect)
 
@@ -334,10 +335,48 @@ def restart_own_plateau(build):
         acquired(name, got, first)
 
 
+def restart_echo(build):
+    print("== no restart on a packet's own long training and header behind an echo of -3 dB at 32 samples, "
+          "40 MHz, one stream", flush=True)
+    # The echo cancels most of the short training, so the detection takes a low reference, while
+    # the long training and header arrive about 12 dB stronger and pass ok and the power test. Only
+    # the periodicity test holds the restart back there.
+    rng = np.random.default_rng(0)
+    air = Air(1600, rng, 10 ** -3)
+    tx = preamble.transmit(1, rng, 2)
+    echo = tx.copy()
+    echo[32:] -= 0.7 * tx[:-32]
+    start = 250
+    rx = preamble.propagate(echo, 70e3, rng, start=start, fading=False)
+    end = min(len(air.rx), start + len(rx))
+    air.rx[start:end] += rx[: end - start] * 3
+    first = {"start": start, "p0": start + 384, "cfo": 70e3, "end": start + len(tx)}
+    i_part, q_part = air.adc(300.0)
+    stream = make_stream(rng, 1, i_part, q_part, plan={0: (HEADER_AT, 0)})
+
+    # check the count is met in the long training and header of the model
+    expect = model_events(stream, 1)
+    dets = [e for e in expect if e[0] == "DET"]
+    tims = [e[2] for e in expect if e[0] == "TIM"]
+    longest = power_run(stream, tims[0], 0, sync_model.MTF_FIRST, dets[0][2]) if dets and tims else 0
+    check(longest >= PLATEAU, "restart_echo: ok and the power test hold on %d consecutive samples of the "
+          "packet's own long training and header in the model, plateau_len %d" % (longest, PLATEAU))
+    ru.c_model_check("restart_echo", stream, 1, expect, whole=True)
+
+    result = run_case(build, "restart_echo", stream, 1)
+    if result is None:
+        return
+    ins, got, locks = result
+    names = [e[0] for e in got if e[0] != "COARSE"]
+    check(names == ["DET", "TIM", "FINE"], "restart_echo: the packet is not pre-empted (%s)" % names)
+    acquired("restart_echo", got, first)
+
+
 def restart_settle(build):
     print("== restart in the data and in a one-stream MTF with agc_settle 120 and 136, then the new packet "
           "detected ahead of its LTF", flush=True)
-    for where, bw40, place, seed in (("data", 0, 1400, 83), ("mtf1", 1, 600, 84)):
+    for where, bw40, place, seed, part in (("data", 0, 1400, 83, "after the span"),
+                                           ("mtf1", 1, 600, 84, "before the span")):
         for settle in (120, 136):
             name = "restart_settle_%s_%d" % (where, settle)
             rng = np.random.default_rng(seed)
@@ -351,8 +390,8 @@ def restart_settle(build):
             parts = []
             expect = model_events(stream, bw40, parts)
             ends = [e[1] for e in expect if e[0] == "RESTART"]
-            check(bool(parts) and parts[0][1] == "MTF and data",
-                  "%s: the model restarts by the 3/8 test (%s)" % (name, parts))
+            check(bool(parts) and parts[0][1] == part,
+                  "%s: the model restarts by the 3/8 test %s (%s)" % (name, part, parts))
             if not ends:
                 continue
             n_r = ends[0] - sync_model.RESTART_DELAY
@@ -371,25 +410,27 @@ def restart_settle(build):
             check(len(dets) == 2 and dets[1] <= second["p0"] - 132,
                   "%s: new packet detected at %s, at least 132 samples before its p0 %d"
                   % (name, dets[1] if len(dets) == 2 else None, second["p0"]))
-            note_leads("MTF and data", got, second)
+            note_leads(part, got, second)
             acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
             lock_checks(name, ins, got, locks, settle)
 
 
 def restart_train(build):
-    print("== training span ended by the header: restart decided before, on and after p = 896 in a "
-          "2-stream packet, and on p = %d in a one-stream packet whose header is accepted there"
-          % HEADER_LATE, flush=True)
+    print("== training span from p = 704 to the header: restart decided on p = 703, before, on and after "
+          "p = 896 in a 2-stream packet, on p = 1216 in a 4-stream packet, and on p = %d in a one-stream "
+          "packet whose header is accepted there" % HEADER_LATE, flush=True)
     # Each stronger packet is placed from the model. The restart falls on the wanted packet sample
     # and is decided by the test of the wanted part. On the end cases the count is already met one
-    # sample earlier without a run of 16, so only the end of the training span allows the restart.
-    cases = (("restart_train_before", 2, HEADER_AT, 780, (860, 896), "training span", False),
-             ("restart_train_end", 2, HEADER_AT, 824, (896, 897), "MTF and data", True),
-             ("restart_train_after", 2, HEADER_AT, 829, (897, 930), "MTF and data", False),
-             ("restart_train_late", 1, HEADER_LATE, 678, (751, 752), "MTF and data", True))
+    # sample earlier without a run of 32, so only the end of the training span allows the restart.
+    cases = (("restart_train_open", 2, HEADER_AT, 636, (703, 704), "before the span", False),
+             ("restart_train_before", 2, HEADER_AT, 780, (860, 896), "training span", False),
+             ("restart_train_end", 2, HEADER_AT, 824, (896, 897), "after the span", True),
+             ("restart_train_after", 2, HEADER_AT, 858, (897, 930), "after the span", False),
+             ("restart_train_end4", 4, HEADER_AT, 1145, (1216, 1217), "after the span", True),
+             ("restart_train_late", 1, HEADER_LATE, 683, (751, 752), "after the span", True))
     for name, streams, header_at, guess, wanted, part, held in cases:
         found = None
-        for place in [guess + (d + 1) // 2 * (1 if d % 2 else -1) for d in range(41)]:
+        for place in [guess + (d + 1) // 2 * (1 if d % 2 else -1) for d in range(61)]:
             rng = np.random.default_rng(86)
             air = Air(3400, rng, 10 ** -2.5)
             if streams > 1:
@@ -411,9 +452,9 @@ def restart_train(build):
                     continue
             found = (stream, expect, first, second, parts[0][0] - tims[0])
             break
-        check(found is not None, "%s: the model restarts by the test of the %s on packet samples %d to %d%s"
+        check(found is not None, "%s: the model restarts %s on packet samples %d to %d%s"
               % (name, part, wanted[0], wanted[1] - 1,
-                 ", with the count met and no run of 16 one sample earlier" if held else ""))
+                 ", with the count met and no run of 32 one sample earlier" if held else ""))
         if found is None:
             continue
         stream, expect, first, second, p_r = found
@@ -434,38 +475,47 @@ def restart_train(build):
         lock_checks(name, ins, got, locks, SETTLE)
 
 
-def restart_run16(build):
-    print("== restart decided by the sixteenth dominant sample in the MTF of a 2-stream packet, "
+def restart_run32(build):
+    print("== restart decided by the 32nd dominant sample in the training span of a 2-stream packet, "
           "plateau_len 1", flush=True)
     # With plateau_len 1 the restart count is met long before the run, so the run alone places the
-    # restart. The model must show the sample before it with a run of exactly 15, which a limit of
-    # 15 would have taken.
-    rng = np.random.default_rng(87)
-    air = Air(3400, rng, 10 ** -2.5)
-    first = air.add_mimo(1, 250, -40e3, 0.0, 2, 10, 0.0, taps=2)
-    second = air.add(1, first["p0"] + 640, 90e3, 15.0, 1, 2)
-    i_part, q_part = air.adc(250.0)
-    stream = make_stream(rng, 1, i_part, q_part, plan={0: (HEADER_AT, 1)}, plateau=1)
-    parts = []
-    expect = model_events(stream, 1, parts)
-    dets = [e for e in expect if e[0] == "DET"]
-    runs = dominance_runs(stream, dets[0][1], dets[0][2]) if dets else {}
-    n_r = parts[0][0] if parts else None
-    check(n_r is not None and parts[0][1] == "training span" and runs.get(n_r) == (16, True) and
-          runs.get(n_r - 1) == (15, True),
-          "restart_run16: the model restarts at %s in the training span, where the run reaches 16, with a run "
-          "of 15 and the count met on the sample before (%s, %s)"
+    # restart. The stronger packet starts inside the span, where the periodicity test cannot act.
+    # The model must show a run of exactly 31 on the sample before, which a limit of 31 would take.
+    found = None
+    for place in range(760, 800, 4):
+        rng = np.random.default_rng(87)
+        air = Air(3400, rng, 10 ** -2.5)
+        first = air.add_mimo(1, 250, -40e3, 0.0, 2, 10, 0.0, taps=2)
+        second = air.add(1, first["p0"] + place, 90e3, 15.0, 1, 2)
+        i_part, q_part = air.adc(250.0)
+        stream = make_stream(rng, 1, i_part, q_part, plan={0: (HEADER_AT, 1)}, plateau=1)
+        parts = []
+        expect = model_events(stream, 1, parts)
+        dets = [e for e in expect if e[0] == "DET"]
+        runs = dominance_runs(stream, dets[0][1], dets[0][2]) if dets else {}
+        n_r = parts[0][0] if parts else None
+        if (n_r is not None and parts[0][1] == "training span" and runs.get(n_r) == (32, True) and
+                runs.get(n_r - 1) == (31, True)):
+            found = (stream, expect, second)
+            break
+    check(found is not None,
+          "restart_run32: the model restarts in the training span where the run reaches 32, with a run of 31 "
+          "and the count met on the sample before (restart at %s, runs %s and %s)"
           % (n_r, runs.get(n_r), runs.get(n_r - 1) if n_r else None))
-    ru.c_model_check("restart_run16", stream, 1, expect)
+    if found is None:
+        return
+    stream, expect, second = found
+    print("INFO restart_run32: stronger packet at p = %d, restart decided on sample %d" % (place, n_r))
+    ru.c_model_check("restart_run32", stream, 1, expect)
 
-    result = run_case(build, "restart_run16", stream, 1)
+    result = run_case(build, "restart_run32", stream, 1)
     if result is None:
         return
     ins, got, locks = result
     names = [e[0] for e in got if e[0] != "COARSE"]
-    check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"], "restart_run16: events %s" % names)
+    check(names == ["DET", "TIM", "FINE", "RESTART", "DET", "TIM", "FINE"], "restart_run32: events %s" % names)
     note_leads("training span", got, second)
-    acquired("restart_run16: second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
+    acquired("restart_run32: second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
 
 
 def dominance_runs(stream, n_d, reference):
@@ -486,8 +536,8 @@ def restart_wrap(build):
     print("== restart judged with the 3/8 test 2^16 samples after the MTF of a 4-stream 40 MHz "
           "packet", flush=True)
     # The stronger packet starts 100 samples past the wrap of the packet sample, where p modulo
-    # 2^16 is before the MTF again. The MTF latch is entered once per packet, so a step whose STF
-    # matches the data power must still fail the periodicity test, and a 15 dB step must pass it.
+    # 2^16 lies before the training span again. A step whose STF matches the data power must fail
+    # the periodicity test there, and a 15 dB step must pass it.
     wrap = 1 << 16
     place = wrap + 100
     start = 250
@@ -524,15 +574,15 @@ def restart_wrap(build):
         ends = [e[1] for e in expect if e[0] == "RESTART"]
         p_r = ends[0] - sync_model.RESTART_DELAY - tims[0] if tims and ends else None
         if restart:
-            check(p_r is not None and wrap <= p_r < wrap + sync_model.MTF_FIRST and parts[0][1] == "MTF and data",
+            check(p_r is not None and wrap <= p_r < wrap + sync_model.TRAIN_START and parts[0][1] == "after the span",
                   "%s: the model restarts at packet sample %s, %s modulo 2^16, by the 3/8 test"
                   % (name, p_r, None if p_r is None else p_r % wrap))
         else:
-            longest = power_run(stream, tims[0], wrap, wrap + sync_model.MTF_FIRST, dets[0][2]) \
+            longest = power_run(stream, tims[0], wrap, wrap + sync_model.TRAIN_START, dets[0][2]) \
                 if dets and tims else 0
             check(p_r is None and longest >= PLATEAU,
                   "%s: the model does not restart, while ok and the power test hold on %d consecutive "
-                  "samples before p = 576 modulo 2^16" % (name, longest))
+                  "samples before p = 704 modulo 2^16" % (name, longest))
 
         # run the whole stream against the model, counting samples past the wrap
         result = ru.simulate(build, name, stream)
@@ -549,7 +599,7 @@ def restart_wrap(build):
         acquired(name + ": first", got, first)
         if not restart:
             continue
-        note_leads(parts[0][1] if parts else "MTF and data", got, second)
+        note_leads(parts[0][1] if parts else "after the span", got, second)
         acquired(name + ": second", got, second, tol_hz=3 * ru.TONE_HZ * 0.01)
         counted = [dict(s, idx=k) for k, s in enumerate(ins)]
         lock_checks(name, counted, got, [e for e in raw if e[0] == "LOCK"], SETTLE)
@@ -598,7 +648,7 @@ def restart_arm(build):
 
     # arm around the end sample and check each outcome
     n_e = ends[0]
-    note_leads("preamble", expect, second)
+    note_leads("before the span", expect, second)
     cases = (("arm_with_end_strobe", (), (n_e,), False), ("arm_before_end", (n_e,), (), False),
              ("arm_before_decision", (n_e - 3,), (), False), ("arm_in_settle", (n_e + 1,), (), True))
     for name, arms, strobe_arms, restart in cases:
@@ -751,15 +801,15 @@ def false_alarm_load(build):
 def false_alarm_restart(build):
     print("== restart after a first hit that dooms the packet, decided before, on and after n_d + 65",
           flush=True)
-    # A packet 3 dB above the long training of a late-detected one, with restart ratio 0, is
+    # A packet 6 dB above the long training of a late-detected one, with restart ratio 0, is
     # placed so that the restart follows the first hit at n_d + 60. The model decides whether
     # the coarse load is made, and the RTL is compared with it in full.
-    cases = (("fa_restart_before", 55, 61), ("fa_restart_release", 56, 65), ("fa_restart_late", 58, 67))
+    cases = (("fa_restart_before", 54, 61), ("fa_restart_release", 55, 65), ("fa_restart_late", 58, 67))
     spacings = (("min", dict(gap_max=10)), ("jitter", dict(gap_max=19, junk=0.02)),
                 ("slow", dict(gap_min=40, gap_max=40)))
     bw40, stf_len, cfo, seed = 1, 63, 100e3, 0
     for name, offset, restart_lead in cases:
-        i_part, q_part = short_stf(bw40, stf_len, cfo, seed, strong_offset=offset, strong_db=3.0)
+        i_part, q_part = short_stf(bw40, stf_len, cfo, seed, strong_offset=offset, strong_db=6.0)
         probe = make_stream(np.random.default_rng(seed), bw40, i_part, q_part, ratio=0)
         config = dict(probe.settings)
         config.pop("bw40")
@@ -1026,9 +1076,10 @@ def run_all(build):
     restart_data(build)
     restart_own_mtf(build)
     restart_own_plateau(build)
+    restart_echo(build)
     restart_settle(build)
     restart_train(build)
-    restart_run16(build)
+    restart_run32(build)
     restart_wrap(build)
     restart_ratio(build)
     restart_arm(build)
@@ -1041,9 +1092,8 @@ def run_all(build):
     fine_cfo_wrap(build)
     for where, leads in restart_leads.items():
         if leads:
-            print("INFO restart decided %d to %d samples after the stronger packet began, by the test of "
-                  "the %s (%d runs)" % (min(leads), max(leads), where, len(leads)))
+            print("INFO restart %s: decided %d to %d samples after the stronger packet began (%d runs)"
+                  % (where, min(leads), max(leads), len(leads)))
         if detect_leads[where]:
-            print("INFO stronger packet detected %d to %d samples after it began, restart by the test of the "
-                  "%s (%d runs)" % (min(detect_leads[where]), max(detect_leads[where]), where,
-                                    len(detect_leads[where])))
+            print("INFO restart %s: stronger packet detected %d to %d samples after it began (%d runs)"
+                  % (where, min(detect_leads[where]), max(detect_leads[where]), len(detect_leads[where])))

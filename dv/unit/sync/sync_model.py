@@ -16,9 +16,10 @@ CANCEL_HIT = 60
 RESTORE_RESTART = 65
 MTF_FIRST = 576
 MTF_SYMBOL = 160
+TRAIN_START = MTF_FIRST + MTF_SYMBOL - 32
 PERIODIC_THR = 0x6000
 DOMINANT_THR = 0x8000
-DOMINANT_RUN = 16
+DOMINANT_RUN = 32
 
 
 def sign_tables():
@@ -77,7 +78,7 @@ def detector(x, det_thr):
 
 
 def train_end(streams):
-    """First packet sample after the MTF of a packet with streams = Nss - 1."""
+    """Packet sample that ends the training span of a packet with streams = Nss - 1."""
     if streams == 0:
         return 0
     return MTF_FIRST + MTF_SYMBOL * (2 if streams == 1 else 4)
@@ -130,7 +131,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
     rearm_at = restart_at = settle_end = None
     n_d = n_o = p0 = None
     reference = None
-    mtf = train = False
+    train = False
     coarse = fine_total = None
     coarse_cancel = False
     peak = None
@@ -193,7 +194,7 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
             coarse = fine_total = None
             coarse_cancel = False
             strong_count = dominant_run = 0
-            reference, mtf, train = sums[n][2], False, False
+            reference, train = sums[n][2], False
             f_sum = [0, 0]
             events.append(("DET", n, sums[n][2]))
             continue
@@ -210,10 +211,10 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         if n_o is None and n > n_d and not ok[n]:
             n_o = n
 
-        # follow the MTF and the end of its training span
+        # open the training span once per packet and close it by the header
         p = (n - p0) & 0xFFFF if p0 is not None else None
-        if p0 is not None and not mtf and n - p0 == MTF_FIRST:
-            mtf = train = True
+        if p0 is not None and n - p0 == TRAIN_START:
+            train = True
         if train and accepted[0] and p >= train_end(accepted[1]):
             train = False
 
@@ -223,12 +224,12 @@ def run(samples, bw40, det_thr=0x1800, plateau=32, enable=1, ratio=3, settle=64,
         dominant_run = min(dominant_run + 1, DOMINANT_RUN) if strong and dominant[n] else 0
 
         # decide the restart by the test of the part of the packet
-        if not mtf:
-            part, passed = "preamble", True
-        elif train:
+        if train:
             part, passed = "training span", dominant_run >= DOMINANT_RUN
+        elif p0 is None or n - p0 < TRAIN_START:
+            part, passed = "before the span", periodic[n]
         else:
-            part, passed = "MTF and data", periodic[n]
+            part, passed = "after the span", periodic[n]
         if strong_count >= max(plateau, 1) and passed:
             state, restart_at = "restart", n + RESTART_DELAY
             if parts is not None:
