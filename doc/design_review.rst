@@ -436,7 +436,8 @@ the known issues.
      - High
      - The run is 32, as long as a guard interval. Over 4,000 such packets at 35 to 60 dB the
        longest own run was then 18, and no packet pre-empted itself.
-     - Model of the documents, the small-plateau case of ``test-model``, ``weak_col0_sweep_*``
+     - Model of the documents, the small-plateau case of ``test-model``, ``weak_col0_sweep_*``,
+       ``restart_run32`` of ``test-unit-sync``
    * - 41
      - First reading of row 39, with the span from packet sample 576. A new STF at packet
        samples 512 to 560 ended its count after 576 and needed the dominance run, so 48 of 240
@@ -453,7 +454,7 @@ the known issues.
        part of the STF, did the same at ``PLATEAU_LEN`` 16 to 128.
      - Medium
      - The periodicity test applies to every restart outside the span, also in the preamble.
-     - Model of the documents, ``test-unit-sync``
+     - Model of the documents, ``restart_echo`` of ``test-unit-sync``
    * - 43
      - In the training span the dominance run ends at ``n_r`` up to 117 samples after a new STF
        15 dB stronger, and up to 210 in one four-stream case at 12 dB whose new STF only just
