@@ -322,7 +322,8 @@ the known issues.
      - Read literally, a rule tied to packet sample ``p`` recurs every 2^16 samples in a long
        packet.
      - Low
-     - The MTF latch rises once per packet and holds until the packet ends.
+     - The start of the training span is latched once per packet and holds until the packet
+       ends.
      - ``restart_wrap_weak`` and ``restart_wrap_strong`` of ``test-unit-sync``
    * - 29
      - ``AGC_SETTLE`` 0, ``PLATEAU_LEN`` 0 and a stale header return whose tag has wrapped to

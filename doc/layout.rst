@@ -61,7 +61,7 @@ from the global routing guides.
        the squares
    * - ``oui_sync``
      - ``oui_sync_seq``
-     - The sequencer with the restart check and the MTF latch
+     - The sequencer with the restart check and its training span
    * - ``oui_sqrd``
      - ``oui_sqrd_store`` (default build), placed and routed globally only
      - Holds the worst path of ``oui_sqrd`` in the default build, from the tone port into the
@@ -259,17 +259,17 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 3.1
    * - ``oui_sync_seq``
      - min
-     - 3,457
+     - 3,552
      - 0
-     - 1,003
-     - 1,184.0
-     - 19.0
-     - 1,426.4
-     - 7.8
+     - 1,025
+     - 1,244.4
+     - 24.1
+     - 1,422.8
+     - 9.6
      - 0
      - 0
-     - 7
-     - 1.8
+     - 14
+     - 2.2
    * - ``oui_chest_noise``
      - min
      - 18,133
@@ -530,7 +530,7 @@ path of each unit in ``make synth`` and the block laid out for it.
      - ``oui_fft_twiddle`` (``STAGE`` 6), every goal met
    * - ``oui_sync``
      - Slot select into the complex product of ``oui_sync_acorr``
-     - 911.3
+     - 911.0
      - ``oui_sync_acorr``, every goal met
    * - ``oui_chest``
      - Rotation angle of ``oui_chest_cordic`` into the products of ``oui_chest_update``

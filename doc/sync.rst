@@ -732,24 +732,26 @@ bit-exact with the model.
      - 81
      - Antenna sums restarted at the first slot. An X kept at a restart would enter the
        running window sums and stay there
-   * - ``enough_r``, ``enough_square_r``, ``enough_compare_r``, ``ok_r``, ``dominant_r``
+   * - ``enough_r``, ``enough_square_r``, ``enough_compare_r``, ``ok_r``, ``periodic_r``,
+       ``dominant_r``
      - ``oui_sync_acorr``
-     - 5
-     - Power check, threshold result and dominance test read by the detection and the restart
-   * - ``check_ok_r``, ``check_dominant_r``, ``check_mtf_r``, ``check_power_r``,
-       ``check_plateau_r``, ``check_index_r``
+     - 6
+     - Power check, threshold result, periodicity and dominance tests read by the detection
+       and the restart
+   * - ``check_ok_r``, ``check_periodic_r``, ``check_dominant_r``, ``check_span_r``,
+       ``check_train_r``, ``check_power_r``, ``check_plateau_r``, ``check_index_r``
      - ``oui_sync_seq``
-     - 49
+     - 51
      - Restart check, read one cycle after the detector result
    * - ``reference_r``
      - ``oui_sync_seq``
      - 22
      - Restart reference, compared with the window power of every checked sample
-   * - ``mtf_wait_r``, ``mtf_r``, ``mtf_mark_r``
+   * - ``span_wait_r``, ``span_r``, ``span_mark_r``, ``train_done_r``, ``train_mark_r``
      - ``oui_sync_seq``
-     - 4
-     - MTF latch and the MTF marks of the last two samples, which decide the samples that
-       need the dominance test
+     - 7
+     - Start and end of the training span and the marks of the last two samples, which decide
+       the samples that need the dominance run
    * - ``det_index_r``, ``open_index_r``, ``p0_r``, ``rearm_index_r``, ``restart_index_r``,
        ``settle_index_r``
      - ``oui_sync_seq``

@@ -232,7 +232,7 @@ does not fit this machine. Slack is in ps at 2,500 ps.
 | `oui_trk` | whole unit | min | 39,676 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
 | `oui_fft_bf` (`STAGE` 2) | `oui_fft` | default | 12,809 | 1,218.6 | 47.1 | 1,602.9 | 33.4 | 0 | 0 | 121, 5.0 | `make pnr-oui_fft_bf` |
 | `oui_sync_fcfo` | `oui_sync` | min | 7,729 | 628.8 | 38.7 | 1,556.7 | 21.6 | 0 | 0 | 35, 3.1 | `make pnr-oui_sync_fcfo` |
-| `oui_sync_seq` | `oui_sync` (restart check and MTF latch) | min | 3,457 | 1,184.0 | 19.0 | 1,426.4 | 7.8 | 0 | 0 | 7, 1.8 | `make pnr-oui_sync_seq` |
+| `oui_sync_seq` | `oui_sync` (restart check and training span) | min | 3,552 | 1,244.4 | 24.1 | 1,422.8 | 9.6 | 0 | 0 | 14, 2.2 | `make pnr-oui_sync_seq` |
 | `oui_chest_noise` | `oui_chest` | min | 18,133 | 524.4 | 35.6 | 1,256.7 | 14.8 | 0 | 0 | 62, 5.9 | `make pnr-oui_chest_noise` |
 | `oui_det_rotate` | `oui_det` | min | 9,249 | 564.6 | 42.8 | 1,302.3 | 8.1 | 0 | 0 | 95, 6.1 | `make pnr-oui_det_rotate` |
 | `oui_sqrd_cmul` (23x18) | `oui_sqrd` | min | 11,608 | 546.1 | 65.4 | 1,297.5 | 13.4 | 0 | 0 | 43, 4.1 | `make pnr-oui_sqrd_cmul` |
