@@ -324,7 +324,9 @@ the known issues.
      - Low
      - The start of the training span is latched once per packet and holds until the packet
        ends.
-     - ``restart_wrap_weak`` and ``restart_wrap_strong`` of ``test-unit-sync``
+     - The assertions ``a_span_start`` and ``a_span_once``. The restart of
+       ``restart_wrap_strong`` of ``test-unit-sync`` now comes before the span, so that case
+       no longer reaches it after the wrap
    * - 29
      - ``AGC_SETTLE`` 0, ``PLATEAU_LEN`` 0 and a stale header return whose tag has wrapped to
        the new packet's tag in the first cycle of its wait. That header is accepted at about
