@@ -155,7 +155,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Last LLR of a symbol after its last sample, TREADY high | 1,200 cycles at most | 995 (4 streams, 64-QAM, 40 MHz, 0.4 us GI), 657 in the minimum build, the same on every seed and case of `make qr-margin` | `make test` (`latency`), `make qr-margin QR_MARGIN_SEEDS=100` |
-| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare at worst (4 streams, 40 MHz, 0.4 us GI, smoothing on), 620 in the minimum build, over seeds 7001 to 7100 of each case (stream counts, bandwidths, guard intervals, smoothing, CFO and SFO, delay spread, a header on its deadline), each packet's data-pass QR paired with its own first data tone by tag, measured before the changes of the restart check, which do not touch the QR path. On the present RTL all 800 flat-channel runs of seeds 7001 to 7400 pass with the same worst margins (86 and 624 cycles) and latencies (995 and 657 cycles), none of them pre-empted by its own training | `make qr-margin QR_MARGIN_SEEDS=100`, `make qr-margin QR_MARGIN_FIRST=7001 QR_MARGIN_SEEDS=400 QR_MARGIN_ONLY='^qr_flat$'`, one seed in `make test` (`qr_deadline`) |
+| Sorted QR done before the first data symbol leaves the FFT | before | 86 cycles to spare at worst (4 streams, 40 MHz, 0.4 us GI, smoothing on), 620 in the minimum build, over seeds 7001 to 7100 of each case (stream counts, bandwidths, guard intervals, smoothing, CFO and SFO, delay spread, a header on its deadline), each packet's data-pass QR paired with its own first data tone by tag, measured before the changes of the restart check, which do not touch the QR path. On the RTL before the last change of the restart check, all 800 flat-channel runs of seeds 7001 to 7400 passed with the same worst margins (86 and 624 cycles) and latencies (995 and 657 cycles), none of them pre-empted by its own training. They were not run again on the present RTL | `make qr-margin QR_MARGIN_SEEDS=100`, `make qr-margin QR_MARGIN_FIRST=7001 QR_MARGIN_SEEDS=400 QR_MARGIN_ONLY='^qr_flat$'`, one seed in `make test` (`qr_deadline`) |
 | No stall and no loss under backpressure within the buffer | no loss | 0 beats lost and every beat bit-exact, 6,912 beats compared, with TREADY low in 33,802 cycles (2,080 beats and 20,062 cycles in the minimum build) | `make test` (`bp_buffer`) |
 | Decoder budget, last header LLR to the header deadline | about 1,000 cycles | 1,092 cycles, 1,156 in the minimum build | `make test` (`latency`) |
 | Post-detection SNR per stream on the RTL against the NumPy model, 200 packets at 30 dB | within 0.5 dB | 0.06 dB worst mean gap over 1 to 4 streams (error energy read over APB, rule in `doc/interface.rst`), every LLR and `ERR_ENERGY` read checked against the model | `make accuracy-rtl` |
@@ -165,7 +165,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Detection at 3 dB SNR | 99% | 1,000 of 1,000 at a received SNR of 3 dB | `make test` (`test-unit-sync-stats`) |
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
-| Top-level list, both builds | every run passes | 357 of 363 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 43 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`). The other 6 are listed known failures of the restart pair tests at seeds found by a sweep (known issues) | `make test` |
+| Top-level list, both builds | every run passes | 378 of 384 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 70 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_settle*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`). The other 6 are listed known failures of the restart pair tests at seeds found by a sweep (known issues) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 25 minutes with two jobs, testbench builds included, beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 495 s at 8 jobs | `make mutants` |
