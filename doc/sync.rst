@@ -590,8 +590,9 @@ with a phase set by the two CFOs, and in the LTF, header and data the current pa
 ``2 R``. At ``restart_ratio`` 3 a new packet from about 7 dB up passes the power test in every
 field. It must also carry most of the window power. With the new STF ``k`` times as strong as
 the current packet's own field in the window, ``|C|^2 / (P Pd)`` approaches ``(k / (k + 1))^2``,
-which exceeds 3/8 for ``k`` above 1.6 and 1/2 for ``k`` above 2.4. A multi-stream packet whose MTF or data carries much more power than its STF can therefore
-keep out a packet that is stronger than its STF but not than its MTF and data.
+which exceeds 3/8 for ``k`` above 1.6 and 1/2 for ``k`` above 2.4. A multi-stream packet whose
+MTF or data carries much more power than its STF can therefore keep out a packet that is
+stronger than its STF but not than its MTF and data.
 
 A sample reached by ``i_arm`` (see below) or any later one is not checked, and neither is a
 sample after a false alarm at ``n_f``.
