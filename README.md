@@ -166,7 +166,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | False alarms on noise only | 1 per 10,000 symbols at most | 0 in 31,500 symbols (95% upper bound 0.95 per 10,000) | `make test` (`test-unit-sync-stats`) |
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
 | Top-level list, both builds | every run passes | 378 of 384 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 70 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_settle*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`). The other 6 are listed known failures of the restart pair tests at seeds found by a sweep (known issues) | `make test` |
-| Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs pass on the present RTL (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). About 25 minutes with two jobs, testbench builds included, beside CI, layouts and gate-level runs | `make regress REGRESS_JOBS=2` |
+| Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs passed on the RTL before the last change of the restart check (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). On the present RTL the run was stopped for time after the first 62 runs, which all passed | `make regress REGRESS_JOBS=2` |
 | Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 495 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
@@ -340,7 +340,8 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   with every other packet muted gave the same detection. The requirement's false-alarm figure
   counts noise-only symbols and does not cover this case. In all of these runs the RTL and the
   model agree.
-- `make regress` loses one packet in 400 runs (`regress_5170@default`, a listed known failure).
+- `make regress` lost one packet in 400 runs on the RTL before the last change of the restart
+  check (`regress_5170@default`, a listed known failure).
   The detector finds a packet 38 samples after the end of a four-stream packet and about 100
   samples before the STF of the next one, which follows 138 samples (3.5 us) later. That
   detection's fine timing falls in the next packet's STF, its header fails, and the next packet
