@@ -215,8 +215,8 @@ that drops symbols fails on the netlist.
 
 ``make gate-reset`` first cuts the netlist to the logic that the control outputs read. Yosys
 flattens it, takes the port status from every other output and removes each cell that no
-control output reads. Nothing removed can change a control output, and the cut keeps 727,275
-of the 741,616 cells and instances of the minimum build. Icarus Verilog then simulates the cut
+control output reads. Nothing removed can change a control output, and the cut keeps 727,580
+of the 741,876 cells and instances of the minimum build. Icarus Verilog then simulates the cut
 netlist with ``dv/gate/oui_gate_reset_tb.sv`` and the platform's own ``*RVT*.v`` cell models.
 Every flop and macro word starts unknown. The bench holds ``i_rst_n`` low for 16 cycles with every
 input driven and the stream and APB idle, and checks in the last reset cycle and for 64 cycles
@@ -340,9 +340,9 @@ cells, 63,332 flops).
        68 s and 54 s at 7.6 GB, and the two runs 4,034 s and 3,760 s at 2.8 GB each, beside CI
        runs, layouts and a regression
    * - ``make gate-reset SYNTH_BUILD=min``
-     - Pass. The cut kept 727,275 of the 741,616 cells and instances and took 171 s and 7.7 GB,
-       and the Icarus build 68 s and 7.7 GB. Every control output is known in the last reset
-       cycle and for 64 cycles after it
+     - Pass. The cut kept 727,580 of the 741,876 cells and instances and took 395 s and 7.7 GB,
+       and the Icarus build 185 s and 7.7 GB, beside other work. Every control output is known
+       in the last reset cycle and for 64 cycles after it
    * - ``make gate-replay-x SYNTH_BUILD=min``
      - Not run on this netlist. On an earlier netlist with the same FFT RTL, the first LLR
        beats carried unknown data (below) while every control output stayed known, and the

@@ -172,7 +172,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,624 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,845 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
-| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist cut to the 727,275 of its 741,616 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
+| Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist of the present RTL cut to the 727,580 of its 741,876 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
 | Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,585 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. The seeds took 67 and 63 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
 | `.ci/run` on this machine (8 cores) | about half an hour | 20 minutes (1,208 s) and 4,645 s of CPU time from a clean clone with an empty HOME, beside the 2-core run, and the time of each step under Build and test | `bash .ci/run` |
 | `.ci/run` on two cores | under the 120-minute limit of CI | 41 minutes (2,470 s) and 4,571 s of CPU time from a clean clone with an empty HOME, pinned to two cores that the 8-core run shared | `taskset -c 6,7 bash .ci/run` |
