@@ -168,17 +168,17 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - Peak GB
    * - ``oui_ctl``
      - default
-     - 8,505
+     - 8,630
      - 7
-     - 7,124
-     - 1,242.5
-     - 46.0
-     - 1,643.0
-     - 19.8
+     - 7,115
+     - 1,259.9
+     - 45.7
+     - 1,648.3
+     - 10.9
      - 0
      - 0
-     - 31
-     - 3.9
+     - 56
+     - 4.6
    * - ``oui_cfo``
      - default
      - 12,355

@@ -167,7 +167,7 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | MRC and 64-in-128 mapping against the model | bit for bit | every beat of `mrc_20`, `mrc_40` and `one_stream_*` | `make test` |
 | Top-level list, both builds | every run passes | 378 of 384 runs pass, among them 95 runs of the release fault hunt (`release_*`) and 70 runs of the restart check (`restart_mtf_*`, `restart_data_*`, `restart_settle*`, `restart_in_mtf*`, `restart_in_data0*`, `restart_trim_*`, `weak_col0_*`, `hunt_restart_train_*`). The other 6 are listed known failures of the restart pair tests at seeds found by a sweep (known issues) | `make test` |
 | Constrained-random regression, 200 seeds on both builds | every beat bit-exact, every packet that nothing overlaps complete | 399 of 400 runs passed on the RTL before the last change of the restart check (seeds 5001 to 5200, 25% of the packets overlap the one before), every beat bit-exact in all 400. `regress_5170@default` loses a packet that follows another by 3.5 us, listed with its signature (known issues). On the present RTL the run was stopped for time after the first 62 runs, which all passed | `make regress REGRESS_JOBS=2` |
-| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.6% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
+| Line, branch and cover-point coverage of the RTL | 90%, every bin hit or waived | 99.2% of lines, 96.5% of branches (default build), 212 of 212 cover-point bins and cover properties hit, none waived | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | killed, at most two waived | 27 of 30 rows killed, row 20 proved equivalent with eqy (`dv/mutants/eqy/m20.eqy`), rows 28 and 31 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), in 495 s at 8 jobs | `make mutants` |
 | Formal proofs (FIFO, LLR buffer, tone buffer, credit counter) | proved | 82 proofs of 40 assertions over 7 proof tasks, all unbounded (k-induction or PDR), 7 cover properties reached, and 29 assertions passing in simulation in 4 Verilator benches | `make formal` |
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,624 cells, 95 register-file macros), 0 failing ends | `make synth` |
@@ -227,7 +227,7 @@ does not fit this machine. Slack is in ps at 2,500 ps.
 
 | Run | Stands for | Build | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes, peak GB | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `oui_ctl` | whole unit | default | 8,505 | 1,242.5 | 46.0 | 1,643.0 | 19.8 | 0 | 0 | 31, 3.9 | `make pnr-oui_ctl` |
+| `oui_ctl` | whole unit | default | 8,630 | 1,259.9 | 45.7 | 1,648.3 | 10.9 | 0 | 0 | 56, 4.6 | `make pnr-oui_ctl` |
 | `oui_cfo` | whole unit | default | 12,355 | 670.2 | 43.4 | 1,359.6 | 11.9 | 0 | 0 | 46, 4.4 | `make pnr-oui_cfo` |
 | `oui_trk` | whole unit | min | 39,676 | 781.1 | 61.9 | 1,605.0 | 28.1 | 0 | 0 | 101, 11.8 | `make pnr-oui_trk` |
 | `oui_fft_bf` (`STAGE` 2) | `oui_fft` | default | 12,809 | 1,218.6 | 47.1 | 1,602.9 | 33.4 | 0 | 0 | 121, 5.0 | `make pnr-oui_fft_bf` |
