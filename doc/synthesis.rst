@@ -324,8 +324,9 @@ No netlist is committed. These variables control the gate-level targets:
    * - ``GATE_RANDOM_SEEDS``
      - Seeds of ``make gate-replay``, ``1 2`` by default
 
-The last runs gave these results on the minimum-build netlist of the present RTL (741,585
-cells, 63,332 flops).
+The last runs gave these results on the minimum-build netlist of the present RTL (741,845
+cells), except the replay, whose last complete run was on the netlist before the last change of
+the restart check (741,585 cells, 63,332 flops).
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +339,9 @@ cells, 63,332 flops).
        4 blocks equal to the model's, with no unknown on a control output from the last reset
        cycle on, the 4 APB reads known and no unknown between the units. The Icarus builds took
        68 s and 54 s at 7.6 GB, and the two runs 4,034 s and 3,760 s at 2.8 GB each, beside CI
-       runs, layouts and a regression
+       runs, layouts and a regression. That was the netlist before the last change of the
+       restart check. On the present netlist the seeds were stopped for time at cycles 14,000
+       and 15,000, with no difference and no unknown so far and 52 of 208 beats given by seed 2
    * - ``make gate-reset SYNTH_BUILD=min``
      - Pass. The cut kept 727,580 of the 741,876 cells and instances and took 395 s and 7.7 GB,
        and the Icarus build 185 s and 7.7 GB, beside other work. Every control output is known

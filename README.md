@@ -7,8 +7,8 @@ streams of BPSK to 64-QAM, on an AXI4-Stream port. The waveform keeps 802.11n nu
 128-point grid, with this project's own training sequences and header.
 
 This tree is release 1.0. Every feature of the requirements is built, the minimum-build
-netlist passes its top-level test and the reset check, and no data corruption or hang is
-known. The known issues list the misses and limits, among them the packets that a restart on
+netlist passes the reset check, its top-level test passed on the netlist before the last change
+of the restart check, and no data corruption or hang is known. The known issues list the misses and limits, among them the packets that a restart on
 a stronger packet cannot take, and one packet lost 3.5 us after the end of another in the
 random regression.
 
@@ -110,7 +110,11 @@ The table gives the run time of each step of `.ci/run`, measured from clean clon
 empty HOME on this machine. Both runs started about a minute apart from the same commit. The
 2-core run was pinned to two cores with `taskset -c 6,7`, so `nproc` and `JOBS` were 2, and the
 8-core run (`JOBS` 8) shared those cores with it. The clones were taken before the last changes
-to the README and to the reasons in `dv/tests/known_issues.txt`, which do not change a step.
+to the README and to the reasons in `dv/tests/known_issues.txt`, which do not change a step. That
+tree is older than the last change of the restart check. On the present tree `.ci/run` from a
+clean clone with an empty HOME passed in 3,364 s (56 minutes) of wall time on 8 cores, which it
+shared with a netlist replay, two layouts and a regression, so its times are not comparable with
+the table, and the 2-core run was not repeated.
 `.ci/run` calls `make -j3 lint test elab`, and `make formal` runs four proofs at a time
 whatever the core count. Wall time is bash's `time` of each step, and CPU time is its user and
 system time.
@@ -173,9 +177,9 @@ requirement's own figure is the target. Latency and timing are in 400 MHz cycles
 | Synthesis of the default build, slow corner before placement | no negative slack at 2,500 ps | +671.6 ps worst slack in `oui_rx` (1,402,624 cells, 95 register-file macros), 0 failing ends | `make synth` |
 | Synthesis of the minimum build, slow corner before placement | no negative slack at 2,500 ps | +721.3 ps worst slack in `oui_rx` (741,845 cells, 31 register-file macros), 0 failing ends | `make synth SYNTH_BUILD=min` |
 | Control outputs known after reset from X in Icarus | every control output known | Every control output known in the last reset cycle and for 64 cycles after it, on the minimum-build netlist of the present RTL cut to the 727,580 of its 741,876 cells and instances that the control outputs read | `make gate-reset SYNTH_BUILD=min` |
-| Synthesized netlist passes one top-level test | passes | Pass. `smoke` seed 1, replayed on the minimum-build netlist of the present RTL (741,585 cells) from two random power-up states (seeds 1 and 2), gives 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. The seeds took 67 and 63 minutes beside other work. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
-| `.ci/run` on this machine (8 cores) | about half an hour | 20 minutes (1,208 s) and 4,645 s of CPU time from a clean clone with an empty HOME, beside the 2-core run, and the time of each step under Build and test | `bash .ci/run` |
-| `.ci/run` on two cores | under the 120-minute limit of CI | 41 minutes (2,470 s) and 4,571 s of CPU time from a clean clone with an empty HOME, pinned to two cores that the 8-core run shared | `taskset -c 6,7 bash .ci/run` |
+| Synthesized netlist passes one top-level test | passes | Pass on the netlist before the last change of the restart check (741,585 cells): `smoke` seed 1, replayed from two random power-up states (seeds 1 and 2), gave 208 of 208 beats in 4 blocks equal to the model's, with every control output and APB read known from the last reset cycle on and nothing forced or deposited. On the present netlist (741,845 cells) the replay of both seeds was not run to its end: it was stopped for time at cycle 14,000 (seed 1) and 15,000 (seed 2) of 24,725, with nothing differing and nothing unknown. Seed 2 had given the first 52 of the 208 beats, 1 of 4 blocks, equal to the model's. The recording and the bench's own fault table pass on the present RTL. From X the first symbol's tones are unknown (known issues) | `make gate-replay SYNTH_BUILD=min` |
+| `.ci/run` on this machine (8 cores) | about half an hour | 20 minutes (1,208 s) and 4,645 s of CPU time from a clean clone with an empty HOME, beside the 2-core run, and the time of each step under Build and test, on the tree before the last change of the restart check. The present tree passed in 56 minutes on a machine loaded with other runs | `bash .ci/run` |
+| `.ci/run` on two cores | under the 120-minute limit of CI | 41 minutes (2,470 s) and 4,571 s of CPU time from a clean clone with an empty HOME, pinned to two cores that the 8-core run shared, on the tree before the last change of the restart check. Not repeated on the present tree | `taskset -c 6,7 bash .ci/run` |
 
 ### Synthesis per unit
 
@@ -274,6 +278,10 @@ lines name the runs that failed twice or do not fit this machine, with the reaso
   stored for the first window, although the RTL reads them only into the flush frame. This is
   pessimism of the cell models on datapath state without reset, so the netlist test (`make
   gate-replay`) starts every flop and word at 0 or 1 instead (`doc/synthesis.rst`).
+- The netlist test (`make gate-replay SYNTH_BUILD=min`) passed on the netlist before the last
+  change of the restart check. On the present netlist it was stopped for time at cycle 14,000
+  and 15,000 of 24,725 of its two seeds, with nothing differing or unknown and 52 of 208 beats
+  given, so it has not passed there.
 - The netlist test ran on the minimum build only, and the default-build netlist was not
   replayed. Icarus needs about 7.6 GB to build the 741,845 cells of the minimum build, so the
   1,402,624 cells of the default build would need about 15 GB, above the 13 GB limit of the
