@@ -311,17 +311,17 @@ the complete layouts, the three whole units and the blocks of the larger units.
      - 3.7
    * - ``oui_sync_acorr``
      - min
-     - 18,516
+     - 18,222
      - 2
-     - 7,201
-     - 531.7
-     - 53.9
-     - 1,619.0
-     - 23.3
+     - 7,119
+     - 366.9
+     - 34.3
+     - 1,526.2
+     - 13.9
      - 0
      - 0
-     - 39
-     - 5.7
+     - 69
+     - 6.4
    * - ``oui_det_row``
      - min
      - 40,483

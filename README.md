@@ -241,7 +241,7 @@ does not fit this machine. Slack is in ps at 2,500 ps.
 | `oui_det_rotate` | `oui_det` | min | 9,249 | 564.6 | 42.8 | 1,302.3 | 8.1 | 0 | 0 | 95, 6.1 | `make pnr-oui_det_rotate` |
 | `oui_sqrd_cmul` (23x18) | `oui_sqrd` | min | 11,608 | 546.1 | 65.4 | 1,297.5 | 13.4 | 0 | 0 | 43, 4.1 | `make pnr-oui_sqrd_cmul` |
 | `oui_fft_twiddle` (`STAGE` 6) | worst path of `oui_fft` | default | 7,500 | 788.3 | 41.3 | 1,712.6 | 9.3 | 0 | 0 | 69, 3.7 | `make pnr-oui_fft_twiddle` |
-| `oui_sync_acorr` | worst path of `oui_sync` | min | 18,516 | 531.7 | 53.9 | 1,619.0 | 23.3 | 0 | 0 | 39, 5.7 | `make pnr-oui_sync_acorr` |
+| `oui_sync_acorr` | worst path of `oui_sync` | min | 18,222 | 366.9 | 34.3 | 1,526.2 | 13.9 | 0 | 0 | 69, 6.4 | `make pnr-oui_sync_acorr` |
 | `oui_det_row` | worst path of `oui_det` | min | 40,483 | 372.4 | 65.5 | 1,216.0 | 31.1 | 0 | 0 | 135, 10.7 | `make pnr-oui_det_row` |
 | `oui_cmul` (16x16) | worst path of `oui_chest` but its start flop | min | 7,959 | 448.6 | 73.9 | 1,266.1 | 24.3 | 0 | 0 | 34, 3.3 | `make pnr-oui_cmul` |
 | `oui_sqrd_single` | worst path of `oui_sqrd` (minimum build) | min | 35,609 | 419.9 | 53.8 | 1,243.3 | 24.2 | 0 | 0 | 121, 10.4 | `make pnr-oui_sqrd_single` |
