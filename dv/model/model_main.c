@@ -1069,6 +1069,25 @@ static int range_text(char *text, size_t len, const char *what, const long range
                   what);
 }
 
+/* Draw pair i of a sweep, the second packet one stream and step_db stronger */
+static void pair_packets(oui_pkt_cfg_t pkt[2], int i, uint32_t seed, double step_db, int nss,
+                         int profile) {
+  for (int k = 0; k < 2; k++) {
+    oui_pkt_cfg_t *p = &pkt[k];
+    oui_pkt_default(p);
+    p->bw40 = i % 2;
+    p->gi_short = (i / 2) % 2;
+    p->nss = k ? 1 : nss;
+    p->mod = OUI_QPSK;
+    p->len = k ? 6 : 8;
+    p->level_dbfs = -30.0 + k * step_db;
+    p->snr_db = 30.0 + k * step_db;
+    p->profile = profile;
+    p->chan_seed = 2 * seed + (uint32_t)k;
+    p->data_seed = 2 * seed + 1000u + (uint32_t)k;
+  }
+}
+
 /* Sweep pairs whose first packet is weaker by step_db, drawing the arrival in each */
 static void preempt_sweep(const char *name, int mtf, double step_db, uint32_t seed0) {
   char text[400], summary[300];
@@ -1083,21 +1102,11 @@ static void preempt_sweep(const char *name, int mtf, double step_db, uint32_t se
     oui_rng_seed(&rng, seed);
 
     /* vary the first packet and draw where the second starts */
+    pair_packets(pkt, i, seed, step_db, mtf ? 1 + (i / 4) % OUI_MAX_STREAMS : 1,
+                 mtf ? OUI_CHAN_RAYLEIGH : OUI_CHAN_IDENTITY);
     for (int k = 0; k < 2; k++) {
-      oui_pkt_cfg_t *p = &pkt[k];
-      oui_pkt_default(p);
-      p->bw40 = i % 2;
-      p->gi_short = (i / 2) % 2;
-      p->nss = k || !mtf ? 1 : 1 + (i / 4) % OUI_MAX_STREAMS;
-      p->mod = OUI_QPSK;
-      p->len = k ? 6 : 8;
-      p->level_dbfs = -30.0 + k * step_db;
-      p->snr_db = 30.0 + k * step_db;
-      p->profile = mtf ? OUI_CHAN_RAYLEIGH : OUI_CHAN_IDENTITY;
-      p->delay_spread_ns = 6.25 * (i % 3);
-      p->rx_norm = mtf;
-      p->chan_seed = 2 * seed + (uint32_t)k;
-      p->data_seed = 2 * seed + 1000u + (uint32_t)k;
+      pkt[k].delay_spread_ns = 6.25 * (i % 3);
+      pkt[k].rx_norm = mtf;
     }
     long arrive_p = mtf ? OUI_MTF_START + (long)(oui_rng_next(&rng) %
                                                  (uint64_t)(OUI_MTF_LEN * oui_n_ltf(pkt[0].nss)))
@@ -1143,20 +1152,7 @@ static void settle_sweep(int settle, int data, uint32_t seed0) {
     oui_rng_seed(&rng, seed);
 
     /* one stream each on identity channels */
-    for (int k = 0; k < 2; k++) {
-      oui_pkt_cfg_t *p = &pkt[k];
-      oui_pkt_default(p);
-      p->bw40 = i % 2;
-      p->gi_short = (i / 2) % 2;
-      p->nss = 1;
-      p->mod = OUI_QPSK;
-      p->len = k ? 6 : 8;
-      p->level_dbfs = -30.0 + k * 15.0;
-      p->snr_db = 30.0 + k * 15.0;
-      p->profile = OUI_CHAN_IDENTITY;
-      p->chan_seed = 2 * seed + (uint32_t)k;
-      p->data_seed = 2 * seed + 1000u + (uint32_t)k;
-    }
+    pair_packets(pkt, i, seed, 15.0, 1, OUI_CHAN_IDENTITY);
 
     /* draw the arrival in the MTF or 100 to 400 sets into the data */
     long arrive_p = data ? OUI_MTF_START + OUI_MTF_LEN + 100 + (long)(oui_rng_next(&rng) % 301)
