@@ -279,6 +279,26 @@ def own_packet(rng, bw40, streams, n_data):
     return first, i_part, q_part
 
 
+def own_fields_kept(build, name, stream, bw40, first, start, end, plateau, fields):
+    """Check that the power test alone would pre-empt the packet on its own fields, and that neither
+    the design nor the model does."""
+    expect = model_events(stream, bw40)
+    dets = [e for e in expect if e[0] == "DET"]
+    tims = [e[2] for e in expect if e[0] == "TIM"]
+    longest = power_run(stream, tims[0], start, end, dets[0][2]) if dets and tims else 0
+    check(longest >= plateau, "%s: ok and the power test hold on %d consecutive samples of %s in the "
+          "model, plateau_len %d" % (name, longest, fields, plateau))
+    ru.c_model_check(name, stream, bw40, expect, whole=True)
+
+    result = run_case(build, name, stream, bw40)
+    if result is None:
+        return
+    ins, got, locks = result
+    names = [e[0] for e in got if e[0] != "COARSE"]
+    check(names == ["DET", "TIM", "FINE"], "%s: the packet is not pre-empted (%s)" % (name, names))
+    acquired(name, got, first)
+
+
 def restart_own_mtf(build):
     print("== no restart on a packet's own MTF and data: 4 streams at 20 MHz, transmit antenna 0 14 dB "
           "weak", flush=True)
@@ -287,22 +307,8 @@ def restart_own_mtf(build):
     stream = make_stream(rng, 0, i_part, q_part, plan={0: (HEADER_AT, 3)})
 
     # check that only the tests of the MTF and the data keep the packet's own power step out
-    expect = model_events(stream, 0)
-    dets = [e for e in expect if e[0] == "DET"]
-    tims = [e[2] for e in expect if e[0] == "TIM"]
-    longest = power_run(stream, tims[0], sync_model.MTF_FIRST, first["end"] - first["p0"], dets[0][2]) \
-        if dets and tims else 0
-    check(longest >= PLATEAU, "restart_own_mtf: ok and the power test hold on %d consecutive samples of the "
-          "packet's own MTF and data in the model, plateau_len %d" % (longest, PLATEAU))
-    ru.c_model_check("restart_own_mtf", stream, 0, expect, whole=True)
-
-    result = run_case(build, "restart_own_mtf", stream, 0)
-    if result is None:
-        return
-    ins, got, locks = result
-    names = [e[0] for e in got if e[0] != "COARSE"]
-    check(names == ["DET", "TIM", "FINE"], "restart_own_mtf: the packet is not pre-empted (%s)" % names)
-    acquired("restart_own_mtf", got, first)
+    own_fields_kept(build, "restart_own_mtf", stream, 0, first, sync_model.MTF_FIRST,
+                    first["end"] - first["p0"], PLATEAU, "the packet's own MTF and data")
 
 
 def restart_own_plateau(build):
@@ -316,23 +322,9 @@ def restart_own_plateau(build):
         stream = make_stream(rng, bw40, i_part, q_part, plan={0: (HEADER_AT, streams - 1)}, plateau=plateau)
 
         # check the power test alone would pre-empt the packet in its MTF
-        expect = model_events(stream, bw40)
-        dets = [e for e in expect if e[0] == "DET"]
-        tims = [e[2] for e in expect if e[0] == "TIM"]
-        end = sync_model.train_end(streams - 1)
-        longest = power_run(stream, tims[0], sync_model.MTF_FIRST, end, dets[0][2]) if dets and tims else 0
-        check(longest >= plateau, "%s: ok and the power test hold on %d consecutive samples of the packet's "
-              "own MTF in the model" % (name, longest))
-        ru.c_model_check(name, stream, bw40, expect, whole=True)
-
-        result = run_case(build, name, stream, bw40)
-        if result is None:
-            continue
-        ins, got, locks = result
-        names = [e[0] for e in got if e[0] != "COARSE"]
-        check(names == ["DET", "TIM", "FINE"], "%s: %d streams at %s MHz not pre-empted (%s)"
-              % (name, streams, "40" if bw40 else "20", names))
-        acquired(name, got, first)
+        own_fields_kept(build, name, stream, bw40, first, sync_model.MTF_FIRST,
+                        sync_model.train_end(streams - 1), plateau,
+                        "the own MTF of %d streams at %s MHz" % (streams, "40" if bw40 else "20"))
 
 
 def restart_echo(build):
@@ -355,21 +347,8 @@ def restart_echo(build):
     stream = make_stream(rng, 1, i_part, q_part, plan={0: (HEADER_AT, 0)})
 
     # check the count is met in the long training and header of the model
-    expect = model_events(stream, 1)
-    dets = [e for e in expect if e[0] == "DET"]
-    tims = [e[2] for e in expect if e[0] == "TIM"]
-    longest = power_run(stream, tims[0], 0, sync_model.MTF_FIRST, dets[0][2]) if dets and tims else 0
-    check(longest >= PLATEAU, "restart_echo: ok and the power test hold on %d consecutive samples of the "
-          "packet's own long training and header in the model, plateau_len %d" % (longest, PLATEAU))
-    ru.c_model_check("restart_echo", stream, 1, expect, whole=True)
-
-    result = run_case(build, "restart_echo", stream, 1)
-    if result is None:
-        return
-    ins, got, locks = result
-    names = [e[0] for e in got if e[0] != "COARSE"]
-    check(names == ["DET", "TIM", "FINE"], "restart_echo: the packet is not pre-empted (%s)" % names)
-    acquired("restart_echo", got, first)
+    own_fields_kept(build, "restart_echo", stream, 1, first, 0, sync_model.MTF_FIRST, PLATEAU,
+                    "the packet's own long training and header")
 
 
 def restart_settle(build):
